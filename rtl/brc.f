@@ -1,0 +1,19 @@
++incdir+rtl/include
+rtl/pkg/brc_pkg.sv
+rtl/pkg/brc_gf_pkg.sv
+rtl/pkg/brc_gf_rom_pkg.sv
+rtl/common/brc_rst_sync.sv
+rtl/common/brc_fifo.sv
+rtl/common/brc_ram_1rw.sv
+rtl/common/brc_ram_1r1w.sv
+rtl/ingest/brc_sym_metric.sv
+rtl/ingest/brc_ingest.sv
+rtl/hdd/brc_hdd_syn.sv
+rtl/hdd/brc_hdd_bm.sv
+rtl/hdd/brc_hdd_chien.sv
+rtl/hdd/brc_hdd_core.sv
+rtl/hdd/brc_hdd.sv
+rtl/sched/brc_sched.sv
+rtl/obuf/brc_obuf.sv
+rtl/csr/brc_csr.sv
+rtl/top/brc_top.sv
