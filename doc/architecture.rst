@@ -1,0 +1,98 @@
+Boracite-RS architecture
+========================
+
+Boracite-RS sits between 32 track detectors and the outer-code stage of a
+tape read channel. Every codeword goes through a hard-decision decoder at line
+rate with constant latency. A word that the hard decoder fails can join a
+four-deep queue in front of one low-complexity Chase (LCC) soft-decision engine.
+No word ever waits on that engine beyond its deadline: a job that cannot be
+admitted, or that runs out of time, leaves at once as uncorrectable with its
+erasure flags. The ports, the code format and the registers are specified in
+the interface specification.
+
+Block diagram
+-------------
+
+::
+
+   s_dec (200 b) --> brc_ingest --> brc_hdd --+--> brc_obuf (store) --> m_dec (40 b)
+                        ^              |      |
+                        |              |      +--> brc_sel --> queue (4) --> brc_reenc
+                   brc_combine <-------+----------(LLRs)                        |
+                                       v                                        v
+                                   brc_sched <---- start / abort / done --> brc_interp (P)
+                                   (jobs, deadlines, release)                   |
+                                                                             brc_psel
+                                                                                |
+                                                                             brc_corr --> store
+
+   s_enc (40 b) --> brc_enc --> m_enc (40 b)
+
+   APB --> brc_csr (profiles, counters, records, irq)
+
+Units
+-----
+
+==============  ==============================================================
+Unit            Function
+==============  ==============================================================
+brc_ingest      Accepts decoder beats, takes the profile snapshot and a store
+                slot, forms the symbol metrics and front-fills short codes
+brc_hdd         Syndromes, errors-and-erasures Berlekamp-Massey, an 8-parallel
+                verdict pass and a 4-parallel output pass
+brc_sched       Job table, soft admission, deadlines and expiry, per-stream
+                release and completion records
+brc_obuf        Codeword store and output packing with the sideband
+brc_sel         Picks the n − k least reliable positions and the η test
+                positions among them, four candidates a cycle
+brc_reenc       Re-encoding by erasure decoding and the coordinate transform
+brc_interp      P backward-forward interpolation engines, each walking its own
+                range of test vectors
+brc_psel        One 18-lane root counter per engine, keeping the lowest
+                passing test vector
+brc_corr        Error values, erasure decoding of the unreliable positions,
+                checks, and the commit into the store
+brc_combine     Four retained LLR slots added into a re-read of the same block
+brc_enc         Systematic encoder, four symbols a cycle
+brc_csr         APB registers, profiles, counters, records and interrupts
+==============  ==============================================================
+
+Rates and budgets
+-----------------
+
+The figures are for (458, 410), η = 10 and P = 8 at 333 MHz. Cycle counts run
+from the word's last input beat unless noted.
+
+============================================  ==============  ==============
+Item                                          Budget          Target
+============================================  ==============  ==============
+Input word time                               115 cycles      no stall
+Hard path, last input to last output beat     about 222       ≤ 256
+Selection done                                245
+Re-encoding                                   ≤ 1,000
+Interpolation and selection (d = 25)          ≤ 5,244
+Correction and commit                         ≤ 1,199
+Soft path, last input to last output beat     ≤ 7,799         ≤ 8,500
+Interval between soft jobs                    5,100 to 5,227  ≤ 5,100
+Failure rate the soft engine covers           about 1 in 44
+============================================  ==============  ==============
+
+The interval of 5,100 cycles holds when the backward-forward iterations stay
+at degree 24, as reported in Hardware Complexities of Algebraic Soft-decision
+Reed-Solomon Decoders and Comparisons, Section IV.B. At the degree of 25 that
+the reference also reports, it is 5,227 cycles, and the deadline formula
+assumes this worse case.
+
+Builds
+------
+
+==========================  =========  ============
+Build                       SOFT_EN    COMBINE_EN
+==========================  =========  ============
+Full (default)              1          1
+Hard-only                   0          1
+Hard-only, no combining     0          0
+==========================  =========  ============
+
+P can be 1, 2, 4 or 8, and OBUF_SLOTS sets the number of words in flight
+(64 by default). The layout run uses P = 2.

@@ -1,0 +1,855 @@
+Boracite-RS interface specification
+===================================
+
+Boracite-RS decodes and encodes shortened Reed-Solomon codes over GF(2^10)
+with up to 512 symbols and up to 48 parity symbols. Every codeword you send to
+the decoder input passes a hard-decision decoder with constant latency. A word
+that the hard decoder cannot correct may be decoded again by one low-complexity
+Chase (LCC) soft-decision engine, within a deadline that you set per profile.
+Every word leaves the decoder output exactly once, in the order of its stream,
+either corrected or marked uncorrectable with erasure flags. A separate
+encoder input produces systematic codewords of the same codes.
+
+The block has one clock (333 MHz) and one active-low asynchronous reset. All
+numbers below are clock cycles of that clock unless a unit is given.
+
+Parameters
+----------
+
+==============  =======  =============================================
+Parameter       Default  Meaning
+==============  =======  =============================================
+``P``           8        Soft interpolation engines: 1, 2, 4 or 8
+``OBUF_SLOTS``  64       Codeword store slots (words in flight), up to 64
+``SOFT_EN``     1        Build the soft-decision path
+``COMBINE_EN``  1        Build LLR retention and combining
+==============  =======  =============================================
+
+Three builds are supported: full (``SOFT_EN`` = 1, ``COMBINE_EN`` = 1),
+hard-only (0, 1) and hard-only without combining (0, 0).
+
+Ports
+-----
+
+Widths come from ``brc_pkg``. All inputs are sampled and all outputs change
+on the rising edge of ``clk_i``.
+
+=====================  ===  =====  ====================================================
+Port                   Dir  Width  Description
+=====================  ===  =====  ====================================================
+``clk_i``              in   1      Clock
+``rst_ni``             in   1      Asynchronous reset, active low
+``s_dec_tvalid_i``     in   1      Decoder input, AXI4-Stream
+``s_dec_tready_o``     out  1
+``s_dec_tdata_i``      in   200    Four symbols of ten 5-bit LLRs
+``s_dec_tuser_i``      in   23     ``brc_dec_tuser_t``, sampled on the first beat
+``s_dec_tlast_i``      in   1      Last beat of a word
+``m_dec_tvalid_o``     out  1      Decoder output, AXI4-Stream
+``m_dec_tready_i``     in   1
+``m_dec_tdata_o``      out  40     Four 10-bit symbols
+``m_dec_tuser_o``      out  43     ``brc_dec_out_tuser_t``
+``m_dec_tlast_o``      out  1      Last beat of a word
+``s_enc_tvalid_i``     in   1      Encoder input, AXI4-Stream
+``s_enc_tready_o``     out  1
+``s_enc_tdata_i``      in   40     Four message symbols
+``s_enc_tuser_i``      in   2      Profile, sampled on the first beat
+``s_enc_tlast_i``      in   1      Last beat of a message
+``m_enc_tvalid_o``     out  1      Encoder output, AXI4-Stream
+``m_enc_tready_i``     in   1
+``m_enc_tdata_o``      out  40     Four codeword symbols
+``m_enc_tuser_o``      out  4      Lane valid flags
+``m_enc_tlast_o``      out  1      Last beat of a codeword
+``psel_i``             in   1      APB4 completer
+``penable_i``          in   1
+``pwrite_i``           in   1
+``paddr_i``            in   12     Byte address
+``pwdata_i``           in   32
+``pstrb_i``            in   4
+``pprot_i``            in   3      Ignored
+``prdata_o``           out  32
+``pready_o``           out  1
+``pslverr_o``          out  1
+``irq_o``              out  1      Level interrupt, active high
+=====================  ===  =====  ====================================================
+
+Both streams follow AXI4-Stream: a beat is transferred in a cycle in which
+tvalid and tready are both high, and a source that raises tvalid holds tvalid,
+tdata, tuser and tlast until the beat is transferred.
+
+Code format
+-----------
+
+Field and code
+~~~~~~~~~~~~~~
+
+=====================  ==========================================================
+Item                   Value
+=====================  ==========================================================
+Field                  GF(2^10), primitive polynomial x^10 + x^3 + 1, α a root
+Symbol bits            Bit b of a symbol is the coefficient of α^b
+Generator              g(x) = (x − α^1)(x − α^2) … (x − α^(n−k)), first root α^1
+Parent code            Cyclic RS code of length 1023
+Shortening             The 1023 − n highest positions are zero and never sent
+Positions              c(x) = Σ c_i·x^i, 0 ≤ i < n
+Message                Positions n − 1 down to n − k
+Parity                 Positions n − k − 1 down to 0
+Encoding               Systematic: c(x) = m(x)·x^(n−k) + (m(x)·x^(n−k) mod g(x))
+Profile limits         n ≤ 512, 2 ≤ n − k ≤ 48, k ≥ n − k, 1 ≤ η ≤ 10, η ≤ n − k
+=====================  ==========================================================
+
+Here m(x) = Σ c_(n−k+j)·x^j holds the k message symbols.
+
+Wire order and front fill
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Symbols are sent highest position first: c_(n−1) is lane 0 of the first beat,
+c_(n−2) lane 1, and so on, four symbols a beat. Lane l of a beat is
+``tdata[10·l+9 : 10·l]`` on the 40-bit buses. Every beat but the last carries
+four symbols. The last beat carries n mod 4 symbols in lanes 0 upward (four if
+n mod 4 is zero), and its remaining lanes are ignored on input and zero on
+output.
+
+Inside the block a word is front-filled with (4 − n mod 4) mod 4 zero symbols at
+virtual positions n, n + 1, and so on, so that every unit sees whole beats and
+position 0 is lane 3 of the last beat. Fill symbols are hard zero, fully
+reliable and never erased. They are never seen at a port, and a root of a
+locator at a fill position is a decoding failure.
+
+LLRs
+~~~~
+
+Each decoder input symbol is ten 5-bit two's-complement LLRs. A positive LLR
+favours bit value 0. LLR field f = 10·l + b holds bit b of lane l and sits at
+``s_dec_tdata_i[5·f+4 : 5·f]``. The magnitude of an LLR is its absolute value,
+with −16 taken as 15, so magnitudes run from 0 to 15.
+
+Evaluation view
+~~~~~~~~~~~~~~~
+
+Position i is the evaluation point α^i. The parent code is
+{(f(α^i)) : deg f < 1023 − (n − k)}, and the shortened code is a generalized RS
+code whose column multipliers Z(α^i) come from Z(x) = Π_(j=n…1022) (x − α^j).
+The column multipliers cancel in every formula of the soft path, because
+Z(α^i)·W'(α^i) = α^(−i) with W(x) = Π_(j<n) (x − α^j). The soft path therefore
+never forms a product over the reliable positions.
+
+Symbol metrics and erasures
+---------------------------
+
+The following are computed for every received symbol. Let L_b be the LLR of bit
+b and m_b its magnitude.
+
+==========================  ========================================================
+Metric                      Definition
+==========================  ========================================================
+Hard decision h             Bit b of h is 1 when L_b < 0
+Reliability                 min over b of m_b (0 to 15)
+Least reliable bit w        Lowest b with m_b equal to the reliability
+Second-likeliest symbol     h with bit w inverted
+Erasure flag                Two or more bits have m_b < the profile's erase threshold
+==========================  ========================================================
+
+A threshold of 0 disables erasures. The same flags are used by the hard
+decoder and by the soft path. The count of erasure flags in a word is written ρ.
+
+Decoder input
+-------------
+
+A word is a run of beats ending with tlast. ``s_dec_tuser_i`` is sampled on a
+word's first beat and ignored on its other beats. Its fields are those of
+``brc_dec_tuser_t``:
+
+======  =======  ========================================================
+Bits    Field    Meaning
+======  =======  ========================================================
+4:0     stream   Stream ID, 0 to 31
+6:5     profile  Profile, 0 to 3
+22:7    tag      Job tag, returned on the output and in records
+======  =======  ========================================================
+
+The word uses the active profile of the cycle in which its first beat is
+accepted (its snapshot). It keeps that snapshot through every unit, so a later
+APPLY does not change a word already accepted.
+
+``s_dec_tready_o`` can be low between words and inside a word. It is low while
+the block waits for a free store slot, while it spaces a word behind a longer
+one so that the hard decoder's stages do not overlap, and while the output is
+stalled and the store is full. With ``m_dec_tready_i`` held high and enough
+free store slots, back-to-back (458, 410) words are accepted with no stall.
+
+A word whose tlast comes before its n-th symbol is completed with zero symbols
+whose erasure flags are set. Every beat of such a word counts as four symbols.
+A word that reaches n symbols without tlast ends there, and its further beats up
+to and including tlast are dropped. Both words are uncorrectable with reason
+length.
+
+Decoder output
+--------------
+
+Content
+~~~~~~~
+
+By default a word leaves as its k message symbols c_(n−1) … c_(n−k), in
+⌈k/4⌉ beats, in the wire order above. The last beat has k mod 4 valid lanes
+(four if zero). When the word's profile sets OUT_PARITY, all n symbols leave in
+⌈n/4⌉ beats, with n mod 4 valid lanes in the last beat. Invalid lanes carry
+zero data and a zero erasure flag. ``m_dec_tlast_o`` is high on the last beat.
+
+For a corrected word the symbols are the decoded codeword. For a clean word they
+equal the hard decisions. For an uncorrectable word they are the hard decisions
+of the received word (zero for missing symbols of a short word).
+
+Output tuser
+~~~~~~~~~~~~
+
+``m_dec_tuser_o`` is ``brc_dec_out_tuser_t``. The per-word fields are valid
+on every beat of a word and constant over its beats.
+
+=======  ==============  ====================================================
+Bits     Field           Meaning
+=======  ==============  ====================================================
+3:0      lane_erased     Erasure flag of lane 0 to 3, this beat
+7:4      lane_valid      Lane 0 to 3 holds a symbol, this beat
+12:8     stream          Input stream
+28:13    tag             Input tag
+30:29    outcome         ``brc_outcome_e``
+33:31    reason          ``brc_reason_e``, zero unless uncorrectable
+34       path.soft_dec   The word was admitted to the soft path
+35       path.combined   The word's LLRs were combined with a retained slot
+42:36    err_count       Symbols changed, zero unless corrected
+=======  ==============  ====================================================
+
+The erasure flags on the output depend on the outcome:
+
+================================================  =====================================
+Outcome                                           lane_erased
+================================================  =====================================
+Clean or corrected                                All zero
+Uncorrectable, reason profile or integrity        All set
+Uncorrectable, reason length                      Received flags, and set for missing symbols
+Uncorrectable, other reasons                      Received flags
+================================================  =====================================
+
+Outcomes, reasons and paths
+---------------------------
+
+=================  =====  ==========================================================
+Outcome            Value  Meaning
+=================  =====  ==========================================================
+CLEAN              0      Decoded, and no symbol differs from the hard decisions
+CORRECTED          1      Decoded, and at least one symbol was changed
+UNCORRECTABLE      2      Not decoded; reason says why
+=================  =====  ==========================================================
+
+A clean outcome arises only on the hard path. A word that reaches the soft path
+has failed the hard verdict, and a result equal to its hard decisions would have
+passed it. An erased symbol whose decoded value equals its hard decision counts
+as unchanged. ``err_count`` is the number of positions whose output symbol
+differs from the hard decision, at most n − k + ⌊(n − k − ρ)/2⌋.
+
+================  =====  ===============================================  ========
+Reason            Value  Cause                                            Path
+================  =====  ===============================================  ========
+NONE              0      Clean or corrected                               any
+LENGTH            1      tlast before or after n symbols                  hard
+PROFILE           2      The snapshot has ENABLE clear                    hard
+ERASURES          3      ρ > n − k                                        hard
+NOT_ADMITTED      4      Hard verdict failed, word not admitted           hard
+SOFT_FAILED       5      No test vector passed, or the result failed      soft
+                         its checks before commit
+INTEGRITY         6      Read-back syndromes nonzero during the commit    soft
+EXPIRED           7      The soft job expired before it finished          soft
+================  =====  ===============================================  ========
+
+Errors and limits
+~~~~~~~~~~~~~~~~~
+
+=================================================  ======================================================
+Case                                               Result
+=================================================  ======================================================
+tlast before n symbols                             Missing symbols zero and erased, reason length,
+                                                   counter and interrupt
+No tlast after n symbols                           Word ends at n symbols, beats up to tlast dropped,
+                                                   reason length, counter and interrupt
+Profile not enabled                                Not decoded, reason profile, every symbol erased
+ρ > n − k                                          Verdict fails at once, no admission, reason erasures
+Soft queue full, soft disabled or no soft build    Reason not admitted
+No test vector passes, or a check fails            Reason soft failed, nothing written
+Read-back syndromes nonzero during the commit      Reason integrity, every symbol erased, interrupt
+Deadline, budget or slot-reserve pressure          Reason expired, interrupt
+Armed slot meets a word of another length          No combine, counter and interrupt
+Record FIFO full                                   Record dropped and counted, interrupt
+``m_dec_tready_i`` low                             Data kept; the store fills, then the input stalls.
+                                                   Deadlines hold only with tready high
+APB access to an unmapped address                  ``pslverr_o`` high, read data 0
+=================================================  ======================================================
+
+A word is not admitted when its profile has SOFT_EN clear, when the build has no
+soft path, when ρ > n − k − 2, when four jobs are already waiting, or when the
+admission test under `Deadlines and expiry`_ fails. A word with reason length
+or profile is not decoded at all, and its output symbols are the hard decisions.
+
+Hard path
+---------
+
+The hard decoder computes the n − k syndromes S_j = r(α^j), j = 1 … n − k,
+runs errors-and-erasures decoding with the erasure flags, and finds the roots,
+the error values and the syndromes of its own error pattern before it writes any
+symbol. The verdict passes when all of the following hold:
+
+* ρ ≤ n − k,
+* the number of roots of the locator Λ among positions 0 … n − 1 equals deg Λ,
+  and no root lies at a fill position,
+* the syndromes of the error pattern equal the word's syndromes,
+* 2·(deg Λ − ρ) + ρ ≤ n − k.
+
+The last rule keeps the decoder inside its radius. Without it, 47 erasures and
+one error in a code with n − k = 48 can produce a locator of degree 48 whose 48
+roots and values match the syndromes, and a wrong word would be marked
+corrected. A passing word leaves as clean or corrected. A failing word leaves
+with its received symbols unless the soft path corrects it.
+
+For a given profile the hard-path latency, from the cycle of a word's last input
+beat to the cycle of its last output beat, is constant whatever the number of
+errors. It holds with ``m_dec_tready_i`` high and no released words of any
+stream waiting for the output ahead of the word, which is the case for
+back-to-back hard-path traffic. At (458, 410) it is at most 256 cycles, in both
+output modes.
+
+Soft path
+---------
+
+Admission
+~~~~~~~~~
+
+A word that fails the hard verdict is admitted to the soft queue when it meets
+none of the conditions listed under reason NOT_ADMITTED. Its unreliable set R̄ and its test vectors are
+defined as follows, and the reference model must follow this order exactly.
+
+Unreliable set and ranks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The n real positions (fill excluded) are sorted by the key (erased first, then
+reliability ascending, then position ascending). R̄ is the first n − k
+positions in this order and R the other k. The ties between equal reliability
+are broken by the lower position first. The non-erased positions of R̄, in the
+same order, have ranks 0, 1, 2, and so on, rank 0 being the least reliable.
+
+The job's test-vector exponent is η_job = min(η, n − k − ρ), where η is the
+profile's value. Test vector index t runs from 0 to 2^η_job − 1 and uses mask
+gray(t) = t XOR (t >> 1). Mask bit j set means that the symbol at rank j is
+replaced by its second-likeliest symbol. All other positions keep their hard
+decisions, and erased positions take no part in interpolation. Index 0 is the
+hard-decision vector.
+
+Engine g of P takes the contiguous index range [g·G, (g + 1)·G) with
+G = 2^η_job / P, or the single index g when 2^η_job < P (engines with
+g ≥ 2^η_job stay idle). Each engine interpolates its first index from scratch
+and then moves to the next index of its range with one backward-forward
+iteration, which changes one point (mask bit tz(t), the trailing zero count of
+t). The chosen vector is the lowest index that passes, over all engines. It does
+not depend on P, and the model may test indices one by one in ascending order.
+
+Re-encoding and interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let y be the hard-decision word and φ the codeword that equals y on R, found by
+erasure decoding with R̄ erased. Let r' = v − φ for test vector v, which is
+zero on R. With V(x) = Π_(l∈R̄) (x − α^l), the interpolation point of a
+non-erased position i ∈ R̄ is
+
+   (α^i, r'_i · α^i · V'(α^i)).
+
+Interpolation finds Q(x, y) = q0(x) + y·q1(x) of minimal (1, −1) weighted degree
+through the n − k − ρ points, starting from Q^(0) = 1 and Q^(1) = y (Kötter's
+algorithm, as in Hardware Complexities of Algebraic Soft-decision Reed-Solomon
+Decoders and Comparisons, Sections II and IV.B). q1 is the error locator over R.
+
+Acceptance
+~~~~~~~~~~
+
+A test vector passes polynomial selection when deg q1 ≤ ⌊(n − k − ρ)/2⌋ and the
+number of roots of q1 among α^0 … α^(n−1) equals deg q1. For the chosen vector
+the error value at each root α^j with j ∈ R is
+
+   e_j = α^(−j) · q0(α^j) / (q1'(α^j) · V(α^j)),
+
+and the positions of R̄ are then found by erasure decoding from the corrected
+R. The result is accepted only if it differs from the chosen test vector in at
+most ⌊(n − k − ρ)/2⌋ non-erased positions and all its syndromes are zero. Both
+checks are made before the store is written. An accepted result is written in
+one commit pass that also recomputes the syndromes of what it wrote. A nonzero
+read-back syndrome gives reason integrity.
+
+Soft latency
+~~~~~~~~~~~~
+
+With N = n − k − ρ, G as above and the engine idle when the word's hard
+verdict is known, the soft path takes at most T_soft cycles from the last input
+beat to the last output beat, with ``m_dec_tready_i`` high and no other
+released words ahead:
+
+========  ==================================================================  ==========
+Term      Bound                                                               (458, 410)
+========  ==================================================================  ==========
+T_sel     (n − k) + ⌈n/8⌉ + ⌈n/4⌉ + 24                                        245
+T_reenc   1,000                                                               1,000
+T_int     N·(⌊N/2⌋ + 5) + (G − 1)·max(⌊N/2⌋ + 6, ⌈n/18⌉) + ⌈n/18⌉ + 16        5,244
+T_corr    n + ⌈n/4⌉ + 626 (includes the commit)                               1,199
+T_out     ⌈k/4⌉ + 8, or ⌈n/4⌉ + 8 with OUT_PARITY                             111
+T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,799
+========  ==================================================================  ==========
+
+The (458, 410) column uses ρ = 0, η = 10 and P = 8. The worst case is ρ = 0.
+T_int counts N forward iterations for the first vector at ⌊N/2⌋ + 5 cycles each,
+then G − 1 backward-forward iterations at a degree of d = ⌊N/2⌋ + 1 (25 at
+n − k = 48) or at the root counter's pace of ⌈n/18⌉ cycles, whichever is
+slower, then the last root count. A job that waits behind others also waits for
+each of them to leave the interpolators. brc_interp takes the next job at most
+25 cycles after its last iteration, while the last root count is still running.
+Jobs therefore enter at most I + 25 cycles apart, with I = T_int − ⌈n/18⌉ − 16.
+At (458, 410) that is 5,100 cycles with the degree of 24 reported in Hardware
+Complexities of Algebraic Soft-decision Reed-Solomon Decoders and Comparisons,
+Section IV.B, and 5,227 cycles with d = 25.
+
+You should set SOFT_BUDGET to at least T_int + T_corr (6,443 at (458, 410)).
+
+Deadlines and expiry
+--------------------
+
+Deadline
+~~~~~~~~
+
+A word's deadline timestamp D is the cycle of its last input beat plus its
+profile's DEADLINE. The block guarantees that the word's last output beat leaves
+no later than D when ``m_dec_tready_i`` is held high, provided that DEADLINE is
+at least the hard-path latency plus EXPIRE_GUARD, and that streams are mixed as
+described under `Store and slot reserve`_. Timestamps use the 24-bit TIME
+counter and are compared modulo 2^24.
+
+Stream urgency
+~~~~~~~~~~~~~~
+
+Let out(w) be the number of output beats of word w (⌈k/4⌉ or ⌈n/4⌉). For each
+stream s the scheduler keeps a running sum A_s of out(w) over the words that
+joined the stream since it was last empty, and an urgency
+
+   U_s = min over those words w of (D_w − A_s at the time w joined).
+
+A word joins its stream when its last input beat is accepted, and both values
+are reset when the stream holds no word. U_s is conservative, because
+words that have left are never subtracted from A_s. It lets a word with a short
+deadline queued behind words with longer deadlines pull its stream forward.
+
+Expiry
+~~~~~~
+
+A pending soft job j of stream s (states QUEUED, REENC, READY, INTERP and
+CORR) expires when any of the following holds:
+
+* TIME reaches U_s − EXPIRE_GUARD_j, where EXPIRE_GUARD_j is the guard of j's
+  own profile,
+* j is waiting (QUEUED, REENC or READY), brc_interp is free, and
+  TIME + SOFT_BUDGET_j > U_s − EXPIRE_GUARD_j, so the job could not finish,
+* the free store slots have fallen to the reserve of four and j is the oldest
+  pending soft job (oldest last input beat).
+
+An expired job is removed from the queue or its stage is aborted within eight
+cycles, and the word becomes final as uncorrectable with reason expired. A stage
+that is aborted takes the next job at once, also in the middle of a
+backward-forward iteration. A job in COMMIT is never aborted. The commit is
+granted only in a cycle in which the job has not reached its expiry, and
+EXPIRE_GUARD includes the time of the commit.
+
+EXPIRE_GUARD must cover the commit (⌈n/4⌉ + 16), one word of another stream on
+the output port (at most 136 cycles), and the eight cycles of abort. You should
+use at least ⌈n/4⌉ + 168.
+
+When brc_interp becomes free it takes the oldest ready job that can still
+finish (second rule above), and expires the ready jobs ahead of it that cannot.
+A failed word is admitted only if
+
+   S + Σ SOFT_BUDGET_q + SOFT_BUDGET_j ≤ U_s − EXPIRE_GUARD_j,
+
+where S is TIME when brc_interp is free, or otherwise the start time of the job
+in brc_interp plus its SOFT_BUDGET, and the sum runs over the jobs waiting
+ahead (QUEUED, REENC and READY).
+
+Release and ordering
+~~~~~~~~~~~~~~~~~~~~
+
+A word is released when it is final and every earlier word of its stream has
+left. Among released words, the output takes the one whose stream has the
+smallest U_s, and the lowest stream number on a tie. A word that starts on the
+output is sent to the end before the next word starts.
+
+Words of one stream leave in the order in which their first beats were accepted.
+The order between words of different streams is free, and a testbench must not
+check it. It must check each word's deadline and its place in its own stream.
+
+Store and slot reserve
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted word owns one store slot from its first beat until its last output
+beat. A slot freed in a cycle is not reallocated in that cycle. The scheduler
+keeps four slots in reserve and expires the oldest pending soft job when the
+free count falls to four, so that a first beat finds a free slot unless the
+output itself is stalled. With 64 slots, deadlines hold for traffic spread over
+at least 19 evenly interleaved streams. With fewer streams, soft jobs are
+expired early instead of stalling the input.
+
+Output after a soft job
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When a soft result is released, the words of its stream held behind it leave
+with it, and the output drains this backlog in the cycles that data-only
+output leaves free (about 10% at (458, 410)). Words of other streams then wait
+behind the backlog, within their deadlines but beyond the hard-path latency.
+OUT_PARITY leaves no free cycles at full input rate, so it is a diagnostic mode:
+its latency and deadline figures need at least 10% idle input cycles.
+
+Completion records
+------------------
+
+A record is pushed into a 16-deep FIFO for every word that does not leave with a
+passing hard verdict, that is, every word that is soft corrected or
+uncorrectable. It is pushed in the cycle the word's last output beat is
+accepted, so that it carries the word's full latency. If the FIFO is full at
+the start of the cycle, the record is dropped, REC_STATUS counts the loss and
+IRQ_REC_DROP is set. The datapath never waits for the FIFO.
+
+The record is ``brc_record_t``, 74 bits, packed LSB first across REC_DATA0,
+REC_DATA1 and REC_DATA2:
+
+==========  =============  ===================================================
+Bits        Field          Meaning
+==========  =============  ===================================================
+4:0         stream         Input stream
+20:5        tag            Input tag
+22:21       outcome        ``brc_outcome_e``
+25:23       reason         ``brc_reason_e``
+26          path.soft_dec  Admitted to the soft path
+27          path.combined  Combined with a retained slot
+34:28       err_count      Symbols changed
+44:35       erasures       ρ, including missing symbols of a short word
+54:45       tv_index       Chosen test-vector index, zero unless soft corrected
+56:55       retain_slot    Retained slot, valid when retained is set
+57          retained       The word's LLRs were retained
+73:58       latency        Last input beat to last output beat, saturating at 65,535
+==========  =============  ===================================================
+
+Record bit 32·w + b is bit b of REC_DATAw. Bits 31:10 of REC_DATA2 read 0.
+
+Combining
+---------
+
+In a build with ``COMBINE_EN`` = 1, four retained slots hold the LLRs of failed
+words so that a re-read of the same block can be added in. A slot is in one of
+four states:
+
+=========  =====  ==============================================================
+State      Value  Meaning
+=========  =====  ==============================================================
+FREE       0      Holds nothing
+BUSY       1      Holds the LLRs of a word whose outcome is final
+PENDING    2      Holds the LLRs of a word whose soft outcome is not known yet,
+                  or is being read by a combine
+ARMED      3      Holds LLRs and waits for the re-read named by firmware
+=========  =====  ==============================================================
+
+A word that fails the hard verdict, whose profile sets RETAIN and whose reason
+is not length or profile, takes the lowest free slot while its pass-2 stream
+is written. No slot is taken if none is free. The slot is PENDING while the word
+is admitted to the soft path and BUSY otherwise. When the soft path corrects the
+word, the slot is freed automatically, but only if the job tag stored in the
+slot (job ID and generation) matches the completing job. Otherwise the slot
+becomes BUSY and its number goes into the completion record.
+
+Firmware arms a BUSY slot with a stream and tag. The first later word with that
+stream and tag (its first beat accepted after the arming write) is added to
+the slot's LLRs bit by bit, saturating to the range −16 to 15, before its symbol
+metrics are formed. The slot is PENDING while the combine reads it and FREE
+afterwards. The combined word carries path.combined and is counted in COMBINED.
+If it fails again, it can be retained again in any free slot.
+
+An armed slot whose retained word has a different n from the matching word's
+snapshot does no combine. The word is decoded alone, the slot returns to BUSY,
+COMBINE_MISMATCH counts and IRQ_COMBINE is set. If two armed slots name the same
+stream and tag, the lowest slot is used.
+
+Firmware can free a BUSY or ARMED slot and arm a BUSY or ARMED slot. Both
+commands are refused while the slot is PENDING, and ARM is refused on a FREE
+slot. A refused command changes nothing and sets the slot's REFUSED bit, which
+the next accepted command clears. Commands see the state at the start of the
+cycle, so a command in the cycle a slot leaves PENDING is refused.
+
+Encoder
+-------
+
+A message is ⌈k/4⌉ beats holding c_(n−1) … c_(n−k) in wire order, with k mod 4
+symbols in the last beat (four if zero). ``s_enc_tuser_i`` is the profile,
+sampled on the first beat. The encoder sends the codeword c_(n−1) … c_0 in
+⌈n/4⌉ beats, with ``m_enc_tuser_o`` giving the valid lanes of each beat.
+Parity follows the last message symbol in the same beat when k mod 4 is not
+zero. Codewords leave in message order, and with ``m_enc_tready_i`` high the
+encoder sustains one codeword every ⌈n/4⌉ cycles.
+
+A message that ends early is padded with zero symbols, and one that reaches k
+symbols without tlast ends there, its further beats up to tlast being dropped.
+A message for a profile with ENABLE clear is accepted and dropped, and nothing
+is sent for it. The encoder builds the generator of every enabled profile after
+reset and after every APPLY, and holds ``s_enc_tready_o`` low while it does so,
+for at most 1,024 cycles.
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+The registers are 32 bits wide on APB4 with byte addresses. ``paddr_i[1:0]``
+is ignored. Every access completes with zero wait states: ``pready_o`` is high
+in the access phase. The following rules apply to every register.
+
+* An access to an unmapped address completes with ``pslverr_o`` high, read
+  data 0, and no effect.
+* ``pstrb_i`` is ignored, except that a write with all strobes low has no effect.
+* ``pprot_i`` is ignored.
+* Writes to RO registers are ignored without error. WO registers read 0.
+* Read data is sampled at the end of the setup phase. A register that changes on
+  its own (TIME, counters, records, IRQ_STATUS) is read as it was then.
+* A write takes effect at the end of the access phase.
+
+Unused bits read 0.
+
+Register map
+~~~~~~~~~~~~
+
+===============  =============  ======  ======================================
+Offset           Name           Access  Reset
+===============  =============  ======  ======================================
+0x000            ID             RO      0x4252_0100
+0x004            BUILD          RO      See fields
+0x008            CTRL           RW      0
+0x00C            STATUS         RO      0
+0x010            IRQ_STATUS     W1C     0
+0x014            IRQ_ENABLE     RW      0
+0x018            TIME           RO      0, then counts
+0x020            REC_STATUS     RO      0
+0x024            REC_DATA0      RO      0
+0x028            REC_DATA1      RO      0
+0x02C            REC_DATA2      RO      0
+0x030            REC_POP        WO      n/a
+0x100 + 0x20·p   PROF_CODE      RW      Profile p shadow, see below
+0x104 + 0x20·p   PROF_SOFT      RW
+0x108 + 0x20·p   PROF_DEADLINE  RW
+0x10C + 0x20·p   PROF_GUARD     RW
+0x110 + 0x20·p   PROF_BUDGET    RW
+0x114 + 0x20·p   PROF_FLAGS     RW
+0x180 + 0x20·p   ACT_CODE …     RO      Profile p active, same layout
+0x200 + 4·i      CNT_i          RO/C    0
+0x300 + 0x10·s   SLOT_STATE     RO      0 (``COMBINE_EN`` builds only)
+0x304 + 0x10·s   SLOT_TAG       RO      0
+0x308 + 0x10·s   SLOT_ARM       WO      n/a
+0x30C + 0x10·s   SLOT_FREE      WO      n/a
+===============  =============  ======  ======================================
+
+p runs from 0 to 3, s from 0 to 3 and i from 0 to 11. Offsets +0x18 and
++0x1C of each profile block are unmapped, as is 0x01C. The slot block is
+unmapped when ``COMBINE_EN`` = 0.
+
+Fields
+~~~~~~
+
+===============  ======  =================================================================
+Register         Bits    Field
+===============  ======  =================================================================
+BUILD            3:0     P
+BUILD            10:4    OBUF_SLOTS
+BUILD            16      SOFT_EN
+BUILD            17      COMBINE_EN
+CTRL             0       APPLY: write 1 to request; reads 1 while pending
+STATUS           0       APPLY pending
+STATUS           1       The last APPLY refused a profile
+IRQ_STATUS       7:0     Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
+IRQ_ENABLE       7:0     Enable per source
+TIME             23:0    Free-running cycle count, wraps
+REC_STATUS       7:0     Records in the FIFO, 0 to 16
+REC_STATUS       31:16   Records dropped since reset, saturating at 65,535
+REC_DATA0..2     31:0    Head record, zero when the FIFO is empty
+REC_POP          any     Any write pops the head; no effect when empty
+PROF_CODE        9:0     n
+PROF_CODE        25:16   k
+PROF_SOFT        3:0     η
+PROF_SOFT        11:8    Erase threshold
+PROF_DEADLINE    19:0    DEADLINE
+PROF_GUARD       15:0    EXPIRE_GUARD
+PROF_BUDGET      15:0    SOFT_BUDGET
+PROF_FLAGS       0       ENABLE
+PROF_FLAGS       1       SOFT_EN
+PROF_FLAGS       2       RETAIN
+PROF_FLAGS       3       OUT_PARITY
+CNT_i            31:0    Count, saturating at 2^32 − 1; any write clears it
+SLOT_STATE       1:0     State: FREE, BUSY, PENDING, ARMED
+SLOT_STATE       3:2     Profile of the retained word
+SLOT_STATE       8:4     Stream (retained word, or armed stream)
+SLOT_STATE       31      REFUSED: the last command was refused
+SLOT_TAG         15:0    Tag (retained word, or armed tag)
+SLOT_ARM         15:0    Tag to arm with
+SLOT_ARM         20:16   Stream to arm with; the write arms the slot
+SLOT_FREE        any     Any write frees the slot
+===============  ======  =================================================================
+
+With the default parameters BUILD reads 0x0003_0408.
+
+Profile reset values
+~~~~~~~~~~~~~~~~~~~~
+
+Profile 0 resets to ``PROFILE_RESET0`` and profiles 1 to 3 to
+``PROFILE_RESET_OFF``, in both the shadow and the active copy:
+
+==============  ============  ============
+Register        Profile 0     Profiles 1-3
+==============  ============  ============
+PROF_CODE       0x019A_01CA   0x019A_01CA
+PROF_SOFT       0x0000_020A   0x0000_020A
+PROF_DEADLINE   0x0000_2EE0   0x0000_2EE0
+PROF_GUARD      0x0000_0258   0x0000_0258
+PROF_BUDGET     0x0000_1B58   0x0000_1B58
+PROF_FLAGS      0x0000_0003   0x0000_0000
+==============  ============  ============
+
+That is (458, 410), η = 10, threshold 2, DEADLINE 12,000, EXPIRE_GUARD 600 and
+SOFT_BUDGET 7,000, with profile 0 enabled for soft decoding. In a build without
+the soft path, the active SOFT_EN bit reads 0, and without combining the
+active RETAIN bit reads 0. The shadow bits keep what was written.
+
+Profiles and APPLY
+~~~~~~~~~~~~~~~~~~
+
+You program a profile by writing its shadow registers and then writing CTRL
+with bit 0 set. The APPLY stays pending until the first cycle in which the
+decoder input and the encoder input are both between words, and in that cycle
+all four shadows are copied to the active set. The new set is seen by the first
+word whose first beat is accepted in a later cycle. A word or message that is
+open when APPLY is written keeps its profile, and the APPLY waits for its last
+beat. The earliest cycle an APPLY can take effect is the cycle after its write.
+
+An enabled shadow profile that breaks the profile limits (``profile_legal`` of
+``brc_pkg``) is copied with ENABLE cleared, and STATUS bit 1 is set. Every APPLY
+updates STATUS bit 1, and a profile with ENABLE clear is never refused.
+IRQ_APPLIED is set when an APPLY takes effect. Writing 0 to CTRL, or 1 while an
+APPLY is pending, has no effect. A 1 written in the very cycle in which a
+pending APPLY takes effect makes a new APPLY pending, so shadows written just
+before it are copied at the next boundary.
+
+Counters
+~~~~~~~~
+
+Each final word counts once by outcome and reason, and a combined word also
+counts in COMBINED.
+
+==  ================  ==================================================
+i   Counter           Counts words that are final with
+==  ================  ==================================================
+0   HARD_CLEAN        outcome clean
+1   HARD_CORRECTED    outcome corrected, not soft
+2   SOFT_CORRECTED    outcome corrected, soft
+3   UNC_LENGTH        reason length
+4   UNC_PROFILE       reason profile
+5   UNC_ERASURES      reason erasures
+6   UNC_NOT_ADMITTED  reason not admitted
+7   UNC_SOFT_FAILED   reason soft failed
+8   UNC_INTEGRITY     reason integrity
+9   UNC_EXPIRED       reason expired
+10  COMBINED          path.combined, any outcome
+11  COMBINE_MISMATCH  an armed slot met a word of another length
+==  ================  ==================================================
+
+Interrupts
+~~~~~~~~~~
+
+===  =================  ===========================================================
+Bit  Source             Set when
+===  =================  ===========================================================
+0    REC_AVAIL          Level: the record FIFO is not empty; not cleared by W1C
+1    REC_DROP           A record is dropped
+2    LENGTH             A word is final with reason length
+3    INTEGRITY          A word is final with reason integrity
+4    COMBINE            An armed slot met a word of another length
+5    UNCORRECTABLE      A word is final as uncorrectable, any reason
+6    EXPIRED            A word is final with reason expired
+7    APPLIED            An APPLY takes effect
+===  =================  ===========================================================
+
+``irq_o`` is high when (IRQ_STATUS AND IRQ_ENABLE) is nonzero, with bit 0 taken
+as the level. It is registered, so it follows a change of either register one
+cycle later. Writing 1 to a bit of IRQ_STATUS clears it, and writing 0 leaves
+it.
+
+Reset
+-----
+
+While ``rst_ni`` is low, ``s_dec_tready_o``, ``s_enc_tready_o``,
+``m_dec_tvalid_o``, ``m_enc_tvalid_o``, ``pready_o`` and ``irq_o`` are low.
+Reset clears every word, job and record in flight without output, and returns
+every register, counter, profile, combine slot and the TIME counter to its reset
+value. A reset in the middle of traffic therefore loses the words in flight, and
+the sources must restart with a first beat.
+
+Every port can be used from the first cycle after ``rst_ni`` rises. An APB
+transfer whose setup phase is in that cycle completes normally.
+``s_dec_tready_o`` and ``s_enc_tready_o`` may stay low until their units are
+ready (the encoder builds its generators first), and a beat offered in that
+cycle is held by the source until it is accepted.
+
+Requests that meet
+------------------
+
+===============================================  ====================================================
+Case in one cycle                                Outcome
+===============================================  ====================================================
+APB write to a shadow and APPLY taking effect    The old shadow value is copied; the written value
+                                                 waits for the next APPLY
+APPLY written while a word or message is open    Pending until both inputs are between words
+APPLY written as a pending one takes effect      The pending APPLY uses the old shadows; a new
+                                                 APPLY becomes pending
+Record push and REC_POP                          Both happen; a push into a FIFO full at the start
+                                                 of the cycle is dropped even if a pop is made
+Record push and REC_POP on an empty FIFO         The push lands; the pop has no effect
+Counter increment and write to the counter       Counter reads 1 afterwards: the event is not lost
+IRQ source set and W1C of the same bit           Set wins
+Store slot freed and a first beat allocating     The freed slot is not given out in that cycle
+Combine slot freed and retention allocating      The freed slot is not given out in that cycle
+Slot leaves PENDING and a firmware command       Command refused
+Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT is never aborted
+Two released streams with equal urgency          Lowest stream first
+Two ready jobs when brc_interp frees             Oldest that can still finish
+Words of different streams on the output         Order free
+===============================================  ====================================================
+
+Points settled here
+-------------------
+
+The architecture leaves the following points open, and this specification
+settles them as listed.
+
+=================================================  ===================================================
+Point                                              Decision
+=================================================  ===================================================
+Rank ties of equal reliability                     Lower position first
+Clean outcome on the soft path                     Cannot occur, see `Outcomes, reasons and paths`_
+Which records are written                          Every word without a passing hard verdict
+Admission test and dispatch                        Formulas under `Deadlines and expiry`_
+Stream order with a short deadline behind long     Per-stream urgency U_s drives release and expiry
+Soft latency with d = 25                           Formula under `Soft latency`_
+Erase threshold 0                                  No symbol is erased
+Refusal of a disabled illegal profile              Not refused, STATUS bit 1 unaffected by it
+Encoder generator build                            After APPLY takes effect, with ``s_enc_tready_o``
+                                                   low; no shadow values leave the register block
+Encoder length errors and disabled profiles        Padded or truncated; disabled messages dropped
+Retention of length and profile words              Never retained
+Combine length mismatch                            Slot returns to BUSY, word decoded alone
+Read-data timing                                   Sampled at the end of the setup phase
+``paddr_i[1:0]`` and writes to RO registers        Ignored, no error
+=================================================  ===================================================
