@@ -1,0 +1,813 @@
+// Register block testbench
+
+`include "brc_assert.svh"
+
+module tb_brc_csr;
+  import brc_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int REC_DEPTH = 16;
+  localparam int COUNTERS = 12;
+  localparam int DROP_MAX = 65535;
+
+  // Register offsets
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] BUILD = 12'h004;
+  localparam logic [11:0] CTRL = 12'h008;
+  localparam logic [11:0] STATUS = 12'h00C;
+  localparam logic [11:0] IRQ_STATUS = 12'h010;
+  localparam logic [11:0] IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] TIME = 12'h018;
+  localparam logic [11:0] REC_STATUS = 12'h020;
+  localparam logic [11:0] REC_DATA0 = 12'h024;
+  localparam logic [11:0] REC_DATA1 = 12'h028;
+  localparam logic [11:0] REC_DATA2 = 12'h02C;
+  localparam logic [11:0] REC_POP = 12'h030;
+  localparam logic [11:0] PROF_SHADOW = 12'h100;
+  localparam logic [11:0] PROF_ACTIVE = 12'h180;
+  localparam logic [11:0] PROF_STRIDE = 12'h020;
+  localparam logic [11:0] COUNTER0 = 12'h200;
+
+  // Profile register indices
+  localparam int PREG_CODE = 0;
+  localparam int PREG_SOFT = 1;
+  localparam int PREG_DEADLINE = 2;
+  localparam int PREG_GUARD = 3;
+  localparam int PREG_BUDGET = 4;
+  localparam int PREG_FLAGS = 5;
+  localparam int PREGS = 6;
+
+  // Expected reset values
+  localparam logic [31:0] ID_VALUE = 32'h4252_0100;
+  localparam logic [31:0] BUILD_VALUE = 32'h0003_0408;
+  localparam logic [31:0] PROF_RESET[PREGS] = '{
+      32'h019A_01CA,
+      32'h0000_020A,
+      32'h0000_2EE0,
+      32'h0000_0258,
+      32'h0000_1B58,
+      32'h0000_0000
+  };
+  localparam logic [31:0] PROF_MASK[PREGS] = '{
+      32'h03FF_03FF,
+      32'h0000_0F0F,
+      32'h000F_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_000F
+  };
+  localparam logic [31:0] FLAGS_RESET0 = 32'h0000_0003;
+
+  // Counter indices
+  localparam int CNT_HARD_CLEAN = 0;
+  localparam int CNT_HARD_CORRECTED = 1;
+  localparam int CNT_SOFT_CORRECTED = 2;
+  localparam int CNT_UNC_LENGTH = 3;
+  localparam int CNT_COMBINED = 10;
+
+  logic                              clk;
+  logic                              rst_n;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic           [  APB_ADDR_W-1:0] paddr;
+  logic           [  APB_DATA_W-1:0] pwdata;
+  logic           [APB_DATA_W/8-1:0] pstrb;
+  logic           [             2:0] pprot;
+  logic           [  APB_DATA_W-1:0] prdata;
+  logic                              pready;
+  logic                              pslverr;
+  brc_profile_t   [    PROFILES-1:0] profiles;
+  logic                              dec_boundary;
+  logic                              enc_boundary;
+  logic                              record_valid;
+  brc_record_t                       record;
+  brc_final_evt_t                    final_evt;
+  logic                              irq;
+
+  int unsigned                       errors;
+  int unsigned                       checks;
+  int unsigned                       cycle;
+  int unsigned                       seed;
+  logic           [            31:0] value;
+  logic                              err;
+
+  brc_csr #(
+      .P         (8),
+      .OBUF_SLOTS(64),
+      .SOFT_EN   (1'b1),
+      .COMBINE_EN(1'b1)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .profiles_o    (profiles),
+      .dec_boundary_i(dec_boundary),
+      .enc_boundary_i(enc_boundary),
+      .record_valid_i(record_valid),
+      .record_i      (record),
+      .final_evt_i   (final_evt),
+      .irq_o         (irq)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Outputs stay quiet in reset
+  always @(negedge clk) begin
+    if (!rst_n && (pready || irq)) begin
+      $display("ERROR pready or irq high in reset");
+      errors++;
+    end
+  end
+
+  // Compare and count
+  task automatic check(input string what, input logic [31:0] got, input logic [31:0] want);
+    checks++;
+    if (got !== want) begin
+      $display("ERROR %s: got 0x%08h, want 0x%08h", what, got, want);
+      errors++;
+    end
+  endtask
+
+  // Start a transfer with its setup phase
+  task automatic apb_setup(input logic [11:0] addr, input logic write, input logic [31:0] data,
+                           input logic [3:0] strb);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= strb;
+    pprot   <= 3'($urandom_range(0, 7));
+  endtask
+
+  // Run the access phase and collect the response
+  task automatic apb_access(output logic [31:0] data, output logic error);
+    @(negedge clk);
+    penable <= 1'b1;
+    #1;
+    if (!pready) begin
+      $display("ERROR wait state at 0x%03h", paddr);
+      errors++;
+    end
+    data  = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_write_strb(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb, output logic error);
+    logic [31:0] unused_data;
+    @(negedge clk);
+    apb_setup(addr, 1'b1, data, strb);
+    apb_access(unused_data, error);
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    logic error;
+    apb_write_strb(addr, data, 4'hF, error);
+    if (error) begin
+      $display("ERROR pslverr on write to 0x%03h", addr);
+      errors++;
+    end
+  endtask
+
+  task automatic apb_read_err(input logic [11:0] addr, output logic [31:0] data,
+                              output logic error);
+    @(negedge clk);
+    apb_setup(addr, 1'b0, $urandom, 4'h0);
+    apb_access(data, error);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    logic error;
+    apb_read_err(addr, data, error);
+    if (error) begin
+      $display("ERROR pslverr on read of 0x%03h", addr);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check($sformatf("read 0x%03h", addr), data, want);
+  endtask
+
+  function automatic logic [11:0] prof_addr(input logic [11:0] base, input int p, input int r);
+    return base + 12'(p) * PROF_STRIDE + 12'(4 * r);
+  endfunction
+
+  // One final event, one cycle
+  task automatic send_final(input brc_outcome_e outcome, input brc_reason_e reason,
+                            input logic soft_dec, input logic combined);
+    @(negedge clk);
+    final_evt.valid         <= 1'b1;
+    final_evt.outcome       <= outcome;
+    final_evt.reason        <= reason;
+    final_evt.path.soft_dec <= soft_dec;
+    final_evt.path.combined <= combined;
+    @(negedge clk);
+    final_evt <= '0;
+  endtask
+
+  // Record with every field distinct
+  function automatic brc_record_t make_record(input int unsigned index);
+    brc_record_t rec;
+    rec.stream        = 5'(index * 7 + 3);
+    rec.tag           = 16'(16'hA000 + index * 97);
+    rec.outcome       = (index % 2 == 0) ? OUTCOME_UNCORRECTABLE : OUTCOME_CORRECTED;
+    rec.reason        = brc_reason_e'(3'(index % 8));
+    rec.path.soft_dec = index[0];
+    rec.path.combined = index[1];
+    rec.err_count     = 7'(index * 5 + 1);
+    rec.erasures      = 10'(index * 33 + 2);
+    rec.tv_index      = 10'(1023 - index * 11);
+    rec.retain_slot   = 2'(index);
+    rec.retained      = index[2];
+    rec.latency       = 16'(16'hF00D + index * 1234);
+    return rec;
+  endfunction
+
+  // Record words as laid out field by field in the specification
+  function automatic logic [95:0] record_words(input brc_record_t rec);
+    logic [95:0] words;
+    words = '0;
+    words[4:0] = rec.stream;
+    words[20:5] = rec.tag;
+    words[22:21] = rec.outcome;
+    words[25:23] = rec.reason;
+    words[26] = rec.path.soft_dec;
+    words[27] = rec.path.combined;
+    words[34:28] = rec.err_count;
+    words[44:35] = rec.erasures;
+    words[54:45] = rec.tv_index;
+    words[56:55] = rec.retain_slot;
+    words[57] = rec.retained;
+    words[73:58] = rec.latency;
+    return words;
+  endfunction
+
+  task automatic push_record(input brc_record_t rec);
+    @(negedge clk);
+    record_valid <= 1'b1;
+    record       <= rec;
+    @(negedge clk);
+    record_valid <= 1'b0;
+  endtask
+
+  task automatic expect_head(input brc_record_t rec);
+    logic [95:0] words;
+    words = record_words(rec);
+    expect_reg(REC_DATA0, words[31:0]);
+    expect_reg(REC_DATA1, words[63:32]);
+    expect_reg(REC_DATA2, words[95:64]);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Reset values of every register
+  task automatic check_reset_values();
+    logic [31:0] time_a;
+    logic [31:0] time_b;
+    expect_reg(ID, ID_VALUE);
+    expect_reg(BUILD, BUILD_VALUE);
+    expect_reg(CTRL, 32'h0);
+    expect_reg(STATUS, 32'h0);
+    expect_reg(IRQ_STATUS, 32'h0);
+    expect_reg(REC_STATUS, 32'h0);
+    expect_reg(REC_DATA0, 32'h0);
+    expect_reg(REC_DATA1, 32'h0);
+    expect_reg(REC_DATA2, 32'h0);
+    expect_reg(REC_POP, 32'h0);
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int r = 0; r < PREGS; r++) begin
+        logic [31:0] want;
+        want = (r == PREG_FLAGS && p == 0) ? FLAGS_RESET0 : PROF_RESET[r];
+        expect_reg(prof_addr(PROF_SHADOW, p, r), want);
+        expect_reg(prof_addr(PROF_ACTIVE, p, r), want);
+      end
+    end
+    for (int i = 0; i < COUNTERS; i++) begin
+      expect_reg(COUNTER0 + 12'(4 * i), 32'h0);
+    end
+
+    // Back-to-back reads are three cycles apart
+    apb_read(TIME, time_a);
+    apb_read(TIME, time_b);
+    check("TIME advance", time_b - time_a, 32'd3);
+    check("TIME width", time_b & 32'hFF00_0000, 32'h0);
+
+    check("profile 0 out", 32'(profiles[0] == PROFILE_RESET0), 32'h1);
+    for (int p = 1; p < PROFILES; p++) begin
+      check($sformatf("profile %0d out", p), 32'(profiles[p] == PROFILE_RESET_OFF), 32'h1);
+    end
+  endtask
+
+  // Access in the first cycle after reset
+  task automatic first_cycle_write();
+    logic [31:0] data;
+    logic        error;
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    apb_setup(IRQ_ENABLE, 1'b1, 32'h0000_00A5, 4'hF);
+    apb_access(data, error);
+    check("first-cycle write error", 32'(error), 32'h0);
+    expect_reg(IRQ_ENABLE, 32'h0000_00A5);
+    apb_write(IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    logic error;
+    logic [11:0] unmapped[] = '{
+        12'h01C,
+        12'h034,
+        12'h03C,
+        12'h0FC,
+        12'h118,
+        12'h11C,
+        12'h178,
+        12'h198,
+        12'h1FC,
+        12'h230,
+        12'h2FC,
+        12'h400,
+        12'h800,
+        12'hFFC
+    };
+
+    $display("test: access types");
+
+    // Shadow fields keep only their bits
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int r = 0; r < PREGS; r++) begin
+        apb_write(prof_addr(PROF_SHADOW, p, r), 32'hFFFF_FFFF);
+        expect_reg(prof_addr(PROF_SHADOW, p, r), PROF_MASK[r]);
+        apb_write(prof_addr(PROF_SHADOW, p, r), 32'h0);
+        expect_reg(prof_addr(PROF_SHADOW, p, r), 32'h0);
+      end
+    end
+    apb_write(IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_reg(IRQ_ENABLE, 32'h0000_00FF);
+    apb_write(IRQ_ENABLE, 32'h0);
+
+    // Writes to read-only registers are ignored without error
+    apb_write(ID, 32'h0);
+    apb_write(BUILD, 32'h0);
+    apb_write(STATUS, 32'hFFFF_FFFF);
+    apb_write(REC_STATUS, 32'hFFFF_FFFF);
+    apb_write(REC_DATA0, 32'hFFFF_FFFF);
+    apb_write(prof_addr(PROF_ACTIVE, 0, PREG_CODE), 32'h0);
+    apb_write(prof_addr(PROF_ACTIVE, 0, PREG_FLAGS), 32'h0);
+    expect_reg(ID, ID_VALUE);
+    expect_reg(BUILD, BUILD_VALUE);
+    expect_reg(STATUS, 32'h0);
+    expect_reg(REC_STATUS, 32'h0);
+    expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_CODE), PROF_RESET[PREG_CODE]);
+    expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_FLAGS), FLAGS_RESET0);
+
+    // Unmapped addresses fail, read 0 and change nothing
+    $display("test: %0d unmapped addresses", unmapped.size());
+    foreach (unmapped[i]) begin
+      apb_read_err(unmapped[i], data, error);
+      check($sformatf("pslverr read 0x%03h", unmapped[i]), 32'(error), 32'h1);
+      check($sformatf("data read 0x%03h", unmapped[i]), data, 32'h0);
+      apb_write_strb(unmapped[i], 32'hFFFF_FFFF, 4'hF, error);
+      check($sformatf("pslverr write 0x%03h", unmapped[i]), 32'(error), 32'h1);
+    end
+    expect_reg(prof_addr(PROF_SHADOW, 0, PREG_CODE), 32'h0);
+    expect_reg(IRQ_ENABLE, 32'h0);
+
+    // Byte strobes are ignored, all-zero strobes write nothing
+    apb_write_strb(IRQ_ENABLE, 32'h0000_0081, 4'b0010, error);
+    expect_reg(IRQ_ENABLE, 32'h0000_0081);
+    apb_write_strb(IRQ_ENABLE, 32'h0000_0000, 4'b0000, error);
+    check("zero strobe error", 32'(error), 32'h0);
+    expect_reg(IRQ_ENABLE, 32'h0000_0081);
+    apb_write(IRQ_ENABLE, 32'h0);
+
+    // Low address bits are ignored
+    expect_reg(ID + 12'h3, ID_VALUE);
+  endtask
+
+  task automatic write_profile(input int p, input logic [9:0] n, input logic [9:0] k,
+                               input logic [3:0] eta, input logic [3:0] flags);
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_CODE), {6'h0, k, 6'h0, n});
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_SOFT), {20'h0, 4'h3, 4'h0, eta});
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_DEADLINE), 32'h0009_0000 + 32'(p));
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_GUARD), 32'h0000_0100 + 32'(p));
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_BUDGET), 32'h0000_2000 + 32'(p));
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_FLAGS), {28'h0, flags});
+  endtask
+
+  task automatic expect_active_matches_shadow(input int p, input logic [3:0] flags_want);
+    logic [31:0] data;
+    for (int r = 0; r < PREGS; r++) begin
+      apb_read(prof_addr(PROF_SHADOW, p, r), data);
+      if (r == PREG_FLAGS) data = {28'h0, flags_want};
+      expect_reg(prof_addr(PROF_ACTIVE, p, r), data);
+    end
+  endtask
+
+  task automatic test_apply();
+    logic [31:0] data;
+    $display("test: APPLY at a boundary and while words are open");
+
+    // Restore reset shadows for profiles 2 and 3
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int r = 0; r < PREGS; r++) begin
+        apb_write(prof_addr(PROF_SHADOW, p, r),
+                  (r == PREG_FLAGS && p == 0) ? FLAGS_RESET0 : PROF_RESET[r]);
+      end
+    end
+    write_profile(1, 10'd255, 10'd223, 4'd5, 4'b1011);
+    apb_write(CTRL, 32'h1);
+    expect_reg(CTRL, 32'h1);
+    expect_reg(STATUS, 32'h1);
+
+    // Both inputs must be between words
+    repeat (20) @(negedge clk);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_CODE), PROF_RESET[PREG_CODE]);
+    dec_boundary <= 1'b1;
+    repeat (5) @(negedge clk);
+    expect_reg(CTRL, 32'h1);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b1;
+    repeat (5) @(negedge clk);
+    expect_reg(CTRL, 32'h1);
+    expect_reg(IRQ_STATUS, 32'h0);
+    dec_boundary <= 1'b1;
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_reg(CTRL, 32'h0);
+    expect_reg(STATUS, 32'h0);
+    expect_active_matches_shadow(1, 4'b1011);
+    check("profile 1 out n", 32'(profiles[1].n), 32'd255);
+    check("profile 1 out k", 32'(profiles[1].k), 32'd223);
+    check("profile 1 out out_parity", 32'(profiles[1].out_parity), 32'h1);
+    expect_reg(IRQ_STATUS, 32'h80);
+    apb_write(IRQ_STATUS, 32'h80);
+    expect_reg(IRQ_STATUS, 32'h0);
+
+    // Illegal enabled profile is applied disabled and flagged
+    write_profile(2, 10'd600, 10'd560, 4'd4, 4'b0011);
+    write_profile(3, 10'd100, 10'd30, 4'd4, 4'b0000);
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    expect_reg(STATUS, 32'h2);
+    expect_active_matches_shadow(2, 4'b0010);
+    expect_active_matches_shadow(3, 4'b0000);
+
+    // A later legal APPLY clears the refusal
+    write_profile(2, 10'd204, 10'd188, 4'd6, 4'b0111);
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    expect_reg(STATUS, 32'h0);
+    expect_active_matches_shadow(2, 4'b0111);
+
+    // Shadow write and APPLY in the same cycle copy the old shadow
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    apb_setup(prof_addr(PROF_SHADOW, 2, PREG_BUDGET), 1'b1, 32'h0000_1234, 4'hF);
+    @(negedge clk);
+    penable      <= 1'b1;
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_reg(prof_addr(PROF_SHADOW, 2, PREG_BUDGET), 32'h0000_1234);
+    expect_reg(prof_addr(PROF_ACTIVE, 2, PREG_BUDGET), 32'h0000_2002);
+    expect_reg(CTRL, 32'h0);
+
+    // APPLY written in the cycle a pending one fires stays pending
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    apb_setup(CTRL, 1'b1, 32'h1, 4'hF);
+    @(negedge clk);
+    penable      <= 1'b1;
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_reg(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    expect_reg(CTRL, 32'h0);
+    expect_reg(prof_addr(PROF_ACTIVE, 2, PREG_BUDGET), 32'h0000_1234);
+
+    // Writing 0 does not request
+    apb_write(CTRL, 32'h0);
+    expect_reg(CTRL, 32'h0);
+    apb_write(IRQ_STATUS, 32'hFF);
+    apb_read(IRQ_STATUS, data);
+    check("IRQ after APPLY test", data, 32'h0);
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] want[COUNTERS];
+    $display("test: counters");
+    foreach (want[i]) want[i] = 0;
+
+    // One event of each kind
+    send_final(OUTCOME_CLEAN, REASON_NONE, 1'b0, 1'b0);
+    want[CNT_HARD_CLEAN]++;
+    send_final(OUTCOME_CORRECTED, REASON_NONE, 1'b0, 1'b0);
+    want[CNT_HARD_CORRECTED]++;
+    send_final(OUTCOME_CORRECTED, REASON_NONE, 1'b1, 1'b1);
+    want[CNT_SOFT_CORRECTED]++;
+    want[CNT_COMBINED]++;
+    for (int r = 1; r < 8; r++) begin
+      send_final(OUTCOME_UNCORRECTABLE, brc_reason_e'(r), r >= 5, 1'b0);
+      want[CNT_UNC_LENGTH+r-1]++;
+    end
+    send_final(OUTCOME_UNCORRECTABLE, REASON_EXPIRED, 1'b1, 1'b1);
+    want[CNT_UNC_LENGTH+6]++;
+    want[CNT_COMBINED]++;
+    for (int i = 0; i < COUNTERS; i++) begin
+      expect_reg(COUNTER0 + 12'(4 * i), want[i]);
+    end
+
+    // IRQ sources from the events: length, integrity, uncorrectable, expired
+    expect_reg(IRQ_STATUS, 32'h0000_006C);
+    apb_write(IRQ_STATUS, 32'hFF);
+
+    // Any write clears one counter
+    apb_write(COUNTER0 + 12'(4 * CNT_COMBINED), 32'h1234_5678);
+    expect_reg(COUNTER0 + 12'(4 * CNT_COMBINED), 32'h0);
+    expect_reg(COUNTER0 + 12'(4 * CNT_HARD_CLEAN), 32'h1);
+
+    // Increment and clear in one cycle leave one
+    @(negedge clk);
+    apb_setup(COUNTER0 + 12'(4 * CNT_HARD_CLEAN), 1'b1, 32'h0, 4'hF);
+    @(negedge clk);
+    penable                 <= 1'b1;
+    final_evt.valid         <= 1'b1;
+    final_evt.outcome       <= OUTCOME_CLEAN;
+    final_evt.reason        <= REASON_NONE;
+    final_evt.path.soft_dec <= 1'b0;
+    final_evt.path.combined <= 1'b0;
+    @(negedge clk);
+    psel      <= 1'b0;
+    penable   <= 1'b0;
+    final_evt <= '0;
+    expect_reg(COUNTER0 + 12'(4 * CNT_HARD_CLEAN), 32'h1);
+
+    // Saturation near the top
+    @(negedge clk);
+    force u_dut.count_q[CNT_HARD_CORRECTED] = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release u_dut.count_q[CNT_HARD_CORRECTED];
+    for (int i = 0; i < 5; i++) begin
+      send_final(OUTCOME_CORRECTED, REASON_NONE, 1'b0, 1'b0);
+    end
+    expect_reg(COUNTER0 + 12'(4 * CNT_HARD_CORRECTED), 32'hFFFF_FFFF);
+    apb_write(COUNTER0 + 12'(4 * CNT_HARD_CORRECTED), 32'h0);
+    expect_reg(COUNTER0 + 12'(4 * CNT_HARD_CORRECTED), 32'h0);
+    apb_write(IRQ_STATUS, 32'hFF);
+  endtask
+
+  task automatic test_records();
+    brc_record_t recs[$];
+    logic [31:0] data;
+    $display("test: record FIFO");
+
+    // Fill and read back in order
+    for (int i = 0; i < REC_DEPTH; i++) begin
+      recs.push_back(make_record(i));
+      push_record(recs[i]);
+    end
+    expect_reg(REC_STATUS, 32'd16);
+    expect_reg(IRQ_STATUS, 32'h1);
+    expect_head(recs[0]);
+
+    // Push into a full FIFO drops and counts
+    push_record(make_record(99));
+    expect_reg(REC_STATUS, 32'h0001_0010);
+    expect_reg(IRQ_STATUS, 32'h3);
+
+    // Push and pop together on a full FIFO: the push is dropped
+    @(negedge clk);
+    apb_setup(REC_POP, 1'b1, 32'h0, 4'hF);
+    @(negedge clk);
+    penable      <= 1'b1;
+    record_valid <= 1'b1;
+    record       <= make_record(98);
+    @(negedge clk);
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    record_valid <= 1'b0;
+    void'(recs.pop_front());
+    expect_reg(REC_STATUS, 32'h0002_000F);
+    expect_head(recs[0]);
+
+    // Drain, checking every head
+    while (recs.size() > 0) begin
+      expect_head(recs[0]);
+      apb_write(REC_POP, 32'h0);
+      void'(recs.pop_front());
+    end
+    expect_reg(REC_STATUS, 32'h0002_0000);
+    expect_reg(REC_DATA0, 32'h0);
+    expect_reg(REC_DATA1, 32'h0);
+    expect_reg(REC_DATA2, 32'h0);
+
+    // Pop of an empty FIFO does nothing; push and pop together on empty land the push
+    apb_write(REC_POP, 32'h0);
+    expect_reg(REC_STATUS, 32'h0002_0000);
+    @(negedge clk);
+    apb_setup(REC_POP, 1'b1, 32'h0, 4'hF);
+    @(negedge clk);
+    penable      <= 1'b1;
+    record_valid <= 1'b1;
+    record       <= make_record(42);
+    @(negedge clk);
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    record_valid <= 1'b0;
+    expect_reg(REC_STATUS, 32'h0002_0001);
+    expect_head(make_record(42));
+
+    // A pop with zero strobes is no write
+    apb_write_strb(REC_POP, 32'h0, 4'h0, data[0]);
+    expect_reg(REC_STATUS, 32'h0002_0001);
+    apb_write(REC_POP, 32'h1);
+    expect_reg(REC_STATUS, 32'h0002_0000);
+
+    // Drop count saturates
+    $display("test: drop counter saturation");
+    for (int i = 0; i < REC_DEPTH; i++) push_record(make_record(i));
+    @(negedge clk);
+    record_valid <= 1'b1;
+    record       <= make_record(7);
+    repeat (DROP_MAX + 10) @(negedge clk);
+    record_valid <= 1'b0;
+    expect_reg(REC_STATUS, 32'hFFFF_0010);
+    apb_write(IRQ_STATUS, 32'hFF);
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    $display("test: interrupts");
+
+    // REC_AVAIL is a level and W1C leaves it
+    apb_write(IRQ_ENABLE, 32'h1);
+    @(negedge clk);
+    check("irq with records", 32'(irq), 32'h1);
+    apb_write(IRQ_STATUS, 32'h1);
+    expect_reg(IRQ_STATUS, 32'h1);
+    for (int i = 0; i < REC_DEPTH; i++) apb_write(REC_POP, 32'h0);
+    expect_reg(IRQ_STATUS, 32'h0);
+    @(negedge clk);
+    check("irq without records", 32'(irq), 32'h0);
+
+    // Latched source drives irq only when enabled
+    send_final(OUTCOME_UNCORRECTABLE, REASON_EXPIRED, 1'b1, 1'b0);
+    expect_reg(IRQ_STATUS, 32'h60);
+    check("irq masked", 32'(irq), 32'h0);
+    apb_write(IRQ_ENABLE, 32'h40);
+    @(negedge clk);
+    check("irq enabled", 32'(irq), 32'h1);
+    apb_write(IRQ_STATUS, 32'h40);
+    @(negedge clk);
+    check("irq after W1C", 32'(irq), 32'h0);
+    expect_reg(IRQ_STATUS, 32'h20);
+
+    // Set and W1C of one bit in one cycle: set wins
+    @(negedge clk);
+    apb_setup(IRQ_STATUS, 1'b1, 32'h0000_0024, 4'hF);
+    @(negedge clk);
+    penable                 <= 1'b1;
+    final_evt.valid         <= 1'b1;
+    final_evt.outcome       <= OUTCOME_UNCORRECTABLE;
+    final_evt.reason        <= REASON_LENGTH;
+    final_evt.path.soft_dec <= 1'b0;
+    final_evt.path.combined <= 1'b0;
+    @(negedge clk);
+    psel      <= 1'b0;
+    penable   <= 1'b0;
+    final_evt <= '0;
+    expect_reg(IRQ_STATUS, 32'h24);
+    apb_write(IRQ_STATUS, 32'hFF);
+    expect_reg(IRQ_STATUS, 32'h0);
+    apb_write(IRQ_ENABLE, 32'h0);
+    apb_read(IRQ_ENABLE, data);
+    check("IRQ_ENABLE cleared", data, 32'h0);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    $display("test: reset in the middle of traffic");
+    for (int i = 0; i < 5; i++) push_record(make_record(i));
+    send_final(OUTCOME_CLEAN, REASON_NONE, 1'b0, 1'b0);
+    apb_write(IRQ_ENABLE, 32'hFF);
+    write_profile(1, 10'd300, 10'd260, 4'd8, 4'b0001);
+    apb_write(CTRL, 32'h1);
+
+    // Reset while a record is being pushed and an access is open
+    @(negedge clk);
+    apb_setup(IRQ_ENABLE, 1'b1, 32'h0, 4'hF);
+    record_valid <= 1'b1;
+    record       <= make_record(3);
+    @(negedge clk);
+    rst_n        <= 1'b0;
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    record_valid <= 1'b0;
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+    check_reset_values();
+    expect_reg(IRQ_ENABLE, 32'h0);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors       = 0;
+    checks       = 0;
+    cycle        = 0;
+    rst_n        = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
+    dec_boundary = 1'b0;
+    enc_boundary = 1'b0;
+    record_valid = 1'b0;
+    record       = '0;
+    final_evt    = '0;
+
+    $display("test: reset values");
+    do_reset();
+    check_reset_values();
+    $display("test: write in the first cycle after reset");
+    first_cycle_write();
+    check_reset_values();
+    test_access_types();
+    test_apply();
+    test_counters();
+    test_records();
+    test_irq();
+    test_reset_mid_traffic();
+    $display("test: write in the first cycle after the second reset");
+    first_cycle_write();
+
+    if (errors == 0) begin
+      $display("PASS %0d checks", checks);
+    end else begin
+      $display("FAIL %0d errors in %0d checks", errors, checks);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule : tb_brc_csr

@@ -1,0 +1,494 @@
+// Register block
+
+`include "brc_assert.svh"
+
+module brc_csr
+  import brc_pkg::*;
+#(
+    parameter int P          = 8,
+    parameter int OBUF_SLOTS = 64,
+    parameter bit SOFT_EN    = 1'b1,
+    parameter bit COMBINE_EN = 1'b1
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic           [  APB_ADDR_W-1:0] paddr_i,
+    input  logic           [  APB_DATA_W-1:0] pwdata_i,
+    input  logic           [APB_DATA_W/8-1:0] pstrb_i,
+    input  logic           [             2:0] pprot_i,
+    output logic           [  APB_DATA_W-1:0] prdata_o,
+    output logic                              pready_o,
+    output logic                              pslverr_o,
+    output brc_profile_t   [    PROFILES-1:0] profiles_o,
+    input  logic                              dec_boundary_i,
+    input  logic                              enc_boundary_i,
+    input  logic                              record_valid_i,
+    input  brc_record_t                       record_i,
+    input  brc_final_evt_t                    final_evt_i,
+    output logic                              irq_o
+);
+
+  localparam int WORD_ADDR_W = APB_ADDR_W - 2;
+  localparam int REC_DEPTH = 16;
+  localparam int REC_COUNT_W = $clog2(REC_DEPTH + 1);
+  localparam int DROP_W = 16;
+  localparam int REC_WORDS = 3;
+  localparam int REC_PAD_W = REC_WORDS * APB_DATA_W;
+  localparam int COUNTERS = 12;
+  localparam int COUNT_W = 32;
+  localparam int COUNTER_IDX_W = $clog2(COUNTERS);
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4252_0100;
+
+  // Word addresses
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(12'h000 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_BUILD = WORD_ADDR_W'(12'h004 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CTRL = WORD_ADDR_W'(12'h008 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STATUS = WORD_ADDR_W'(12'h00C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IRQ_STATUS = WORD_ADDR_W'(12'h010 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IRQ_ENABLE = WORD_ADDR_W'(12'h014 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_TIME = WORD_ADDR_W'(12'h018 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_REC_STATUS = WORD_ADDR_W'(12'h020 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_REC_DATA0 = WORD_ADDR_W'(12'h024 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_REC_DATA1 = WORD_ADDR_W'(12'h028 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_REC_DATA2 = WORD_ADDR_W'(12'h02C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_REC_POP = WORD_ADDR_W'(12'h030 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_COUNTER0 = WORD_ADDR_W'(12'h200 >> 2);
+
+  // Profile block decode: 0x100 shadow, 0x180 active
+  localparam logic [3:0] PROF_BLOCK_TOP = 4'b0001;
+  localparam int PROF_REG_W = 3;
+  localparam logic [PROF_REG_W-1:0] PREG_CODE = 3'd0;
+  localparam logic [PROF_REG_W-1:0] PREG_SOFT = 3'd1;
+  localparam logic [PROF_REG_W-1:0] PREG_DEADLINE = 3'd2;
+  localparam logic [PROF_REG_W-1:0] PREG_GUARD = 3'd3;
+  localparam logic [PROF_REG_W-1:0] PREG_BUDGET = 3'd4;
+  localparam logic [PROF_REG_W-1:0] PREG_FLAGS = 3'd5;
+
+  // Counter indices
+  localparam int CNT_HARD_CLEAN = 0;
+  localparam int CNT_HARD_CORRECTED = 1;
+  localparam int CNT_SOFT_CORRECTED = 2;
+  localparam int CNT_UNC_BASE = 2;
+  localparam int CNT_COMBINED = 10;
+  localparam int CNT_COMBINE_MISMATCH = 11;
+
+  // Field positions
+  localparam int CODE_K_LSB = 16;
+  localparam int SOFT_THRESH_LSB = 8;
+  localparam int FLAG_ENABLE = 0;
+  localparam int FLAG_SOFT_EN = 1;
+  localparam int FLAG_RETAIN = 2;
+  localparam int FLAG_OUT_PARITY = 3;
+  localparam int BUILD_SLOTS_LSB = 4;
+  localparam int BUILD_SOFT_EN = 16;
+  localparam int BUILD_COMBINE_EN = 17;
+  localparam int REC_DROP_LSB = 16;
+  localparam int STATUS_PENDING = 0;
+  localparam int STATUS_REFUSED = 1;
+
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE =
+      APB_DATA_W'(P[3:0])
+      | (APB_DATA_W'(OBUF_SLOTS[6:0]) << BUILD_SLOTS_LSB)
+      | (APB_DATA_W'(SOFT_EN) << BUILD_SOFT_EN)
+      | (APB_DATA_W'(COMBINE_EN) << BUILD_COMBINE_EN);
+
+  // Clear the bits the build cannot use
+  function automatic brc_profile_t build_mask(input brc_profile_t profile);
+    brc_profile_t masked;
+    masked = profile;
+    if (!SOFT_EN) masked.soft_en = 1'b0;
+    if (!COMBINE_EN) masked.retain = 1'b0;
+    return masked;
+  endfunction
+
+  // Read one profile register
+  function automatic logic [APB_DATA_W-1:0] profile_read(input brc_profile_t profile,
+                                                         input logic [PROF_REG_W-1:0] sel);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    case (sel)
+      PREG_CODE: begin
+        value[N_W-1:0] = profile.n;
+        value[CODE_K_LSB+:N_W] = profile.k;
+      end
+      PREG_SOFT: begin
+        value[ETA_W-1:0] = profile.eta;
+        value[SOFT_THRESH_LSB+:LLR_MAG_W] = profile.erase_thresh;
+      end
+      PREG_DEADLINE: value[DEADLINE_W-1:0] = profile.deadline;
+      PREG_GUARD: value[GUARD_W-1:0] = profile.expire_guard;
+      PREG_BUDGET: value[BUDGET_W-1:0] = profile.soft_budget;
+      PREG_FLAGS: begin
+        value[FLAG_ENABLE] = profile.enable;
+        value[FLAG_SOFT_EN] = profile.soft_en;
+        value[FLAG_RETAIN] = profile.retain;
+        value[FLAG_OUT_PARITY] = profile.out_parity;
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // Write one profile register
+  function automatic brc_profile_t profile_write(input brc_profile_t profile,
+                                                 input logic [PROF_REG_W-1:0] sel,
+                                                 input logic [APB_DATA_W-1:0] data);
+    brc_profile_t updated;
+    updated = profile;
+    case (sel)
+      PREG_CODE: begin
+        updated.n = data[N_W-1:0];
+        updated.k = data[CODE_K_LSB+:N_W];
+      end
+      PREG_SOFT: begin
+        updated.eta = data[ETA_W-1:0];
+        updated.erase_thresh = data[SOFT_THRESH_LSB+:LLR_MAG_W];
+      end
+      PREG_DEADLINE: updated.deadline = data[DEADLINE_W-1:0];
+      PREG_GUARD: updated.expire_guard = data[GUARD_W-1:0];
+      PREG_BUDGET: updated.soft_budget = data[BUDGET_W-1:0];
+      PREG_FLAGS: begin
+        updated.enable = data[FLAG_ENABLE];
+        updated.soft_en = data[FLAG_SOFT_EN];
+        updated.retain = data[FLAG_RETAIN];
+        updated.out_parity = data[FLAG_OUT_PARITY];
+      end
+      default: updated = profile;
+    endcase
+    return updated;
+  endfunction
+
+  // APB phases
+  logic                             ready_q;
+  logic                             setup;
+  logic                             access;
+  logic                             wr_en;
+  logic         [  WORD_ADDR_W-1:0] word_addr;
+  logic                             addr_is_prof;
+  logic                             addr_is_active;
+  logic         [       PROF_W-1:0] addr_prof;
+  logic         [   PROF_REG_W-1:0] addr_preg;
+  logic                             addr_is_counter;
+  logic         [COUNTER_IDX_W-1:0] addr_counter;
+  logic                             mapped;
+  logic         [   APB_DATA_W-1:0] rdata;
+  logic         [   APB_DATA_W-1:0] prdata_q;
+  logic                             pslverr_q;
+
+  // Profiles
+  brc_profile_t [     PROFILES-1:0] shadow_q;
+  brc_profile_t [     PROFILES-1:0] shadow_d;
+  brc_profile_t [     PROFILES-1:0] active_q;
+  brc_profile_t [     PROFILES-1:0] active_d;
+  logic         [     PROFILES-1:0] refused;
+  logic                             apply_pending_q;
+  logic                             apply_fire;
+  logic                             apply_write;
+  logic                             refused_q;
+
+  // Interrupts and time
+  logic         [        IRQ_W-1:0] irq_status_q;
+  logic         [        IRQ_W-1:0] irq_status_d;
+  logic         [        IRQ_W-1:0] irq_set;
+  logic         [        IRQ_W-1:0] irq_view;
+  logic         [        IRQ_W-1:0] irq_enable_q;
+  logic                             irq_q;
+  logic         [       TIME_W-1:0] time_q;
+
+  // Records
+  logic                             rec_push;
+  logic                             rec_pop;
+  logic                             rec_full;
+  logic                             rec_empty;
+  logic                             rec_drop;
+  brc_record_t                      rec_head;
+  logic         [    REC_PAD_W-1:0] rec_words;
+  logic         [  REC_COUNT_W-1:0] rec_count;
+  logic         [       DROP_W-1:0] drop_count_q;
+
+  // Counters
+  logic         [     COUNTERS-1:0] count_inc;
+  logic         [     COUNTERS-1:0] count_clear;
+  logic         [      COUNT_W-1:0] count_q         [COUNTERS];
+
+  // Decode the address
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i && ready_q;
+  assign word_addr = paddr_i[APB_ADDR_W-1:2];
+  assign addr_is_prof = (paddr_i[APB_ADDR_W-1:APB_ADDR_W-4] == PROF_BLOCK_TOP) &&
+      (paddr_i[4:2] <= PREG_FLAGS);
+  assign addr_is_active = paddr_i[7];
+  assign addr_prof = paddr_i[6:5];
+  assign addr_preg = paddr_i[4:2];
+  assign addr_is_counter = (word_addr >= ADDR_COUNTER0) &&
+      (word_addr < ADDR_COUNTER0 + WORD_ADDR_W'(COUNTERS));
+  assign addr_counter = paddr_i[2+:COUNTER_IDX_W];
+
+  always_comb begin
+    mapped = addr_is_prof || addr_is_counter;
+    case (word_addr)
+      ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_TIME,
+          ADDR_REC_STATUS, ADDR_REC_DATA0, ADDR_REC_DATA1, ADDR_REC_DATA2, ADDR_REC_POP:
+      mapped = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // Write strobes of all zero do nothing
+  assign wr_en = access && pwrite_i && mapped && (pstrb_i != '0);
+
+  // Select read data
+  always_comb begin
+    rdata = '0;
+    if (addr_is_prof) begin
+      rdata = addr_is_active ? profile_read(active_q[addr_prof], addr_preg) :
+          profile_read(shadow_q[addr_prof], addr_preg);
+    end else if (addr_is_counter) begin
+      rdata = count_q[addr_counter];
+    end else begin
+      case (word_addr)
+        ADDR_ID: rdata = ID_VALUE;
+        ADDR_BUILD: rdata = BUILD_VALUE;
+        ADDR_CTRL: rdata[0] = apply_pending_q;
+        ADDR_STATUS: begin
+          rdata[STATUS_PENDING] = apply_pending_q;
+          rdata[STATUS_REFUSED] = refused_q;
+        end
+        ADDR_IRQ_STATUS: rdata[IRQ_W-1:0] = irq_view;
+        ADDR_IRQ_ENABLE: rdata[IRQ_W-1:0] = irq_enable_q;
+        ADDR_TIME: rdata[TIME_W-1:0] = time_q;
+        ADDR_REC_STATUS: begin
+          rdata[REC_COUNT_W-1:0] = rec_count;
+          rdata[REC_DROP_LSB+:DROP_W] = drop_count_q;
+        end
+        ADDR_REC_DATA0: rdata = rec_words[0*APB_DATA_W+:APB_DATA_W];
+        ADDR_REC_DATA1: rdata = rec_words[1*APB_DATA_W+:APB_DATA_W];
+        ADDR_REC_DATA2: rdata = rec_words[2*APB_DATA_W+:APB_DATA_W];
+        default: rdata = '0;
+      endcase
+    end
+  end
+
+  // Capture the response in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (setup) begin
+        prdata_q  <= pwrite_i ? '0 : rdata;
+        pslverr_q <= !mapped;
+      end
+    end
+  end
+
+  assign prdata_o = prdata_q;
+  assign pready_o = ready_q;
+  assign pslverr_o = pslverr_q;
+
+  // Apply shadows at a word boundary of both inputs
+  assign apply_write = wr_en && (word_addr == ADDR_CTRL) && pwdata_i[0];
+  assign apply_fire = apply_pending_q && dec_boundary_i && enc_boundary_i;
+
+  always_comb begin
+    shadow_d = shadow_q;
+    active_d = active_q;
+    refused  = '0;
+    if (apply_fire) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        active_d[p] = build_mask(shadow_q[p]);
+        if (shadow_q[p].enable && !profile_legal(shadow_q[p])) begin
+          active_d[p].enable = 1'b0;
+          refused[p] = 1'b1;
+        end
+      end
+    end
+    if (wr_en && addr_is_prof && !addr_is_active) begin
+      shadow_d[addr_prof] = profile_write(shadow_q[addr_prof], addr_preg, pwdata_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        shadow_q[p] <= (p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF;
+        active_q[p] <= build_mask((p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF);
+      end
+      apply_pending_q <= 1'b0;
+      refused_q       <= 1'b0;
+    end else begin
+      shadow_q <= shadow_d;
+      active_q <= active_d;
+      apply_pending_q <= (apply_pending_q && !apply_fire) || apply_write;
+      if (apply_fire) begin
+        refused_q <= |refused;
+      end
+    end
+  end
+
+  assign profiles_o = active_q;
+
+  // Record FIFO
+  assign rec_drop = record_valid_i && rec_full;
+  assign rec_push = record_valid_i && !rec_full;
+  assign rec_pop = wr_en && (word_addr == ADDR_REC_POP) && !rec_empty;
+
+  brc_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rec_push),
+      .data_i (record_i),
+      .full_o (rec_full),
+      .pop_i  (rec_pop),
+      .data_o (rec_head),
+      .empty_o(rec_empty),
+      .count_o(rec_count)
+  );
+
+  assign rec_words = rec_empty ? '0 : REC_PAD_W'(rec_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_count_q <= '0;
+    end else if (rec_drop && (drop_count_q != '1)) begin
+      drop_count_q <= drop_count_q + 1'b1;
+    end
+  end
+
+  // Collect interrupt events
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_REC_DROP] = rec_drop;
+    irq_set[IRQ_APPLIED] = apply_fire;
+    if (final_evt_i.valid) begin
+      irq_set[IRQ_LENGTH] = (final_evt_i.reason == REASON_LENGTH);
+      irq_set[IRQ_INTEGRITY] = (final_evt_i.reason == REASON_INTEGRITY);
+      irq_set[IRQ_EXPIRED] = (final_evt_i.reason == REASON_EXPIRED);
+      irq_set[IRQ_UNCORRECTABLE] = (final_evt_i.outcome == OUTCOME_UNCORRECTABLE);
+    end
+  end
+
+  // Set wins over a W1C in the same cycle
+  always_comb begin
+    irq_status_d = irq_status_q;
+    if (wr_en && (word_addr == ADDR_IRQ_STATUS)) begin
+      irq_status_d = irq_status_d & ~pwdata_i[IRQ_W-1:0];
+    end
+    irq_status_d = irq_status_d | irq_set;
+    irq_status_d[IRQ_REC_AVAIL] = 1'b0;
+  end
+
+  always_comb begin
+    irq_view = irq_status_q;
+    irq_view[IRQ_REC_AVAIL] = !rec_empty;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+      time_q       <= '0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      if (wr_en && (word_addr == ADDR_IRQ_ENABLE)) begin
+        irq_enable_q <= pwdata_i[IRQ_W-1:0];
+      end
+      irq_q  <= |(irq_view & irq_enable_q);
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Count final outcomes
+  always_comb begin
+    count_inc = '0;
+    if (final_evt_i.valid) begin
+      case (final_evt_i.outcome)
+        OUTCOME_CLEAN: count_inc[CNT_HARD_CLEAN] = 1'b1;
+        OUTCOME_CORRECTED: begin
+          if (final_evt_i.path.soft_dec) count_inc[CNT_SOFT_CORRECTED] = 1'b1;
+          else count_inc[CNT_HARD_CORRECTED] = 1'b1;
+        end
+        OUTCOME_UNCORRECTABLE: begin
+          if (final_evt_i.reason != REASON_NONE) begin
+            count_inc[CNT_UNC_BASE+int'(final_evt_i.reason)] = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+      count_inc[CNT_COMBINED] = final_evt_i.path.combined;
+    end
+
+    // No mismatch event reaches this block yet
+    count_inc[CNT_COMBINE_MISMATCH] = 1'b0;
+  end
+
+  always_comb begin
+    count_clear = '0;
+    if (wr_en && addr_is_counter) begin
+      count_clear[addr_counter] = 1'b1;
+    end
+  end
+
+  // An event in the clearing cycle counts, so the counter restarts at one
+  for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[i] <= '0;
+      end else if (count_clear[i]) begin
+        count_q[i] <= COUNT_W'(count_inc[i]);
+      end else if (count_inc[i] && (count_q[i] != '1)) begin
+        count_q[i] <= count_q[i] + 1'b1;
+      end
+    end
+  end
+
+  // Inputs with no use
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
+
+  // APB protocol
+  `BRC_ASSERT(a_apb_enable_in_select, penable_i |-> psel_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_apb_setup_to_access, setup |=> psel_i && penable_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_apb_access_stable, setup |=> $stable(paddr_i) && $stable(pwrite_i) && $stable
+                                   (pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_apb_select_known, psel_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_apb_addr_known, psel_i |-> !$isunknown(paddr_i) && !$isunknown(pwrite_i), clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_no_wait_states, psel_i && penable_i |-> pready_o, clk_i, rst_ni)
+
+  // Register invariants
+  `BRC_ASSERT(a_apply_needs_pending, apply_fire |-> apply_pending_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_rec_no_push_full, rec_full |-> !rec_push, clk_i, rst_ni)
+  `BRC_ASSERT(a_rec_count_range, rec_count <= REC_COUNT_W'(REC_DEPTH), clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_unc_has_reason,
+      final_evt_i.valid && (final_evt_i.outcome == OUTCOME_UNCORRECTABLE) |-> final_evt_i.reason != REASON_NONE,
+      clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_final_valid_known, final_evt_i.valid, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_record_valid_known, record_valid_i, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+
+  for (genvar p = 0; p < PROFILES; p++) begin : g_profile_check
+    `BRC_ASSERT(a_active_legal, active_q[p].enable |-> profile_legal(active_q[p]), clk_i, rst_ni)
+  end
+
+  `BRC_COVER(c_apply_fire, apply_fire, clk_i, rst_ni)
+  `BRC_COVER(c_apply_refused, apply_fire && (refused != '0), clk_i, rst_ni)
+  `BRC_COVER(c_rec_drop, rec_drop, clk_i, rst_ni)
+  `BRC_COVER(c_rec_push_pop, rec_push && rec_pop, clk_i, rst_ni)
+  `BRC_COVER(c_irq_set_clear, wr_en && (word_addr == ADDR_IRQ_STATUS) && (irq_set != '0), clk_i,
+             rst_ni)
+
+endmodule : brc_csr
