@@ -13,6 +13,7 @@ rtl/hdd/brc_hdd_bm.sv
 rtl/hdd/brc_hdd_chien.sv
 rtl/hdd/brc_hdd_core.sv
 rtl/hdd/brc_hdd.sv
+rtl/sched/brc_sched_order.sv
 rtl/sched/brc_sched.sv
 rtl/obuf/brc_obuf.sv
 rtl/csr/brc_csr.sv

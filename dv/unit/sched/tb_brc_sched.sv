@@ -1,0 +1,1069 @@
+// Scheduler unit testbench
+
+module tb_brc_sched;
+  import brc_pkg::*;
+
+  localparam int SLOTS = 64;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int WATCHDOG_CYCLES = 1500000;
+  localparam int LATENCY_LIMIT = (1 << LATENCY_W) - 1;
+
+  // A word's key joins the output order on the fifth edge after its end
+  localparam int KEY_DELAY = 5;
+
+  // Profiles used by the tests
+  localparam int PROF_LONG = 0;
+  localparam int PROF_MID = 1;
+  localparam int PROF_SHORT_PAR = 2;
+  localparam int PROF_URGENT = 3;
+  localparam int PROF_COUNT = 4;
+
+  typedef struct {
+    int          stream;
+    int          tag;
+    int          slot;
+    int          gen;
+    int          beats;
+    longint      deadline_cfg;
+    bit          combined;
+    bit          out_parity;
+    brc_geom_t   geom;
+    longint      take_edge;
+    longint      end_edge;
+    longint      verdict_edge;
+    longint      release_edge;
+    longint      done_edge;
+    bit          ended;
+    bit          judged;
+    bit          released;
+    bit          done;
+    bit          ok;
+    brc_reason_e reason;
+    int          err_count;
+    int          erasures;
+  } word_t;
+
+  typedef struct {
+    brc_job_tag_t job;
+    longint       due;
+    bit           ok;
+    brc_reason_e  reason;
+    int           err_count;
+    int           erasures;
+  } verdict_req_t;
+
+  typedef struct {
+    longint apply;
+    int     stream;
+    longint key;
+    bit     fresh;
+  } key_update_t;
+
+  logic                       clk;
+  logic                       rst_n;
+
+  logic                       slot_avail;
+  brc_job_tag_t               slot_tag;
+  logic                       slot_take;
+  brc_word_desc_t             slot_desc;
+  logic                       word_end;
+  brc_job_tag_t               word_end_job;
+  logic                       verdict_valid;
+  brc_verdict_t               verdict;
+  logic                       rel_valid;
+  logic                       rel_ready;
+  brc_release_t               rel;
+  logic                       out_done;
+  logic           [JOB_W-1:0] out_done_slot;
+  logic                       record_valid;
+  brc_record_t                record;
+  brc_final_evt_t             final_evt;
+
+  // Driven values
+  logic                       take_req;
+  brc_word_desc_t             take_desc;
+
+  assign slot_take = take_req && slot_avail;
+
+  always_comb begin
+    slot_desc     = take_desc;
+    slot_desc.job = slot_tag;
+  end
+
+  brc_sched #(
+      .OBUF_SLOTS(SLOTS),
+      .SOFT_EN   (1'b1)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .slot_avail_o   (slot_avail),
+      .slot_tag_o     (slot_tag),
+      .slot_take_i    (slot_take),
+      .slot_desc_i    (slot_desc),
+      .word_end_i     (word_end),
+      .word_end_job_i (word_end_job),
+      .verdict_valid_i(verdict_valid),
+      .verdict_i      (verdict),
+      .rel_valid_o    (rel_valid),
+      .rel_ready_i    (rel_ready),
+      .rel_o          (rel),
+      .out_done_i     (out_done),
+      .out_done_slot_i(out_done_slot),
+      .record_valid_o (record_valid),
+      .record_o       (record),
+      .final_evt_o    (final_evt)
+  );
+
+  // -------------------------------------------------------------------------
+  // Settings and shared state
+
+  int unsigned  seed;
+  int unsigned  word_count;
+  string        test_name;
+  brc_profile_t profiles          [PROF_COUNT];
+
+  word_t        words             [         $];
+  int           slot_word         [     SLOTS];
+  int           expected_gen      [     SLOTS];
+  int           stream_words      [   STREAMS] [$];
+  longint       eff               [   STREAMS];
+  key_update_t  key_updates       [         $];
+  int           key_pending       [         $];
+  int           release_order     [         $];
+  verdict_req_t verdict_queue     [         $];
+
+  longint       edge_count;
+  int unsigned  errors;
+  int unsigned  releases;
+  int unsigned  records;
+  int unsigned  finals;
+  int unsigned  decisions;
+  int unsigned  contested;
+  int unsigned  same_cycle_take;
+  int unsigned  store_full_cycles;
+
+  // Random knobs
+  int unsigned  ready_percent;
+  int unsigned  verdict_delay_max;
+  int unsigned  fail_percent;
+  bit           manual_ready;
+  int unsigned  output_fixed;
+
+  function automatic brc_profile_t make_profile(int n, int k, int deadline, bit out_parity);
+    brc_profile_t profile;
+    profile            = PROFILE_RESET0;
+    profile.n          = N_W'(n);
+    profile.k          = N_W'(k);
+    profile.deadline   = DEADLINE_W'(deadline);
+    profile.out_parity = out_parity;
+    return profile;
+  endfunction
+
+  function automatic int expected_beats(brc_profile_t profile);
+    return profile.out_parity ? (int'(profile.n) + 3) / 4 : (int'(profile.k) + 3) / 4;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR edge %0d: %s", edge_count, message);
+    if (errors > 20) begin
+      $display("FAIL too many errors");
+      $finish;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Clock, reset and watchdog
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if (edge_count > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog after %0d cycles", edge_count);
+      $finish;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Scoreboard
+  //
+  // Every check samples at the rising edge. An input seen at edge t has changed the
+  // design's registers from edge t on, and a registered output seen at edge t was
+  // loaded at edge t-1.
+
+  int           expect_decision;
+  int           expect_stream;
+  int           expect_word;
+  int           done_word_1;
+  int           done_word_2;
+  logic         hold_seen;
+  brc_release_t hold_value;
+
+  // Apply key updates that the design has folded into its order
+  task automatic apply_keys();
+    while (key_updates.size() > 0 && key_updates[0].apply <= edge_count) begin
+      key_update_t update;
+      update = key_updates.pop_front();
+      if (update.fresh || update.key < eff[update.stream]) begin
+        eff[update.stream] = update.key;
+      end
+    end
+  endtask
+
+  // Check the offer loaded at the last edge
+  task automatic check_decision();
+    if (expect_decision == 0) begin
+      return;
+    end
+    if (expect_decision == 1) begin
+      if (rel_valid) begin
+        fail($sformatf("offer of stream %0d with no eligible head", rel.side.stream));
+      end
+    end else if (!rel_valid) begin
+      fail($sformatf("no offer, stream %0d was eligible", expect_stream));
+    end else if ((int'(rel.side.stream) != expect_stream)
+                 || (int'(rel.slot) != words[expect_word].slot)) begin
+      fail($sformatf(
+           "offered stream %0d slot %0d, expected stream %0d slot %0d",
+           rel.side.stream,
+           rel.slot,
+           expect_stream,
+           words[expect_word].slot
+           ));
+    end
+    expect_decision = 0;
+  endtask
+
+  // Predict the next offer by the earliest effective deadline
+  task automatic predict_decision();
+    int best;
+    int candidates;
+    if (rel_valid) begin
+      return;
+    end
+    apply_keys();
+    best       = -1;
+    candidates = 0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (stream_words[s].size() != 0) begin
+        int head;
+        head = stream_words[s][0];
+        if (words[head].judged && (words[head].verdict_edge < edge_count)
+            && (words[head].end_edge + KEY_DELAY <= edge_count)) begin
+          candidates++;
+          if ((best < 0) || (eff[s] < eff[best])) begin
+            best = s;
+          end
+        end
+      end
+    end
+    if (best < 0) begin
+      expect_decision = 1;
+    end else begin
+      expect_decision = 2;
+      expect_stream   = best;
+      expect_word     = stream_words[best][0];
+      decisions++;
+      if (candidates > 1) begin
+        contested++;
+      end
+    end
+  endtask
+
+  task automatic observe_release();
+    int            word;
+    brc_out_side_t side;
+    if (hold_seen && (!rel_valid || (rel != hold_value))) begin
+      fail("offer changed under backpressure");
+    end
+    hold_seen  = rel_valid && !rel_ready;
+    hold_value = rel;
+    if (!(rel_valid && rel_ready)) begin
+      return;
+    end
+    releases++;
+    word = slot_word[rel.slot[SLOT_W-1:0]];
+    if (word < 0) begin
+      fail($sformatf("release of free slot %0d", rel.slot));
+      return;
+    end
+    if (words[word].released) begin
+      fail($sformatf("word %0d released twice", word));
+    end
+    if (!words[word].judged) begin
+      fail($sformatf("word %0d released before its verdict", word));
+    end
+    if ((stream_words[words[word].stream].size() == 0)
+        || (stream_words[words[word].stream][0] != word)) begin
+      fail($sformatf("word %0d of stream %0d released out of order", word, words[word].stream));
+    end else begin
+      void'(stream_words[words[word].stream].pop_front());
+    end
+    side.path   = '{combined: words[word].combined, soft_dec: 1'b0};
+    side.tag    = TAG_W'(words[word].tag);
+    side.stream = STREAM_W'(words[word].stream);
+    if (words[word].ok) begin
+      side.outcome = (words[word].err_count == 0) ? OUTCOME_CLEAN : OUTCOME_CORRECTED;
+      side.reason  = REASON_NONE;
+    end else begin
+      side.outcome = OUTCOME_UNCORRECTABLE;
+      side.reason  = (words[word].reason == REASON_NONE) ? REASON_NOT_ADMITTED : words[word].reason;
+    end
+    side.err_count = ERRCNT_W'(words[word].err_count);
+    if (rel.side != side) begin
+      fail($sformatf("word %0d sideband %p, expected %p", word, rel.side, side));
+    end
+    if ((rel.geom != words[word].geom) || (rel.out_parity != words[word].out_parity)) begin
+      fail($sformatf("word %0d geometry or parity mode wrong", word));
+    end
+    words[word].released     = 1'b1;
+    words[word].release_edge = edge_count;
+    release_order.push_back(word);
+  endtask
+
+  // Form the key of a word two edges after its end
+  task automatic observe_keys();
+    while (key_pending.size() > 0 && words[key_pending[0]].end_edge + 2 <= edge_count) begin
+      int          word;
+      int          stream;
+      longint      backlog;
+      key_update_t update;
+      word    = key_pending.pop_front();
+      stream  = words[word].stream;
+      backlog = 0;
+      foreach (stream_words[stream][i]) begin
+        int ahead;
+        ahead = stream_words[stream][i];
+        backlog += words[ahead].beats;
+        if (ahead == word) begin
+          break;
+        end
+      end
+      update.apply  = words[word].end_edge + KEY_DELAY;
+      update.stream = stream;
+      update.key    = words[word].end_edge + words[word].deadline_cfg - backlog;
+      update.fresh  = (stream_words[stream][0] == word);
+      key_updates.push_back(update);
+    end
+  endtask
+
+  task automatic observe_take();
+    int    word;
+    int    slot;
+    word_t entry;
+    if (!slot_take) begin
+      return;
+    end
+    slot = int'(slot_tag.id);
+    if (!slot_avail) begin
+      fail("allocation without a free slot");
+    end
+    if (slot_word[slot] >= 0) begin
+      fail($sformatf("slot %0d allocated while in use", slot));
+    end
+    if (int'(slot_tag.gen) != expected_gen[slot]) begin
+      fail($sformatf("slot %0d generation %0d, expected %0d", slot, slot_tag.gen, expected_gen[slot]
+           ));
+    end
+    if (rel_valid && rel_ready && (rel.side.stream == slot_desc.stream)) begin
+      same_cycle_take++;
+    end
+    entry.stream       = int'(slot_desc.stream);
+    entry.tag          = int'(slot_desc.tag);
+    entry.slot         = slot;
+    entry.gen          = int'(slot_tag.gen);
+    entry.beats        = expected_beats(slot_desc.profile);
+    entry.deadline_cfg = longint'(slot_desc.profile.deadline);
+    entry.combined     = slot_desc.combined;
+    entry.out_parity   = slot_desc.profile.out_parity;
+    entry.geom         = slot_desc.geom;
+    entry.take_edge    = edge_count;
+    entry.end_edge     = 0;
+    entry.verdict_edge = 0;
+    entry.release_edge = 0;
+    entry.done_edge    = 0;
+    entry.ended        = 1'b0;
+    entry.judged       = 1'b0;
+    entry.released     = 1'b0;
+    entry.done         = 1'b0;
+    entry.ok           = 1'b0;
+    entry.reason       = REASON_NONE;
+    entry.err_count    = 0;
+    entry.erasures     = 0;
+    words.push_back(entry);
+    word            = words.size() - 1;
+    slot_word[slot] = word;
+    stream_words[entry.stream].push_back(word);
+  endtask
+
+  task automatic observe_end();
+    int word;
+    if (!word_end) begin
+      return;
+    end
+    word = slot_word[word_end_job.id[SLOT_W-1:0]];
+    if ((word < 0) || (words[word].gen != int'(word_end_job.gen)) || words[word].ended) begin
+      fail("word end for a slot not in input");
+      return;
+    end
+    words[word].ended    = 1'b1;
+    words[word].end_edge = edge_count;
+    key_pending.push_back(word);
+  endtask
+
+  task automatic observe_verdict();
+    int word;
+    if (!verdict_valid) begin
+      return;
+    end
+    word = slot_word[verdict.job.id[SLOT_W-1:0]];
+    if ((word < 0) || (words[word].gen != int'(verdict.job.gen)) || words[word].judged) begin
+      fail("verdict for a slot not waiting for one");
+      return;
+    end
+    words[word].judged       = 1'b1;
+    words[word].verdict_edge = edge_count;
+    words[word].ok           = verdict.ok;
+    words[word].reason       = verdict.reason;
+    words[word].err_count    = int'(verdict.err_count);
+    words[word].erasures     = int'(verdict.erasures);
+  endtask
+
+  // Records and final events follow the last beat by two edges
+  task automatic check_completion();
+    int          word;
+    brc_record_t expected;
+    word        = done_word_2;
+    done_word_2 = done_word_1;
+    done_word_1 = -1;
+    if (word < 0) begin
+      if (record_valid || final_evt.valid) begin
+        fail("record or final event without a finished word");
+      end
+      return;
+    end
+    expected = '0;
+    expected.stream = STREAM_W'(words[word].stream);
+    expected.tag = TAG_W'(words[word].tag);
+    expected.path = '{combined: words[word].combined, soft_dec: 1'b0};
+    expected.err_count = ERRCNT_W'(words[word].err_count);
+    expected.erasures = ERASCNT_W'(words[word].erasures);
+    expected.latency   = LATENCY_W'((words[word].done_edge - words[word].end_edge > LATENCY_LIMIT)
+                                    ? LATENCY_LIMIT : words[word].done_edge - words[word].end_edge);
+    if (words[word].ok) begin
+      expected.outcome = (words[word].err_count == 0) ? OUTCOME_CLEAN : OUTCOME_CORRECTED;
+      expected.reason  = REASON_NONE;
+    end else begin
+      expected.outcome = OUTCOME_UNCORRECTABLE;
+      expected.reason  = (words[word].reason == REASON_NONE) ? REASON_NOT_ADMITTED
+                                                             : words[word].reason;
+    end
+    if (!final_evt.valid || (final_evt.outcome != expected.outcome)
+        || (final_evt.reason != expected.reason) || (final_evt.path != expected.path)) begin
+      fail($sformatf("final event of word %0d wrong: %p", word, final_evt));
+    end
+    finals++;
+    if (record_valid != !words[word].ok) begin
+      fail($sformatf("record valid %0d for word %0d with ok %0d", record_valid, word, words[word].ok
+           ));
+    end
+    if (record_valid) begin
+      records++;
+      if (record != expected) begin
+        fail($sformatf("record of word %0d is %p, expected %p", word, record, expected));
+      end
+    end
+  endtask
+
+  task automatic observe_done();
+    int word;
+    int slot;
+    if (!out_done) begin
+      return;
+    end
+    slot = int'(out_done_slot);
+    word = slot_word[slot];
+    if ((word < 0) || !words[word].released || words[word].done) begin
+      fail($sformatf("last beat of slot %0d, which is not in output", slot));
+      return;
+    end
+    words[word].done      = 1'b1;
+    words[word].done_edge = edge_count;
+    slot_word[slot]       = -1;
+    expected_gen[slot]    = (expected_gen[slot] + 1) % (1 << GEN_W);
+    done_word_1           = word;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      edge_count++;
+      store_full_cycles += slot_avail ? 0 : 1;
+      check_decision();
+      predict_decision();
+      check_completion();
+      observe_release();
+      observe_take();
+      observe_keys();
+      observe_end();
+      observe_verdict();
+      observe_done();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Input model: words back to back on random streams
+
+  task automatic ingest_word(int stream, int profile_index, int length, bit combined,
+                             output brc_job_tag_t job, input int deadline = 0);
+    brc_profile_t profile;
+    profile = profiles[profile_index];
+    if (deadline != 0) begin
+      profile.deadline = DEADLINE_W'(deadline);
+    end
+    take_desc            <= '0;
+    take_desc.stream     <= STREAM_W'(stream);
+    take_desc.tag        <= TAG_W'($urandom);
+    take_desc.profile_id <= PROF_W'(profile_index);
+    take_desc.profile    <= profile;
+    take_desc.geom       <= geom_of(profile);
+    take_desc.combined   <= combined;
+    take_req             <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!slot_take);
+    job = slot_tag;
+    take_req <= 1'b0;
+    repeat (length - 1) @(posedge clk);
+    word_end     <= 1'b1;
+    word_end_job <= job;
+    @(posedge clk);
+    word_end <= 1'b0;
+  endtask
+
+  // Queue a verdict in input order
+  task automatic queue_verdict(brc_job_tag_t job, int delay);
+    verdict_req_t request;
+    longint       last_due;
+    last_due          = (verdict_queue.size() > 0) ? verdict_queue[$].due : 0;
+    request.job       = job;
+    request.due       = edge_count + longint'(delay);
+    request.due       = (request.due <= last_due) ? last_due + 1 : request.due;
+    request.ok        = ($urandom_range(99) >= fail_percent);
+    request.reason    = REASON_NONE;
+    request.err_count = request.ok ? $urandom_range(24) : $urandom_range((1 << ERRCNT_W) - 1);
+    request.erasures  = $urandom_range(60);
+    if (!request.ok) begin
+      case ($urandom_range(
+          5
+      ))
+        0: request.reason = REASON_LENGTH;
+        1: request.reason = REASON_PROFILE;
+        2: request.reason = REASON_ERASURES;
+        default: request.reason = REASON_NONE;
+      endcase
+    end
+    verdict_queue.push_back(request);
+  endtask
+
+  task automatic ingest_loop();
+    for (int i = 0; i < int'(word_count); i++) begin
+      brc_job_tag_t job;
+      int           profile_index;
+      int           length;
+      profile_index = $urandom_range(PROF_COUNT - 1);
+      length        = 2 + $urandom_range(int'(geom_of(profiles[profile_index]).rows) - 1);
+      ingest_word($urandom_range(STREAMS - 1), profile_index, length, 1'($urandom_range(1)), job);
+      queue_verdict(job, KEY_DELAY + 1 + $urandom_range(verdict_delay_max));
+      if ($urandom_range(3) == 0) begin
+        repeat ($urandom_range(20)) @(posedge clk);
+      end
+      if ((i + 1) % 1000 == 0) begin
+        $display("progress: %0d words in, %0d released, edge %0d", i + 1, releases, edge_count);
+      end
+    end
+  endtask
+
+  // Hard decoder model: verdicts in input order
+  task automatic verdict_loop();
+    forever begin
+      @(posedge clk);
+      verdict_valid <= 1'b0;
+      if ((verdict_queue.size() > 0) && (verdict_queue[0].due <= edge_count + 1)) begin
+        verdict_req_t request;
+        request = verdict_queue.pop_front();
+        verdict_valid     <= 1'b1;
+        verdict.job       <= request.job;
+        verdict.ok        <= request.ok;
+        verdict.reason    <= request.reason;
+        verdict.err_count <= ERRCNT_W'(request.err_count);
+        verdict.erasures  <= ERASCNT_W'(request.erasures);
+      end
+    end
+  endtask
+
+  // Send one verdict now through the decoder model
+  task automatic drive_verdict(brc_job_tag_t job, bit ok, brc_reason_e reason, int err_count);
+    verdict_req_t request;
+    request.job       = job;
+    request.due       = 0;
+    request.ok        = ok;
+    request.reason    = reason;
+    request.err_count = err_count;
+    request.erasures  = 3;
+    verdict_queue.push_back(request);
+    while (verdict_queue.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Output model: one word at a time, random acceptance and duration
+  int               output_busy;
+  logic [JOB_W-1:0] output_slot;
+  bit               manual_done;
+
+  task automatic output_loop();
+    int busy;
+    output_busy = 0;
+    forever begin
+      @(posedge clk);
+      if (!manual_done) begin
+        out_done <= 1'b0;
+      end
+      if (rel_valid && rel_ready) begin
+        output_slot = rel.slot;
+        output_busy = (output_fixed != 0) ? int'(output_fixed) :
+            1 + $urandom_range(expected_beats_of(rel));
+      end
+      if (output_busy > 0) begin
+        output_busy--;
+        if ((output_busy == 0) && !manual_done) begin
+          out_done      <= 1'b1;
+          out_done_slot <= output_slot;
+        end
+      end
+      busy = output_busy;
+      if (manual_ready) begin
+        continue;
+      end
+      // Ready in the cycle of a last beat, so a release can meet a free
+      rel_ready <= (busy == 0) && ($urandom_range(99) < ready_percent);
+    end
+  endtask
+
+  function automatic int expected_beats_of(brc_release_t release_word);
+    return release_word.out_parity ? int'(release_word.geom.rows)
+                                   : (int'(release_word.geom.k) + 3) / 4;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Directed cases
+
+  task automatic wait_edges(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_offer(int word);
+    int guard;
+    guard = 0;
+    while (!(rel_valid && (int'(rel.slot) == words[word].slot))) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 1000) begin
+        fail($sformatf("word %0d never offered", word));
+        return;
+      end
+    end
+  endtask
+
+  // Release a stream's only word and free a word of the same stream in the cycle a
+  // new word of that stream takes the last free slot
+  task automatic test_take_on_release();
+    brc_job_tag_t job_b;
+    brc_job_tag_t job_a;
+    brc_job_tag_t job_c;
+    brc_job_tag_t filler [$];
+    int           word_b;
+    int           word_a;
+    int           slot_b;
+    int           gen_b;
+    $display("directed: take on release");
+    manual_ready = 1'b1;
+    output_fixed = 100000;
+    rel_ready <= 1'b0;
+
+    // Put word B of stream 7 in the output
+    ingest_word(7, PROF_MID, 4, 1'b0, job_b);
+    word_b = slot_word[job_b.id];
+    wait_edges(KEY_DELAY);
+    drive_verdict(job_b, 1'b1, REASON_NONE, 2);
+    wait_offer(word_b);
+    rel_ready <= 1'b1;
+    @(posedge clk);
+    rel_ready <= 1'b0;
+
+    // Offer word A of stream 7 and hold it
+    ingest_word(7, PROF_MID, 4, 1'b0, job_a);
+    word_a = slot_word[job_a.id];
+    wait_edges(KEY_DELAY);
+    drive_verdict(job_a, 1'b0, REASON_NONE, 0);
+    wait_offer(word_a);
+
+    // Fill every slot but one with words of stream 9
+    for (int i = 0; i < SLOTS - 3; i++) begin
+      brc_job_tag_t job;
+      ingest_word(9, PROF_MID, 2, 1'b0, job);
+      filler.push_back(job);
+    end
+    wait_edges(2);
+    begin
+      int in_use;
+      in_use = 0;
+      foreach (slot_word[i]) in_use += (slot_word[i] >= 0) ? 1 : 0;
+      if ((in_use != SLOTS - 1) || !slot_avail) begin
+        fail($sformatf("%0d slots in use before the collision, expected %0d", in_use, SLOTS - 1));
+      end
+    end
+    output_fixed = 3;
+    manual_done  = 1'b1;
+    @(posedge clk);
+
+    // Release A, free B and take C in one cycle
+    slot_b = words[word_b].slot;
+    gen_b  = words[word_b].gen;
+    take_desc         <= '0;
+    take_desc.stream  <= STREAM_W'(7);
+    take_desc.tag     <= TAG_W'(16'h0c0c);
+    take_desc.profile <= profiles[PROF_MID];
+    take_desc.geom    <= geom_of(profiles[PROF_MID]);
+    take_req          <= 1'b1;
+    rel_ready         <= 1'b1;
+    out_done          <= 1'b1;
+    out_done_slot     <= JOB_W'(slot_b);
+    @(posedge clk);
+    if (!(slot_take && rel_valid && (int'(rel.slot) == words[word_a].slot))) begin
+      fail("the three events did not meet in one cycle");
+    end
+    job_c = slot_tag;
+    if (int'(job_c.id) == slot_b) begin
+      fail("the slot freed in this cycle was allocated in it");
+    end
+    take_req  <= 1'b0;
+    rel_ready <= 1'b0;
+    out_done  <= 1'b0;
+    @(posedge clk);
+    manual_done = 1'b0;
+    if (!slot_avail || (int'(slot_tag.id) != slot_b)
+        || (int'(slot_tag.gen) != (gen_b + 1) % (1 << GEN_W))) begin
+      fail($sformatf("freed slot %0d not offered next with a new generation", slot_b));
+    end
+
+    // Finish C and drain everything in order
+    word_end     <= 1'b1;
+    word_end_job <= job_c;
+    @(posedge clk);
+    word_end <= 1'b0;
+    wait_edges(KEY_DELAY);
+    drive_verdict(job_c, 1'b1, REASON_NONE, 0);
+    foreach (filler[i]) begin
+      drive_verdict(filler[i], 1'b1, REASON_NONE, 1);
+    end
+    manual_ready  = 1'b0;
+    ready_percent = 100;
+  endtask
+
+  // Stream 5 holds a long-deadline word A ahead of final words and a short-deadline
+  // word B. Once A is final, stream 5 goes ahead of heads with earlier own deadlines.
+  task automatic test_effective_deadline();
+    brc_job_tag_t job_z;
+    brc_job_tag_t job_a;
+    brc_job_tag_t job_ahead  [2];
+    brc_job_tag_t job_b;
+    brc_job_tag_t job_other  [3];
+    int           word_z;
+    int           word_a;
+    int           word_b;
+    int           word_other;
+    int           expected   [$];
+    int           first;
+    $display("directed: effective deadline");
+    manual_ready = 1'b1;
+    output_fixed = 3;
+    rel_ready <= 1'b0;
+
+    // Hold word Z of stream 31 in the offer
+    word_z = words.size();
+    ingest_word(31, PROF_MID, 4, 1'b0, job_z);
+    wait_edges(KEY_DELAY);
+    drive_verdict(job_z, 1'b1, REASON_NONE, 0);
+    wait_offer(word_z);
+
+    // Stream 5: A, two more long words, then B
+    word_a = words.size();
+    ingest_word(5, PROF_LONG, 4, 1'b0, job_a);
+    ingest_word(5, PROF_LONG, 4, 1'b0, job_ahead[0]);
+    ingest_word(5, PROF_LONG, 4, 1'b0, job_ahead[1]);
+    word_b = words.size();
+    ingest_word(5, PROF_URGENT, 4, 1'b0, job_b);
+
+    // One word each on streams 1 to 3
+    word_other = words.size();
+    for (int i = 0; i < 3; i++) begin
+      ingest_word(i + 1, PROF_MID, 4, 1'b0, job_other[i]);
+    end
+    wait_edges(KEY_DELAY);
+    drive_verdict(job_ahead[0], 1'b1, REASON_NONE, 0);
+    drive_verdict(job_ahead[1], 1'b1, REASON_NONE, 0);
+    drive_verdict(job_b, 1'b0, REASON_ERASURES, 0);
+    for (int i = 0; i < 3; i++) begin
+      drive_verdict(job_other[i], 1'b1, REASON_NONE, 0);
+    end
+    wait_edges(4);
+    apply_keys();
+    $display(
+        "directed: deadlines of A %0d and B %0d, effective deadlines of streams 5 %0d and 1 %0d",
+        words[word_a].end_edge + words[word_a].deadline_cfg,
+        words[word_b].end_edge + words[word_b].deadline_cfg, eff[5], eff[1]);
+
+    // Z leaves while A is not final, so stream 1 goes next
+    rel_ready <= 1'b1;
+    @(posedge clk);
+    rel_ready <= 1'b0;
+    wait_offer(word_other);
+
+    // A becomes final, then stream 5 goes ahead of streams 2 and 3
+    drive_verdict(job_a, 1'b1, REASON_NONE, 0);
+    wait_edges(2);
+    manual_ready = 1'b0;
+    ready_percent = 100;
+    expected = '{
+        word_z,
+        word_other,
+        word_a,
+        word_a + 1,
+        word_a + 2,
+        word_b,
+        word_other + 1,
+        word_other + 2
+    };
+    first = release_order.size() - 1;
+    while (release_order.size() < first + expected.size()) begin
+      @(posedge clk);
+    end
+    foreach (expected[i]) begin
+      if (release_order[first+i] != expected[i]) begin
+        fail($sformatf(
+             "release %0d was word %0d (stream %0d), expected word %0d (stream %0d)",
+             i,
+             release_order[first+i],
+             words[release_order[first+i]].stream,
+             expected[i],
+             words[expected[i]].stream
+             ));
+      end
+    end
+    $display("directed: release order by stream: %0d %0d %0d %0d %0d %0d %0d %0d",
+             words[release_order[first]].stream, words[release_order[first+1]].stream,
+             words[release_order[first+2]].stream, words[release_order[first+3]].stream,
+             words[release_order[first+4]].stream, words[release_order[first+5]].stream,
+             words[release_order[first+6]].stream, words[release_order[first+7]].stream);
+  endtask
+
+  // Two pairs of streams with equal effective deadlines, each pair ending in the
+  // opposite stream order. The lower stream of a pair must go first.
+  task automatic test_tie();
+    brc_job_tag_t job_z;
+    brc_job_tag_t job           [4];
+    int           stream        [4];
+    int           word_first;
+    int           first;
+    int           base_deadline;
+    int           expected      [$];
+    $display("directed: equal deadlines");
+    manual_ready = 1'b1;
+    output_fixed = 3;
+    rel_ready <= 1'b0;
+    stream = '{12, 4, 3, 20};
+    base_deadline = int'(profiles[PROF_MID].deadline);
+
+    // Hold word Z of stream 31 in the offer
+    ingest_word(31, PROF_MID, 4, 1'b0, job_z);
+    wait_edges(KEY_DELAY);
+    drive_verdict(job_z, 1'b1, REASON_NONE, 0);
+    while (!rel_valid) @(posedge clk);
+
+    // The second word of a pair ends 1 + length edges after the first
+    word_first = words.size();
+    for (int i = 0; i < 4; i += 2) begin
+      ingest_word(stream[i], PROF_MID, 4, 1'b0, job[i]);
+      ingest_word(stream[i+1], PROF_MID, 4, 1'b0, job[i+1], base_deadline - 5);
+    end
+    wait_edges(KEY_DELAY);
+    for (int i = 0; i < 4; i++) begin
+      drive_verdict(job[i], 1'b1, REASON_NONE, 0);
+    end
+    wait_edges(4);
+    apply_keys();
+    $display("directed: effective deadlines %0d %0d %0d %0d of streams %0d %0d %0d %0d",
+             eff[stream[0]], eff[stream[1]], eff[stream[2]], eff[stream[3]], stream[0], stream[1],
+             stream[2], stream[3]);
+    if ((eff[stream[0]] != eff[stream[1]]) || (eff[stream[2]] != eff[stream[3]])) begin
+      fail("tie setup: effective deadlines differ");
+    end
+
+    // Let everything go, Z first
+    first = release_order.size();
+    manual_ready = 1'b0;
+    ready_percent = 100;
+    expected = '{word_first + 1, word_first, word_first + 2, word_first + 3};
+    while (release_order.size() < first + 1 + expected.size()) begin
+      @(posedge clk);
+    end
+    foreach (expected[i]) begin
+      if (release_order[first+1+i] != expected[i]) begin
+        fail($sformatf(
+             "release %0d was stream %0d, expected stream %0d",
+             i,
+             words[release_order[first+1+i]].stream,
+             words[expected[i]].stream
+             ));
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Main
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    forever begin
+      bit all_done;
+      all_done = 1'b1;
+      foreach (words[i]) begin
+        all_done &= words[i].done;
+      end
+      if (all_done && (done_word_1 < 0) && (done_word_2 < 0)) begin
+        break;
+      end
+      @(posedge clk);
+      guard++;
+      if (guard > 400000) begin
+        fail("words still in flight after the drain limit");
+        break;
+      end
+    end
+    wait_edges(4);
+  endtask
+
+  task automatic final_checks();
+    int failed_words;
+    failed_words = 0;
+    foreach (words[i]) begin
+      if (!words[i].released || !words[i].done) begin
+        fail($sformatf("word %0d not released or not freed", i));
+      end
+      failed_words += words[i].ok ? 0 : 1;
+    end
+    if (records != failed_words) begin
+      fail($sformatf("%0d records for %0d failed words", records, failed_words));
+    end
+    if (finals != words.size()) begin
+      fail($sformatf("%0d final events for %0d words", finals, words.size()));
+    end
+    if (!slot_avail) begin
+      fail("no free slot at the end");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("words=%d", word_count)) word_count = 2000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 25;
+    if (!$value$plusargs("delay=%d", verdict_delay_max)) verdict_delay_max = 150;
+    void'($urandom(seed));
+    $display("tb_brc_sched: test %s, seed %0d, %0d words", test_name, seed, word_count);
+
+    // Close deadlines in random runs, so that backlogs and end times decide the order
+    if (test_name == "random") begin
+      profiles[PROF_LONG]      = make_profile(458, 410, 2600, 1'b0);
+      profiles[PROF_MID]       = make_profile(200, 152, 2450, 1'b0);
+      profiles[PROF_SHORT_PAR] = make_profile(64, 48, 2350, 1'b1);
+      profiles[PROF_URGENT]    = make_profile(458, 410, 2500, 1'b1);
+    end else begin
+      profiles[PROF_LONG]      = make_profile(458, 410, 20000, 1'b0);
+      profiles[PROF_MID]       = make_profile(200, 152, 4000, 1'b0);
+      profiles[PROF_SHORT_PAR] = make_profile(64, 48, 1500, 1'b1);
+      profiles[PROF_URGENT]    = make_profile(458, 410, 700, 1'b0);
+    end
+
+    foreach (slot_word[i]) slot_word[i] = -1;
+    foreach (expected_gen[i]) expected_gen[i] = 0;
+    foreach (eff[i]) eff[i] = 0;
+    edge_count      = 0;
+    expect_decision = 0;
+    done_word_1     = -1;
+    done_word_2     = -1;
+    hold_seen       = 1'b0;
+    manual_ready    = 1'b0;
+    output_fixed    = 0;
+    manual_done     = 1'b0;
+
+    rst_n           = 1'b0;
+    take_req        = 1'b0;
+    take_desc       = '0;
+    word_end        = 1'b0;
+    word_end_job    = '0;
+    verdict_valid   = 1'b0;
+    verdict         = '0;
+    rel_ready       = 1'b0;
+    out_done        = 1'b0;
+    out_done_slot   = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    fork
+      verdict_loop();
+      output_loop();
+    join_none
+
+    case (test_name)
+      "random": begin
+        ingest_loop();
+      end
+      "take_on_release": begin
+        test_take_on_release();
+      end
+      "effective_deadline": begin
+        test_effective_deadline();
+      end
+      "tie": begin
+        test_tie();
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    drain();
+    final_checks();
+    $display("tb_brc_sched: %0d words, %0d releases, %0d records, %0d final events", words.size(),
+             releases, records, finals);
+    $display("tb_brc_sched: %0d decisions checked, %0d with more than one eligible stream",
+             decisions, contested);
+    $display("tb_brc_sched: %0d allocations met a release of the same stream", same_cycle_take);
+    $display("tb_brc_sched: %0d cycles with no free slot", store_full_cycles);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule : tb_brc_sched
