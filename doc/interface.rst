@@ -513,8 +513,9 @@ Completion records
 
 A record is pushed into a 16-deep FIFO for every word that does not leave with a
 passing hard verdict, that is, every word that is soft corrected or
-uncorrectable. It is pushed in the cycle the word's last output beat is
-accepted, so that it carries the word's full latency. If the FIFO is full at
+uncorrectable. It is pushed when the word's store slot is freed, which is
+the cycle after its last output beat or, in data-only mode, after pass 2 has
+written the word's last parity row if that comes later. If the FIFO is full at
 the start of the cycle, the record is dropped, REC_STATUS counts the loss and
 IRQ_REC_DROP is set. The datapath never waits for the FIFO.
 
@@ -535,7 +536,7 @@ Bits        Field          Meaning
 54:45       tv_index       Chosen test-vector index, zero unless soft corrected
 56:55       retain_slot    Retained slot, valid when retained is set
 57          retained       The word's LLRs were retained
-73:58       latency        Last input beat to last output beat, saturating at 65,535
+73:58       latency        Last input beat to slot free, saturating at 65,535
 ==========  =============  ===================================================
 
 Record bit 32·w + b is bit b of REC_DATAw. Bits 31:10 of REC_DATA2 read 0.

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/pkg/brc_pkg.sv
+rtl/common/brc_fifo.sv
+rtl/ingest/brc_sym_metric.sv
+rtl/ingest/brc_ingest.sv
+dv/unit/ingest/tb_brc_ingest.sv

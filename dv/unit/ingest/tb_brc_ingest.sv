@@ -1,0 +1,606 @@
+// Ingest unit testbench
+
+module tb_brc_ingest;
+  import brc_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int MAX_BEATS = ROWS_MAX + 4;
+  localparam int HISTORY = 1 << 22;
+
+  // Length of a word on the wire compared with its profile
+  typedef enum int {
+    LEN_EXACT,
+    LEN_SHORT,
+    LEN_LONG
+  } len_mode_e;
+
+  // Word as the source sends it
+  typedef struct {
+    int unsigned    id;
+    int unsigned    beats;
+    brc_dec_tuser_t user;
+    logic [DEC_IN_W-1:0] data[MAX_BEATS];
+  } word_t;
+
+  // Word as the checker expects it from the first-beat grant on
+  typedef struct {
+    int unsigned    id;
+    brc_word_desc_t desc;
+    int unsigned    rows;
+    int unsigned    take_cycle;
+    brc_beat_t      row[ROWS_MAX];
+    brc_word_err_t  err;
+  } expect_t;
+
+  // Code shapes, covering every fill value and one-row words
+  localparam int SHAPES = 9;
+  localparam int SHAPE_N[SHAPES] = '{458, 200, 512, 61, 255, 457, 4, 5, 6};
+  localparam int SHAPE_K[SHAPES] = '{410, 152, 464, 13, 207, 409, 2, 3, 4};
+
+  logic                             clk;
+  logic                             rst_n;
+
+  logic                             s_tvalid;
+  logic                             s_tready;
+  logic           [   DEC_IN_W-1:0] s_tdata;
+  logic           [DEC_TUSER_W-1:0] s_tuser;
+  logic                             s_tlast;
+  brc_profile_t   [   PROFILES-1:0] profiles;
+  logic                             boundary;
+  logic                             slot_avail;
+  brc_job_tag_t                     slot_tag;
+  logic                             slot_take;
+  brc_word_desc_t                   slot_desc;
+  logic                             word_end;
+  brc_job_tag_t                     word_end_job;
+  brc_geom_t                        hdd_start_geom;
+  logic                             hdd_start_ready;
+  logic                             beat_valid;
+  brc_beat_t                        beat;
+  brc_word_desc_t                   beat_desc;
+  brc_word_err_t                    beat_err;
+
+  // Run state
+  int unsigned                      seed;
+  int unsigned                      words_per_phase;
+  int unsigned                      errors;
+  int unsigned                      cycle;
+  int unsigned                      words_made;
+  int unsigned                      words_checked;
+  int unsigned                      rows_checked;
+  int unsigned                      stalls;
+  int unsigned                      takes;
+  int unsigned                      profile_changes;
+  int unsigned                      length_words;
+  int unsigned                      disabled_words;
+
+  // Traffic knobs
+  int unsigned                      gap_pct;
+  int unsigned                      grant_pct;
+  int unsigned                      short_pct;
+  int unsigned                      long_pct;
+  int unsigned                      disabled_pct;
+  int unsigned                      change_pct;
+  bit                               sending;
+  bit                               offer_now;
+  int unsigned                      words_to_send;
+
+  // Source state
+  word_t                            sent_q          [      $];
+  word_t                            current;
+  bit                               have_word;
+  int unsigned                      beat_index;
+  bit                               accepted;
+
+  // Checker state
+  expect_t                          expect_q        [      $];
+  int unsigned                      out_row;
+  bit                               boundary_seen   [HISTORY];
+  bit                               change_pending;
+
+  brc_ingest #(
+      .COMBINE_EN(1'b0)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .s_tvalid_i       (s_tvalid),
+      .s_tready_o       (s_tready),
+      .s_tdata_i        (s_tdata),
+      .s_tuser_i        (s_tuser),
+      .s_tlast_i        (s_tlast),
+      .profiles_i       (profiles),
+      .boundary_o       (boundary),
+      .slot_avail_i     (slot_avail),
+      .slot_tag_i       (slot_tag),
+      .slot_take_o      (slot_take),
+      .slot_desc_o      (slot_desc),
+      .word_end_o       (word_end),
+      .word_end_job_o   (word_end_job),
+      .hdd_start_geom_o (hdd_start_geom),
+      .hdd_start_ready_i(hdd_start_ready),
+      .beat_valid_o     (beat_valid),
+      .beat_o           (beat),
+      .beat_desc_o      (beat_desc),
+      .beat_err_o       (beat_err)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Make a random profile of one code shape
+  function automatic brc_profile_t make_profile(int unsigned shape, bit enable);
+    brc_profile_t profile;
+    profile.enable       = enable;
+    profile.soft_en      = 1'($urandom);
+    profile.retain       = 1'($urandom);
+    profile.out_parity   = 1'($urandom);
+    profile.n            = N_W'(SHAPE_N[shape]);
+    profile.k            = N_W'(SHAPE_K[shape]);
+    profile.eta          = ETA_W'(1 + $urandom_range(1));
+    profile.erase_thresh = LLR_MAG_W'($urandom_range(15));
+    profile.deadline     = DEADLINE_W'($urandom);
+    profile.expire_guard = GUARD_W'($urandom);
+    profile.soft_budget  = BUDGET_W'($urandom);
+    return profile;
+  endfunction
+
+  // Geometry worked out with integer arithmetic
+  function automatic brc_geom_t expected_geom(brc_profile_t profile);
+    brc_geom_t geom;
+    int n;
+    n           = int'(profile.n);
+    geom.n      = profile.n;
+    geom.k      = profile.k;
+    geom.parity = PAR_W'(n - int'(profile.k));
+    geom.rows   = ROWCNT_W'((n + LANES - 1) / LANES);
+    geom.fill   = FILL_W'((LANES - n % LANES) % LANES);
+    return geom;
+  endfunction
+
+  // Random LLR, biased towards small magnitudes and the extremes
+  function automatic llr_t random_llr();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 40) return llr_t'($urandom_range(31));
+    if (pick < 85) return llr_t'(int'($urandom_range(6)) - 3);
+    if (pick < 92) return -16;
+    return 15;
+  endfunction
+
+  function automatic logic [DEC_IN_W-1:0] random_beat();
+    logic [DEC_IN_W-1:0] data;
+    for (int field = 0; field < LANES * SYM_W; field++) begin
+      data[field*LLR_W+:LLR_W] = random_llr();
+    end
+    return data;
+  endfunction
+
+  // Symbol metrics from the rules, one bit at a time
+  function automatic void expected_metric(input sym_llr_t llr, input int thresh,
+                                          input bit force_erase, output sym_t hard,
+                                          output bit erased);
+    int weak_bits;
+    weak_bits = 0;
+    for (int b = 0; b < SYM_W; b++) begin
+      int value;
+      int magnitude;
+      value     = int'(llr[b]);
+      hard[b]   = value < 0;
+      magnitude = value < 0 ? -value : value;
+      if (magnitude > 15) magnitude = 15;
+      if (magnitude < thresh) weak_bits++;
+    end
+    erased = force_erase || weak_bits >= 2;
+  endfunction
+
+  // Build the rows a word should produce under the profile it was granted
+  function automatic void build_expect(input word_t word, input brc_word_desc_t desc,
+                                       output expect_t expected);
+    int n;
+    int fill;
+    int rows;
+    int wire_rows;
+    int received;
+    n                        = int'(desc.geom.n);
+    rows                     = (n + LANES - 1) / LANES;
+    fill                     = rows * LANES - n;
+    wire_rows                = rows;
+    received                 = word.beats < wire_rows ? int'(word.beats) * LANES : n;
+    expected.id              = word.id;
+    expected.desc            = desc;
+    expected.rows            = rows;
+    expected.err.length_err  = word.beats != wire_rows;
+    expected.err.profile_err = !desc.profile.enable;
+    for (int r = 0; r < rows; r++) begin
+      expected.row[r].sop = r == 0;
+      expected.row[r].eop = r == rows - 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int index;
+        int symbol;
+        sym_llr_t llr;
+        bit force_erase;
+        sym_t hard;
+        bit erased;
+        index = r * LANES + lane;
+        if (index < fill) begin
+          for (int b = 0; b < SYM_W; b++) llr[b] = 5'sd15;
+          force_erase = 1'b0;
+        end else begin
+          symbol = index - fill;
+          if (symbol < received) begin
+            llr = word.data[symbol/LANES][(symbol%LANES)*SYM_W*LLR_W+:SYM_W*LLR_W];
+            force_erase = !desc.profile.enable;
+          end else begin
+            llr = '0;
+            force_erase = 1'b1;
+          end
+        end
+        expected_metric(llr, int'(desc.profile.erase_thresh), force_erase, hard, erased);
+        expected.row[r].llr[lane] = llr;
+        expected.row[r].force_erase[lane] = force_erase;
+        expected.row[r].hard[lane] = hard;
+        expected.row[r].erased[lane] = erased;
+      end
+    end
+  endfunction
+
+  // Make the next word for the source
+  function automatic word_t make_word();
+    word_t word;
+    int unsigned pid;
+    int wire_rows;
+    int unsigned pick;
+    pid = $urandom_range(PROFILES - 1);
+    wire_rows = (int'(profiles[pid].n) + LANES - 1) / LANES;
+    word.id = words_made;
+    word.user.stream = STREAM_W'($urandom);
+    word.user.profile = PROF_W'(pid);
+    word.user.tag = TAG_W'($urandom);
+    pick = $urandom_range(99);
+    if (pick < short_pct && wire_rows > 1) begin
+      word.beats = $urandom_range(wire_rows - 1, 1);
+    end else if (pick < short_pct + long_pct) begin
+      word.beats = wire_rows + $urandom_range(3, 1);
+    end else begin
+      word.beats = wire_rows;
+    end
+    for (int b = 0; b < int'(word.beats); b++) begin
+      word.data[b] = random_beat();
+    end
+    words_made++;
+    return word;
+  endfunction
+
+  // Drive the source, the grants and the profile writes for one cycle
+  task automatic drive_inputs();
+    if (change_pending) begin
+      int unsigned pid;
+      pid = $urandom_range(PROFILES - 1);
+      profiles[pid] = make_profile($urandom_range(SHAPES - 1), $urandom_range(99) >= disabled_pct);
+      change_pending = 1'b0;
+      profile_changes++;
+    end
+
+    slot_avail = $urandom_range(99) < grant_pct;
+    hdd_start_ready = $urandom_range(99) < grant_pct;
+    slot_tag = brc_job_tag_t'($urandom);
+
+    if (accepted) begin
+      beat_index++;
+      if (beat_index == current.beats) begin
+        have_word = 1'b0;
+      end
+    end
+
+    // Hold a stalled beat, otherwise pick the next one or a gap
+    if (s_tvalid && !accepted) begin
+      return;
+    end
+    if (!have_word && sending && words_to_send > 0) begin
+      current = make_word();
+      sent_q.push_back(current);
+      have_word  = 1'b1;
+      beat_index = 0;
+      words_to_send--;
+    end
+    if (have_word && (offer_now || $urandom_range(99) >= gap_pct)) begin
+      s_tvalid = 1'b1;
+      s_tdata  = current.data[beat_index];
+      s_tuser  = current.user;
+      s_tlast  = beat_index == current.beats - 1;
+    end else begin
+      s_tvalid = 1'b0;
+      s_tdata  = random_beat();
+      s_tuser  = DEC_TUSER_W'($urandom);
+      s_tlast  = 1'($urandom);
+    end
+  endtask
+
+  // Check a granted first beat against the source and the profiles
+  task automatic check_take();
+    word_t word;
+    brc_word_desc_t desc;
+    expect_t expected;
+    if (!slot_avail || !hdd_start_ready) begin
+      $display("ERROR cycle %0d: slot taken without both grants", cycle);
+      errors++;
+    end
+    if (boundary) begin
+      $display("ERROR cycle %0d: boundary high while a first beat is taken", cycle);
+      errors++;
+    end
+    if (sent_q.size() == 0) begin
+      $display("ERROR cycle %0d: slot taken with no word sent", cycle);
+      errors++;
+      return;
+    end
+    word            = sent_q.pop_front();
+    desc.job        = slot_tag;
+    desc.stream     = word.user.stream;
+    desc.tag        = word.user.tag;
+    desc.profile_id = word.user.profile;
+    desc.profile    = profiles[word.user.profile];
+    desc.geom       = expected_geom(profiles[word.user.profile]);
+    desc.combined   = 1'b0;
+    if (slot_desc !== desc) begin
+      $display("ERROR cycle %0d: word %0d descriptor %h, expected %h", cycle, word.id, slot_desc,
+               desc);
+      errors++;
+    end
+    if (hdd_start_geom !== desc.geom) begin
+      $display("ERROR cycle %0d: word %0d start geometry %h, expected %h", cycle, word.id,
+               hdd_start_geom, desc.geom);
+      errors++;
+    end
+    build_expect(word, desc, expected);
+    expected.take_cycle = cycle;
+    expect_q.push_back(expected);
+    takes++;
+    if (expected.err.length_err) length_words++;
+    if (expected.err.profile_err) disabled_words++;
+  endtask
+
+  // Check one row to the hard decoder
+  task automatic check_row();
+    expect_t expected;
+    if (expect_q.size() == 0) begin
+      $display("ERROR cycle %0d: row with no word granted", cycle);
+      errors++;
+      return;
+    end
+    expected = expect_q[0];
+    if (beat !== expected.row[out_row]) begin
+      $display("ERROR cycle %0d: word %0d row %0d is %h", cycle, expected.id, out_row, beat);
+      $display("      expected %h", expected.row[out_row]);
+      errors++;
+    end
+    if (beat_desc !== expected.desc) begin
+      $display("ERROR cycle %0d: word %0d row %0d descriptor %h, expected %h", cycle, expected.id,
+               out_row, beat_desc, expected.desc);
+      errors++;
+    end
+    if (word_end != beat.eop || (word_end && word_end_job !== expected.desc.job)) begin
+      $display("ERROR cycle %0d: word %0d word end %0b job %h", cycle, expected.id, word_end,
+               word_end_job);
+      errors++;
+    end
+    rows_checked++;
+    out_row++;
+    if (out_row == expected.rows) begin
+      if (beat_err !== expected.err) begin
+        $display("ERROR cycle %0d: word %0d flags %b, expected %b", cycle, expected.id, beat_err,
+                 expected.err);
+        errors++;
+      end
+      // The unit may leave the word two cycles before its last row appears
+      for (int unsigned c = expected.take_cycle; c + 2 <= cycle; c++) begin
+        if (boundary_seen[c%HISTORY]) begin
+          $display("ERROR cycle %0d: boundary high at cycle %0d inside word %0d", cycle, c,
+                   expected.id);
+          errors++;
+          break;
+        end
+      end
+      void'(expect_q.pop_front());
+      out_row = 0;
+      words_checked++;
+      if (words_checked % 100 == 0) begin
+        $display("tb_brc_ingest: %0d words, %0d rows checked at cycle %0d", words_checked,
+                 rows_checked, cycle);
+      end
+    end
+  endtask
+
+  // Sample outputs just before the clock edge
+  task automatic sample_outputs();
+    accepted = s_tvalid && s_tready;
+    if (s_tvalid && !s_tready) stalls++;
+    boundary_seen[cycle%HISTORY] = boundary;
+    if (slot_take) check_take();
+    if (beat_valid) check_row();
+    else if (word_end) begin
+      $display("ERROR cycle %0d: word end without a row", cycle);
+      errors++;
+    end
+    if (boundary && $urandom_range(99) < change_pct) begin
+      change_pending = 1'b1;
+    end
+  endtask
+
+  // One clock cycle of driving and checking
+  task automatic step();
+    @(negedge clk);
+    drive_inputs();
+    #4;
+    sample_outputs();
+  endtask
+
+  // Run until the source has sent its words and every row is out
+  task automatic run_words(int unsigned count);
+    int unsigned idle;
+    words_to_send = count;
+    sending = 1'b1;
+    idle = 0;
+    while (words_to_send > 0 || have_word || expect_q.size() > 0 || sent_q.size() > 0) begin
+      step();
+      if (beat_valid || slot_take) idle = 0;
+      else idle++;
+      if (idle > 5000) begin
+        $display("ERROR cycle %0d: no progress, %0d words waiting", cycle, sent_q.size());
+        errors++;
+        break;
+      end
+    end
+    sending = 1'b0;
+  endtask
+
+  // Hold reset for a few cycles and check every port is quiet
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_tvalid = 1'b0;
+    for (int unsigned i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      #4;
+      if (s_tready !== 1'b0 || beat_valid !== 1'b0 || slot_take !== 1'b0 || word_end !== 1'b0) begin
+        $display("ERROR cycle %0d: port active in reset (ready %b, valid %b, take %b)", cycle,
+                 s_tready, beat_valid, slot_take);
+        errors++;
+      end
+    end
+    sent_q.delete();
+    expect_q.delete();
+    have_word = 1'b0;
+    accepted  = 1'b0;
+    out_row   = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    offer_now = 1'b1;
+    drive_inputs();
+    offer_now = 1'b0;
+    #4;
+    sample_outputs();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("words=%d", words_per_phase)) words_per_phase = 300;
+    void'($urandom(seed));
+    $display("tb_brc_ingest: seed %0d, %0d words a phase", seed, words_per_phase);
+
+    errors = 0;
+    cycle = 0;
+    words_made = 0;
+    words_checked = 0;
+    rows_checked = 0;
+    takes = 0;
+    profile_changes = 0;
+    length_words = 0;
+    disabled_words = 0;
+    change_pending = 1'b0;
+    have_word = 1'b0;
+    accepted = 1'b0;
+    sending = 1'b0;
+    offer_now = 1'b0;
+    words_to_send = 0;
+    out_row = 0;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tuser = '0;
+    s_tlast = 1'b0;
+    slot_avail = 1'b0;
+    hdd_start_ready = 1'b0;
+    slot_tag = '0;
+    profiles[0] = make_profile(0, 1'b1);
+    profiles[1] = make_profile(1, 1'b1);
+    profiles[2] = make_profile(3, 1'b1);
+    profiles[3] = make_profile(2, 1'b0);
+
+    // Reset from random state before the first edge
+    rst_n = 1'b0;
+    apply_reset(3);
+
+    // Random traffic with gaps, grant stalls, bad lengths and profile writes
+    $display("tb_brc_ingest: random traffic");
+    gap_pct = 20;
+    grant_pct = 70;
+    short_pct = 15;
+    long_pct = 15;
+    disabled_pct = 20;
+    change_pct = 5;
+    run_words(words_per_phase);
+
+    // Back-to-back (458, 410) words with the grants held: no input stall
+    $display("tb_brc_ingest: back-to-back traffic");
+    for (int pid = 0; pid < PROFILES; pid++) profiles[pid] = make_profile(0, 1'b1);
+    gap_pct = 0;
+    grant_pct = 100;
+    short_pct = 0;
+    long_pct = 0;
+    change_pct = 0;
+    stalls = 0;
+    run_words(words_per_phase / 4);
+    $display("tb_brc_ingest: %0d stalled input cycles in back-to-back traffic", stalls);
+    if (stalls > 0) begin
+      $display("ERROR input stalled in back-to-back traffic");
+      errors++;
+    end
+
+    // Every fill value back to back, one profile each
+    $display("tb_brc_ingest: back-to-back mixed fill");
+    profiles[0] = make_profile(0, 1'b1);
+    profiles[1] = make_profile(1, 1'b1);
+    profiles[2] = make_profile(3, 1'b1);
+    profiles[3] = make_profile(4, 1'b1);
+    stalls = 0;
+    run_words(words_per_phase / 4);
+    $display("tb_brc_ingest: %0d stalled input cycles in mixed traffic", stalls);
+    if (stalls > 0) begin
+      $display("ERROR input stalled in back-to-back mixed traffic");
+      errors++;
+    end
+
+    // Reset in mid-word, then offer a beat in the first cycle after it
+    $display("tb_brc_ingest: reset under traffic");
+    gap_pct = 10;
+    grant_pct = 80;
+    short_pct = 15;
+    long_pct = 15;
+    change_pct = 5;
+    words_to_send = 1000;
+    sending = 1'b1;
+    repeat (150 + $urandom_range(100)) step();
+    apply_reset(2 + $urandom_range(3));
+    if (!s_tvalid || s_tready) begin
+      $display("ERROR cycle %0d: first cycle after reset should offer a beat and see ready low",
+               cycle);
+      errors++;
+    end
+    run_words(words_per_phase / 2);
+
+    $display("tb_brc_ingest: %0d words made, %0d taken, %0d checked, %0d rows", words_made, takes,
+             words_checked, rows_checked);
+    $display("tb_brc_ingest: %0d length errors, %0d disabled, %0d profile writes", length_words,
+             disabled_words, profile_changes);
+    if (errors == 0 && words_checked > 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule : tb_brc_ingest

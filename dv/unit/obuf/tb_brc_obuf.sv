@@ -1,0 +1,570 @@
+// Output unit testbench
+
+module tb_brc_obuf;
+  import brc_pkg::*;
+
+  localparam int SLOTS = 64;
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int NONE = -1;
+
+  // Code shapes, covering every fill value and every parity length modulo four
+  localparam int SHAPES = 14;
+  localparam int SHAPE_N[SHAPES] = '{458, 200, 512, 61, 255, 457, 4, 5, 6, 261, 103, 206, 305, 101};
+  localparam int SHAPE_K[SHAPES] = '{410, 152, 464, 13, 207, 409, 2, 3, 4, 213, 60, 163, 258, 64};
+
+  // Word held in a slot
+  typedef struct {
+    int unsigned    id;
+    int unsigned    slot;
+    brc_geom_t      geom;
+    logic           out_parity;
+    brc_out_side_t  side;
+    brc_store_row_t row[ROWS_MAX];
+    int unsigned    release_cycle;
+    int unsigned    last_write_cycle;
+    int unsigned    row_cycle[ROWS_MAX];
+    bit             cut_through;
+  } word_t;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                store_wr_valid;
+  brc_store_wr_t                       store_wr;
+  logic                                rel_valid;
+  logic                                rel_ready;
+  brc_release_t                        rel;
+  logic                                out_done;
+  logic          [          JOB_W-1:0] out_done_slot;
+  logic                                m_tvalid;
+  logic                                m_tready;
+  logic          [      DEC_OUT_W-1:0] m_tdata;
+  logic          [DEC_OUT_TUSER_W-1:0] m_tuser;
+  logic                                m_tlast;
+
+  // Run state
+  int unsigned                         seed;
+  int unsigned                         words_per_phase;
+  int unsigned                         errors;
+  int unsigned                         cycle;
+  int unsigned                         words_made;
+  int unsigned                         words_done;
+  int unsigned                         beats_checked;
+  int unsigned                         cut_through_words;
+
+  // Traffic knobs
+  int unsigned                         ready_pct;
+  int unsigned                         release_pct;
+  int unsigned                         write_gap_pct;
+  int unsigned                         word_gap_pct;
+  bit                                  cut_through_ok;
+  bit                                  hold_releases;
+  int unsigned                         words_to_make;
+
+  // Slots and words
+  bit                                  slot_busy         [SLOTS];
+  word_t                               words             [int unsigned];
+  int unsigned                         write_q           [    $];
+  int unsigned                         unreleased        [    $];
+  bit                                  written           [int unsigned];
+  int                                  pending_done      [int unsigned];
+
+  // Writer
+  bit                                  writing;
+  int unsigned                         write_id;
+  int unsigned                         write_row;
+
+  // Releaser
+  bit                                  rel_pending;
+  int unsigned                         rel_id;
+  bit                                  rel_taken;
+
+  // Output checker
+  int unsigned                         out_q             [    $];
+  int unsigned                         out_beat;
+  bit                                  beat_taken;
+  logic          [      DEC_OUT_W-1:0] held_data;
+  logic          [DEC_OUT_TUSER_W-1:0] held_user;
+  logic                                held_last;
+  bit                                  was_stalled;
+  int                                  done_slot_q       [    $];
+  int                                  done_first_q      [    $];
+  int                                  done_latest_q     [    $];
+  int                                  last_beat_cycle;
+  int unsigned                         max_tail;
+  int unsigned                         max_start;
+  int unsigned                         bubbles;
+  int unsigned                         max_word_gap;
+  bit                                  measure;
+
+  brc_obuf #(
+      .OBUF_SLOTS(SLOTS)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .store_wr_valid_i(store_wr_valid),
+      .store_wr_i      (store_wr),
+      .rel_valid_i     (rel_valid),
+      .rel_ready_o     (rel_ready),
+      .rel_i           (rel),
+      .out_done_o      (out_done),
+      .out_done_slot_o (out_done_slot),
+      .m_tvalid_o      (m_tvalid),
+      .m_tready_i      (m_tready),
+      .m_tdata_o       (m_tdata),
+      .m_tuser_o       (m_tuser),
+      .m_tlast_o       (m_tlast)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Geometry worked out with integer arithmetic
+  function automatic brc_geom_t make_geom(int shape);
+    brc_geom_t geom;
+    geom.n      = N_W'(SHAPE_N[shape]);
+    geom.k      = N_W'(SHAPE_K[shape]);
+    geom.parity = PAR_W'(SHAPE_N[shape] - SHAPE_K[shape]);
+    geom.rows   = ROWCNT_W'((SHAPE_N[shape] + LANES - 1) / LANES);
+    geom.fill   = FILL_W'((LANES - SHAPE_N[shape] % LANES) % LANES);
+    return geom;
+  endfunction
+
+  // Take a free slot and make a word for it
+  task automatic make_word();
+    word_t word;
+    int free_slots[$];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!slot_busy[slot]) free_slots.push_back(slot);
+    end
+    if (free_slots.size() == 0) return;
+    word.id = words_made;
+    word.slot = free_slots[$urandom_range(free_slots.size()-1)];
+    word.geom = make_geom($urandom_range(SHAPES - 1));
+    word.out_parity = 1'($urandom_range(2) == 0);
+    word.side = brc_out_side_t'($bits(brc_out_side_t)'({$urandom, $urandom}));
+    for (int r = 0; r < int'(word.geom.rows); r++) begin
+      word.row[r] = brc_store_row_t'(STORE_ROW_W'({$urandom, $urandom}));
+    end
+    word.cut_through = 1'b0;
+    slot_busy[word.slot] = 1'b1;
+    words[word.id] = word;
+    write_q.push_back(word.id);
+    unreleased.push_back(word.id);
+    written[word.id] = 1'b0;
+    words_made++;
+    words_to_make--;
+  endtask
+
+  // Drive one row of pass 2 a cycle, a word at a time
+  task automatic drive_writer();
+    store_wr_valid = 1'b0;
+    store_wr = brc_store_wr_t'($bits(brc_store_wr_t)'({$urandom, $urandom}));
+    if (!writing && write_q.size() > 0 && $urandom_range(99) >= word_gap_pct) begin
+      write_id  = write_q.pop_front();
+      write_row = 0;
+      writing   = 1'b1;
+    end
+    if (writing && (write_row == 0 || $urandom_range(99) >= write_gap_pct)) begin
+      store_wr_valid = 1'b1;
+      store_wr.slot = JOB_W'(words[write_id].slot);
+      store_wr.row = ROW_W'(write_row);
+      store_wr.last = write_row == int'(words[write_id].geom.rows) - 1;
+      store_wr.data = words[write_id].row[write_row];
+      words[write_id].row_cycle[write_row] = cycle;
+      write_row++;
+      if (store_wr.last) begin
+        writing = 1'b0;
+        written[write_id] = 1'b1;
+        words[write_id].last_write_cycle = cycle;
+        if (pending_done.exists(write_id)) begin
+          foreach (done_slot_q[i]) begin
+            if (done_slot_q[i] == int'(words[write_id].slot)) begin
+              done_first_q[i]  = cycle + 2;
+              done_latest_q[i] = cycle + 8;
+            end
+          end
+          pending_done.delete(write_id);
+          words.delete(write_id);
+          written.delete(write_id);
+        end
+      end
+    end
+  endtask
+
+  // Release one word at a time, some before their rows are written
+  task automatic drive_release();
+    if (rel_pending && !rel_taken) return;
+    rel_pending = 1'b0;
+    rel_valid = 1'b0;
+    rel = brc_release_t'($bits(brc_release_t)'({$urandom, $urandom, $urandom}));
+    if (hold_releases || unreleased.size() == 0 || $urandom_range(99) >= release_pct) return;
+    begin
+      int candidates[$];
+      int pick;
+      for (int i = 0; i < unreleased.size(); i++) begin
+        int unsigned id;
+        id = unreleased[i];
+        if (written[id] || (cut_through_ok && ((writing && write_id == id)
+            || (!writing && write_q.size() > 0 && write_q[0] == id)))) begin
+          candidates.push_back(i);
+        end
+      end
+      if (candidates.size() == 0) return;
+      pick   = candidates[$urandom_range(candidates.size()-1)];
+      rel_id = unreleased[pick];
+      unreleased.delete(pick);
+    end
+    rel_pending = 1'b1;
+    rel_valid = 1'b1;
+    rel.slot = JOB_W'(words[rel_id].slot);
+    rel.geom = words[rel_id].geom;
+    rel.out_parity = words[rel_id].out_parity;
+    rel.side = words[rel_id].side;
+    words[rel_id].cut_through = !written[rel_id];
+  endtask
+
+  // Expected beat of a word from its stored rows
+  function automatic void expected_beat(input word_t word, input int unsigned index,
+                                        output logic [DEC_OUT_W-1:0] data,
+                                        output brc_dec_out_tuser_t user, output logic last);
+    int symbols;
+    int beats;
+    symbols = word.out_parity ? int'(word.geom.n) : int'(word.geom.k);
+    beats = (symbols + LANES - 1) / LANES;
+    data = '0;
+    user.side = word.side;
+    user.lane_valid = '0;
+    user.lane_erased = '0;
+    last = index == beats - 1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int symbol;
+      int position;
+      symbol   = int'(index) * LANES + lane;
+      position = symbol + int'(word.geom.fill);
+      if (symbol < symbols) begin
+        user.lane_valid[lane]   = 1'b1;
+        user.lane_erased[lane]  = word.row[position/LANES].erased[position%LANES];
+        data[lane*SYM_W+:SYM_W] = word.row[position/LANES].sym[position%LANES];
+      end
+    end
+  endfunction
+
+  // Check the port and the done pulse just before the edge
+  task automatic sample_outputs();
+    rel_taken = rel_valid && rel_ready;
+    if (rel_taken) begin
+      words[rel_id].release_cycle = cycle;
+      out_q.push_back(rel_id);
+    end
+
+    // Done pulse follows the last beat, or the last write when that comes later
+    if (out_done) begin
+      int match;
+      match = NONE;
+      foreach (done_slot_q[i]) begin
+        if (match == NONE && done_slot_q[i] == int'(out_done_slot)) match = i;
+      end
+      if (match == NONE || int'(cycle) < done_first_q[match]
+          || int'(cycle) > done_latest_q[match]) begin
+        $display("ERROR cycle %0d: out_done for slot %0d not expected now", cycle, out_done_slot);
+        errors++;
+      end
+      if (match != NONE) begin
+        slot_busy[done_slot_q[match]] = 1'b0;
+        done_slot_q.delete(match);
+        done_first_q.delete(match);
+        done_latest_q.delete(match);
+      end
+    end
+    foreach (done_latest_q[i]) begin
+      if (int'(cycle) > done_latest_q[i]) begin
+        $display("ERROR cycle %0d: out_done missing for slot %0d", cycle, done_slot_q[i]);
+        errors++;
+        done_latest_q[i] = WATCHDOG_CYCLES * 2;
+      end
+    end
+
+    // Stalled beats hold
+    if (was_stalled && (!m_tvalid || m_tdata !== held_data || m_tuser !== held_user
+                        || m_tlast !== held_last)) begin
+      $display("ERROR cycle %0d: stalled beat changed", cycle);
+      errors++;
+    end
+    was_stalled = m_tvalid && !m_tready;
+    held_data   = m_tdata;
+    held_user   = m_tuser;
+    held_last   = m_tlast;
+
+    // Bubbles and gaps with the port open
+    if (measure && m_tready && out_q.size() > 0) begin
+      if (!m_tvalid && out_beat > 0) bubbles++;
+    end
+
+    beat_taken = m_tvalid && m_tready;
+    if (beat_taken) check_beat();
+  endtask
+
+  task automatic check_beat();
+    word_t word;
+    logic [DEC_OUT_W-1:0] data;
+    brc_dec_out_tuser_t user;
+    logic last;
+    if (out_q.size() == 0) begin
+      $display("ERROR cycle %0d: beat with no word released", cycle);
+      errors++;
+      return;
+    end
+    word = words[out_q[0]];
+    expected_beat(word, out_beat, data, user, last);
+    if (m_tdata !== data || m_tuser !== user || m_tlast !== last) begin
+      $display("ERROR cycle %0d: word %0d beat %0d is %h %h %b", cycle, word.id, out_beat, m_tdata,
+               m_tuser, m_tlast);
+      $display("      expected %h %h %b", data, user, last);
+      errors++;
+    end
+    if (measure && out_beat == 0) begin
+      if (last_beat_cycle >= 0 && int'(cycle) - last_beat_cycle - 1 > int'(max_word_gap)) begin
+        max_word_gap = cycle - last_beat_cycle - 1;
+      end
+      if (!word.cut_through && cycle - word.release_cycle > max_start) begin
+        max_start = cycle - word.release_cycle;
+      end
+    end
+    beats_checked++;
+    out_beat++;
+    if (last) begin
+      // Measure from the write of the last row this word needs, or from the release plus
+      // one cycle a row when the reader had to catch up
+      if (measure && word.cut_through) begin
+        int symbols;
+        int unsigned last_row;
+        int unsigned start;
+        symbols = word.out_parity ? int'(word.geom.n) : int'(word.geom.k);
+        last_row = (int'(word.geom.fill) + symbols - 1) / LANES;
+        start = word.row_cycle[last_row];
+        if (word.release_cycle + last_row + 1 > start) start = word.release_cycle + last_row + 1;
+        if (cycle - start > max_tail) max_tail = cycle - start;
+      end
+      if (word.cut_through) cut_through_words++;
+      last_beat_cycle = cycle;
+      done_slot_q.push_back(int'(word.slot));
+      if (written[word.id] && word.last_write_cycle < cycle) begin
+        done_first_q.push_back(cycle + 1);
+        done_latest_q.push_back(cycle + 1);
+      end else if (written[word.id]) begin
+        // Last row written in this very cycle
+        done_first_q.push_back(cycle + 2);
+        done_latest_q.push_back(cycle + 8);
+      end else begin
+        pending_done[word.id] = done_slot_q.size() - 1;
+        done_first_q.push_back(WATCHDOG_CYCLES * 2);
+        done_latest_q.push_back(WATCHDOG_CYCLES * 2);
+      end
+      void'(out_q.pop_front());
+      if (!pending_done.exists(word.id)) begin
+        words.delete(word.id);
+        written.delete(word.id);
+      end
+      out_beat = 0;
+      words_done++;
+      if (words_done % 100 == 0) begin
+        $display("tb_brc_obuf: %0d words, %0d beats checked at cycle %0d", words_done,
+                 beats_checked, cycle);
+      end
+    end
+  endtask
+
+  // One clock cycle of driving and checking
+  task automatic step();
+    @(negedge clk);
+    if (words_to_make > 0 && write_q.size() < 3) make_word();
+    drive_writer();
+    drive_release();
+    m_tready = $urandom_range(99) < ready_pct;
+    #4;
+    sample_outputs();
+  endtask
+
+  // Run until every word made has left the port
+  task automatic run_words(int unsigned count);
+    int unsigned idle;
+    words_to_make = count;
+    idle = 0;
+    while (words_to_make > 0 || words.size() > 0) begin
+      step();
+      if (beat_taken || store_wr_valid) idle = 0;
+      else idle++;
+      if (idle > 2000) begin
+        $display("ERROR cycle %0d: no progress with %0d words held", cycle, words.size());
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // Hold reset and check the ports stay quiet, then release in the first cycle after it
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    store_wr_valid = 1'b0;
+    rel_valid = 1'b0;
+    for (int unsigned i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      #4;
+      if (m_tvalid !== 1'b0 || rel_ready !== 1'b0 || out_done !== 1'b0) begin
+        $display("ERROR cycle %0d: port active in reset (valid %b, ready %b, done %b)", cycle,
+                 m_tvalid, rel_ready, out_done);
+        errors++;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) slot_busy[slot] = 1'b0;
+    words.delete();
+    written.delete();
+    write_q.delete();
+    unreleased.delete();
+    out_q.delete();
+    writing = 1'b0;
+    rel_pending = 1'b0;
+    rel_taken = 1'b0;
+    out_beat = 0;
+    was_stalled = 1'b0;
+    done_slot_q.delete();
+    done_first_q.delete();
+    done_latest_q.delete();
+    pending_done.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("words=%d", words_per_phase)) words_per_phase = 300;
+    void'($urandom(seed));
+    $display("tb_brc_obuf: seed %0d, %0d words a phase", seed, words_per_phase);
+
+    errors = 0;
+    cycle = 0;
+    words_made = 0;
+    words_done = 0;
+    beats_checked = 0;
+    cut_through_words = 0;
+    words_to_make = 0;
+    hold_releases = 1'b0;
+    measure = 1'b0;
+    max_tail = 0;
+    max_start = 0;
+    bubbles = 0;
+    max_word_gap = 0;
+    last_beat_cycle = NONE;
+    store_wr_valid = 1'b0;
+    store_wr = '0;
+    rel_valid = 1'b0;
+    rel = '0;
+    m_tready = 1'b0;
+
+    // Reset from random state before the first edge
+    rst_n = 1'b0;
+    apply_reset(3);
+
+    // Random traffic: cut-through, reordered releases, gaps and backpressure
+    $display("tb_brc_obuf: random traffic");
+    ready_pct = 70;
+    release_pct = 40;
+    write_gap_pct = 10;
+    word_gap_pct = 30;
+    cut_through_ok = 1'b1;
+    run_words(words_per_phase);
+
+    // Pass 2 pace with the port open: follow the writer without bubbles
+    $display("tb_brc_obuf: cut-through at full rate");
+    ready_pct = 100;
+    release_pct = 100;
+    write_gap_pct = 0;
+    word_gap_pct = 0;
+    measure = 1'b1;
+    last_beat_cycle = NONE;
+    run_words(words_per_phase / 3);
+    measure = 1'b0;
+    $display(
+        "tb_brc_obuf: %0d bubbles, last beat at most %0d cycles after its last row was written",
+        bubbles, max_tail);
+    if (bubbles > 0 || max_tail > 6) begin
+      $display("ERROR cut-through output slower than the writer");
+      errors++;
+    end
+
+    // Pass 2 with gaps: the reader catches up with the writer
+    $display("tb_brc_obuf: cut-through behind a writer with gaps");
+    write_gap_pct = 30;
+    run_words(words_per_phase / 3);
+
+    // Words already stored, released back to back
+    $display("tb_brc_obuf: stored words back to back");
+    hold_releases  = 1'b1;
+    cut_through_ok = 1'b0;
+    words_to_make  = SLOTS / 2;
+    repeat (SLOTS / 2 * (ROWS_MAX + 2)) step();
+    hold_releases = 1'b0;
+    measure = 1'b1;
+    bubbles = 0;
+    max_word_gap = 0;
+    last_beat_cycle = NONE;
+    run_words(0);
+    measure = 1'b0;
+    $display(
+        "tb_brc_obuf: %0d bubbles, %0d idle cycles at most between words, first beat %0d cycles after release",
+        bubbles, max_word_gap, max_start);
+    if (bubbles > 0 || max_word_gap > 2) begin
+      $display("ERROR stored words do not stream back to back");
+      errors++;
+    end
+
+    // Reset in mid-word, then release in the first cycle after it
+    $display("tb_brc_obuf: reset under traffic");
+    ready_pct = 60;
+    release_pct = 50;
+    write_gap_pct = 5;
+    word_gap_pct = 20;
+    cut_through_ok = 1'b1;
+    words_to_make = 1000;
+    repeat (300 + $urandom_range(200)) step();
+    apply_reset(2 + $urandom_range(3));
+    make_word();
+    drive_writer();
+    release_pct = 100;
+    drive_release();
+    release_pct = 50;
+    m_tready = 1'b1;
+    #4;
+    if (!rel_valid || rel_ready) begin
+      $display("ERROR cycle %0d: first cycle after reset should offer a release and see ready low",
+               cycle);
+      errors++;
+    end
+    sample_outputs();
+    run_words(words_per_phase / 2);
+
+    $display("tb_brc_obuf: %0d words made, %0d output, %0d cut through, %0d beats", words_made,
+             words_done, cut_through_words, beats_checked);
+    if (errors == 0 && words_done > 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule : tb_brc_obuf

@@ -1,0 +1,9 @@
+TESTS += obuf_basic
+obuf_basic_TB   := dv/unit/obuf/tb.f
+obuf_basic_TOP  := tb_brc_obuf
+obuf_basic_ARGS := +seed=1
+
+TESTS += obuf_seed9
+obuf_seed9_TB   := dv/unit/obuf/tb.f
+obuf_seed9_TOP  := tb_brc_obuf
+obuf_seed9_ARGS := +seed=9 +words=200

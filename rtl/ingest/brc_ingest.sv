@@ -1,0 +1,428 @@
+// Decoder input unit
+
+`include "brc_assert.svh"
+
+module brc_ingest
+  import brc_pkg::*;
+#(
+    // Combining is not built yet, so the parameter is carried without effect
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit COMBINE_EN = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Input stream
+    input  logic                   s_tvalid_i,
+    output logic                   s_tready_o,
+    input  logic [   DEC_IN_W-1:0] s_tdata_i,
+    input  logic [DEC_TUSER_W-1:0] s_tuser_i,
+    input  logic                   s_tlast_i,
+
+    // Profiles
+    input  brc_profile_t [PROFILES-1:0] profiles_i,
+    output logic                        boundary_o,
+
+    // Slot allocation
+    input  logic           slot_avail_i,
+    input  brc_job_tag_t   slot_tag_i,
+    output logic           slot_take_o,
+    output brc_word_desc_t slot_desc_o,
+
+    // Word end
+    output logic         word_end_o,
+    output brc_job_tag_t word_end_job_o,
+
+    // Hard decoder
+    output brc_geom_t      hdd_start_geom_o,
+    input  logic           hdd_start_ready_i,
+    output logic           beat_valid_o,
+    output brc_beat_t      beat_o,
+    output brc_word_desc_t beat_desc_o,
+    output brc_word_err_t  beat_err_o
+);
+
+  localparam int SKID_DEPTH = 2;
+  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int CARRY_LANES = LANES - 1;
+  localparam int WINDOW_W = $clog2(LANES + CARRY_LANES);
+
+  // Input beat as held in the skid buffer
+  typedef struct packed {
+    logic                 last;
+    brc_dec_tuser_t       user;
+    sym_llr_t [LANES-1:0] llr;
+  } in_beat_t;
+
+  // Word state
+  typedef enum logic [1:0] {
+    ST_IDLE = 2'd0,
+    ST_WORD = 2'd1,
+    ST_PAD  = 2'd2,
+    ST_DROP = 2'd3
+  } state_e;
+
+  // Row waiting for its metrics
+  typedef struct packed {
+    logic                 sop;
+    logic                 eop;
+    brc_word_err_t        err;
+    logic [LANES-1:0]     force_erase;
+    sym_llr_t [LANES-1:0] llr;
+  } row_t;
+
+  // Skid buffer
+  in_beat_t                           skid_in;
+  in_beat_t                           head;
+  logic                               skid_push;
+  logic                               skid_pop;
+  logic                               skid_empty;
+  logic                               skid_full;
+  logic            [SKID_COUNT_W-1:0] skid_count;
+  logic            [SKID_COUNT_W-1:0] skid_count_next;
+  logic                               ready_q;
+  logic                               ready_d;
+
+  // Word control
+  state_e                             state_q;
+  state_e                             state_d;
+  logic            [    ROWCNT_W-1:0] row_index_q;
+  logic            [    ROWCNT_W-1:0] row_index_d;
+  logic                               carry_force_q;
+  logic                               carry_force_d;
+  sym_llr_t        [   CARRY_LANES:1] carry_q;
+  sym_llr_t        [   CARRY_LANES:1] carry_d;
+  logic            [    ROWCNT_W-1:0] word_rows_q;
+  logic            [    ROWCNT_W-1:0] word_rows;
+  logic            [      FILL_W-1:0] word_fill_q;
+  logic                               word_force_q;
+  logic                               idle;
+  logic                               head_valid;
+  logic                               take;
+  logic                               accept;
+  logic                               emit;
+  logic                               row_sop;
+  logic                               row_last;
+  logic                               word_force;
+  logic            [      FILL_W-1:0] fill;
+  brc_word_err_t                      row_err;
+
+  // New word
+  logic            [      PROF_W-1:0] head_profile_id;
+  brc_profile_t                       head_profile;
+  brc_geom_t                          head_geom;
+  brc_word_desc_t                     new_desc;
+
+  // Row assembly
+  sym_llr_t        [ 2**WINDOW_W-1:0] window;
+  row_t                               row;
+  logic                               staged_valid_q;
+  row_t                               staged_row_q;
+  brc_word_desc_t                     staged_desc_q;
+
+  // Metrics and output
+  brc_sym_metric_t [       LANES-1:0] metric;
+  logic                               beat_valid_q;
+  brc_beat_t                          beat_q;
+  brc_word_desc_t                     beat_desc_q;
+  brc_word_err_t                      beat_err_q;
+
+  // Buffer input beats behind a registered ready
+  assign skid_in.last = s_tlast_i;
+  assign skid_in.user = brc_dec_tuser_t'(s_tuser_i);
+  assign skid_in.llr  = s_tdata_i;
+  assign skid_push    = s_tvalid_i && ready_q;
+
+  brc_fifo #(
+      .WIDTH($bits(in_beat_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (skid_push),
+      .data_i (skid_in),
+      .full_o (skid_full),
+      .pop_i  (skid_pop),
+      .data_o (head),
+      .empty_o(skid_empty),
+      .count_o(skid_count)
+  );
+
+  // Keep ready low whenever the next cycle could find the buffer full
+  always_comb begin
+    skid_count_next = skid_count;
+    if (skid_push && !skid_pop) begin
+      skid_count_next = skid_count + 1'b1;
+    end else if (skid_pop && !skid_push) begin
+      skid_count_next = skid_count - 1'b1;
+    end
+    ready_d = skid_count_next < SKID_COUNT_W'(SKID_DEPTH);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_d;
+    end
+  end
+
+  assign s_tready_o       = ready_q;
+  assign head_valid       = !skid_empty;
+
+  // Look up the profile of a waiting first beat
+  assign head_profile_id  = head_valid ? head.user.profile : '0;
+  assign head_profile     = profiles_i[head_profile_id];
+  assign head_geom        = geom_of(head_profile);
+  assign hdd_start_geom_o = head_geom;
+
+  always_comb begin
+    new_desc            = '0;
+    new_desc.job        = slot_tag_i;
+    new_desc.stream     = head.user.stream;
+    new_desc.tag        = head.user.tag;
+    new_desc.profile_id = head.user.profile;
+    new_desc.profile    = head_profile;
+    new_desc.geom       = head_geom;
+    new_desc.combined   = 1'b0;
+  end
+
+  // Take a first beat only with both grants
+  assign take        = idle && head_valid && slot_avail_i && hdd_start_ready_i;
+  assign slot_take_o = take;
+  assign slot_desc_o = new_desc;
+  assign boundary_o  = idle && !take;
+
+  // Decode the row from the waiting beat's profile while idle, so the grants only gate enables
+  assign idle        = state_q == ST_IDLE;
+  assign word_rows   = idle ? head_geom.rows : word_rows_q;
+  assign fill        = idle ? head_geom.fill : word_fill_q;
+  assign word_force  = idle ? !head_profile.enable : word_force_q;
+  assign row_sop     = idle;
+  assign row_last    = row_index_q == word_rows - 1'b1;
+
+  // Sequence rows of the open word
+  always_comb begin
+    state_d       = state_q;
+    row_index_d   = row_index_q;
+    carry_d       = carry_q;
+    carry_force_d = carry_force_q;
+    accept        = 1'b0;
+    emit          = 1'b0;
+    row_err       = '0;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (take) begin
+          accept = 1'b1;
+          emit   = 1'b1;
+        end
+      end
+      ST_WORD: begin
+        if (head_valid) begin
+          accept = 1'b1;
+          emit   = 1'b1;
+        end
+      end
+      ST_PAD: begin
+        emit = 1'b1;
+      end
+      ST_DROP: begin
+        if (head_valid) begin
+          accept = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    // Track the beat boundary and the carried lanes
+    if (emit) begin
+      row_err.profile_err = word_force;
+      if (row_last) begin
+        row_index_d = '0;
+        state_d = ST_IDLE;
+        if (accept && !head.last) begin
+          row_err.length_err = 1'b1;
+          state_d            = ST_DROP;
+        end else if (state_q == ST_PAD) begin
+          row_err.length_err = 1'b1;
+        end
+      end else begin
+        row_index_d = row_index_q + 1'b1;
+        state_d = ST_WORD;
+        if (state_q == ST_PAD || (accept && head.last)) begin
+          state_d = ST_PAD;
+        end
+      end
+      if (accept) begin
+        carry_d       = head.llr[LANES-1:1];
+        carry_force_d = word_force;
+      end else begin
+        carry_d       = '0;
+        carry_force_d = 1'b1;
+      end
+    end else if (accept && head.last) begin
+      state_d = ST_IDLE;
+    end
+  end
+
+  assign skid_pop = accept;
+
+  // Line up carried lanes below the new beat, padded to a power of two
+  assign window   = {sym_llr_t'('0), head.llr, carry_q};
+
+  // Place fill, carried, received and missing lanes
+  always_comb begin
+    row.sop         = row_sop;
+    row.eop         = row_last;
+    row.err         = row_last ? row_err : '0;
+    row.force_erase = '0;
+    row.llr         = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      row.llr[lane] = window[WINDOW_W'(lane+CARRY_LANES)-WINDOW_W'(fill)];
+      if (lane < int'(fill)) begin
+        if (row_sop) begin
+          row.llr[lane] = {SYM_W{LLR_STRONG_ZERO}};
+        end else begin
+          row.force_erase[lane] = carry_force_q;
+        end
+      end else if (accept) begin
+        row.force_erase[lane] = word_force;
+      end else begin
+        row.llr[lane]         = '0;
+        row.force_erase[lane] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= ST_IDLE;
+      row_index_q    <= '0;
+      carry_force_q  <= 1'b0;
+      staged_valid_q <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      row_index_q    <= row_index_d;
+      carry_force_q  <= carry_force_d;
+      staged_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    carry_q <= carry_d;
+    if (emit) begin
+      staged_row_q <= row;
+    end
+    if (take) begin
+      word_rows_q   <= head_geom.rows;
+      word_fill_q   <= head_geom.fill;
+      word_force_q  <= !head_profile.enable;
+      staged_desc_q <= new_desc;
+    end
+  end
+
+  // Compute metrics with the threshold of the row's own word
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_metric
+    brc_sym_metric u_metric (
+        .llr_i        (staged_row_q.llr[lane]),
+        .thresh_i     (staged_desc_q.profile.erase_thresh),
+        .force_erase_i(staged_row_q.force_erase[lane]),
+        .metric_o     (metric[lane])
+    );
+  end
+
+  // Register the beat to the hard decoder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= staged_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (staged_valid_q) begin
+      beat_q.sop         <= staged_row_q.sop;
+      beat_q.eop         <= staged_row_q.eop;
+      beat_q.force_erase <= staged_row_q.force_erase;
+      beat_q.llr         <= staged_row_q.llr;
+      beat_err_q         <= staged_row_q.err;
+      for (int lane = 0; lane < LANES; lane++) begin
+        beat_q.hard[lane]   <= metric[lane].hard;
+        beat_q.erased[lane] <= metric[lane].erased;
+      end
+    end
+    if (staged_valid_q && staged_row_q.sop) begin
+      beat_desc_q <= staged_desc_q;
+    end
+  end
+
+  assign beat_valid_o   = beat_valid_q;
+  assign beat_o         = beat_q;
+  assign beat_desc_o    = beat_desc_q;
+  assign beat_err_o     = beat_err_q;
+  assign word_end_o     = beat_valid_q && beat_q.eop;
+  assign word_end_job_o = beat_desc_q.job;
+
+  // Reliability and weak bit are used by the hard decoder's own metrics only
+  logic unused_metric;
+  always_comb begin
+    unused_metric = skid_full;
+    for (int lane = 0; lane < LANES; lane++) begin
+      unused_metric ^= ^{metric[lane].reliability, metric[lane].weak_bit};
+    end
+  end
+
+  // Input handshake, held by the source
+  `BRC_ASSERT_KNOWN(a_tvalid_known, s_tvalid_i, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_tready_known, s_tready_o, clk_i, rst_ni)
+`ifndef BRC_NO_ASSERT
+  m_in_hold :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   s_tvalid_i && !s_tready_o |=> s_tvalid_i && $stable(
+      {s_tdata_i, s_tuser_i, s_tlast_i}
+  ));
+`endif
+  `BRC_COVER(c_in_stall, s_tvalid_i && !s_tready_o, clk_i, rst_ni)
+  `BRC_COVER(c_grant_wait, idle && head_valid && !take, clk_i, rst_ni)
+  `BRC_COVER(c_pad, state_q == ST_PAD, clk_i, rst_ni)
+  `BRC_COVER(c_drop, state_q == ST_DROP, clk_i, rst_ni)
+
+  // Skid buffer never overflows
+  `BRC_ASSERT(a_skid_room, skid_push |-> !skid_full, clk_i, rst_ni)
+
+  // Slot taken only when granted
+  `BRC_ASSERT(a_take_granted, slot_take_o |-> slot_avail_i && hdd_start_ready_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_take_idle, slot_take_o |-> idle, clk_i, rst_ni)
+  `BRC_ASSERT(a_boundary, boundary_o |-> !slot_take_o && idle, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Output framing
+  logic                in_word_q;
+  logic [ROWCNT_W-1:0] out_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_word_q  <= 1'b0;
+      out_rows_q <= '0;
+    end else if (beat_valid_o) begin
+      in_word_q  <= !beat_o.eop;
+      out_rows_q <= beat_o.eop ? '0 : out_rows_q + 1'b1;
+    end
+  end
+
+  `BRC_ASSERT_KNOWN(a_beat_valid_known, beat_valid_o, clk_i, rst_ni)
+  `BRC_ASSERT(a_sop_outside_word, beat_valid_o && beat_o.sop |-> !in_word_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_row_inside_word, beat_valid_o && !beat_o.sop |-> in_word_q, clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_row_count,
+      beat_valid_o |-> (out_rows_q < beat_desc_o.geom.rows) && (beat_o.eop == (out_rows_q == beat_desc_o.geom.rows - 1'b1)),
+      clk_i, rst_ni)
+  `BRC_ASSERT(a_err_at_eop, beat_valid_o && !beat_o.eop |-> beat_err_o == '0, clk_i, rst_ni)
+  `BRC_ASSERT(a_word_end, word_end_o == (beat_valid_o && beat_o.eop), clk_i, rst_ni)
+
+`endif
+
+endmodule : brc_ingest

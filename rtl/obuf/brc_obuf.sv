@@ -1,0 +1,460 @@
+// Codeword store and decoder output
+
+`include "brc_assert.svh"
+
+module brc_obuf
+  import brc_pkg::*;
+#(
+    parameter int OBUF_SLOTS = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass-2 writes
+    input logic          store_wr_valid_i,
+    input brc_store_wr_t store_wr_i,
+
+    // Release
+    input  logic                     rel_valid_i,
+    output logic                     rel_ready_o,
+    input  brc_release_t             rel_i,
+    output logic                     out_done_o,
+    output logic         [JOB_W-1:0] out_done_slot_o,
+
+    // Output stream
+    output logic                       m_tvalid_o,
+    input  logic                       m_tready_i,
+    output logic [      DEC_OUT_W-1:0] m_tdata_o,
+    output logic [DEC_OUT_TUSER_W-1:0] m_tuser_o,
+    output logic                       m_tlast_o
+);
+
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int CREDIT_W = OUT_COUNT_W + 1;
+  localparam int SPAN_W = N_W + 1;
+  localparam int WINDOW_W = $clog2(2 * LANES);
+  localparam int SLOT_W = (OBUF_SLOTS > 1) ? $clog2(OBUF_SLOTS) : 1;
+
+  // Read issued to the store and its place in the output word
+  typedef struct packed {
+    logic              read;
+    logic              emit;
+    logic              last;
+    logic [FILL_W-1:0] fill;
+    logic [LANES-1:0]  last_valid;
+    logic [JOB_W-1:0]  slot;
+    brc_out_side_t     side;
+  } entry_t;
+
+  // One symbol with its erasure flag
+  typedef struct packed {
+    logic erased;
+    sym_t sym;
+  } lane_t;
+
+  // Output beat as queued
+  typedef struct packed {
+    logic [JOB_W-1:0]   slot;
+    logic               last;
+    brc_dec_out_tuser_t user;
+    sym_t [LANES-1:0]   data;
+  } out_beat_t;
+
+  // Writer tracking
+  logic           [     SLOT_W-1:0]               wr_index;
+  logic           [     SLOT_W-1:0]               rd_index;
+  logic           [     SLOT_W-1:0]               done_index;
+  logic           [     SLOT_W-1:0]               wait_index;
+  logic           [ OBUF_SLOTS-1:0]               complete_q;
+  logic           [ OBUF_SLOTS-1:0]               complete_d;
+  logic                                           wr_active_q;
+  logic           [      JOB_W-1:0]               wr_slot_q;
+  logic           [   ROWCNT_W-1:0]               wr_rows_q;
+
+  // Reader
+  logic                                           rel_accept;
+  logic                                           rel_ready_q;
+  logic                                           busy_q;
+  logic                                           busy_d;
+  logic                                           flushing_q;
+  logic                                           flushing_d;
+  logic           [      ROW_W-1:0]               rd_row_q;
+  logic           [      ROW_W-1:0]               rd_row_d;
+  logic           [      ROW_W-1:0]               rd_last_row_q;
+  logic                                           rd_flush_q;
+  logic           [     FILL_W-1:0]               rd_fill_q;
+  logic           [      LANES-1:0]               rd_last_valid_q;
+  logic           [      JOB_W-1:0]               rd_slot_q;
+  brc_out_side_t                                  rd_side_q;
+  logic                                           readable;
+  logic                                           credit_ok;
+  logic                                           issue;
+  logic                                           issue_read;
+  entry_t                                         issue_entry;
+
+  // Release geometry
+  logic           [        N_W-1:0]               rel_symbols;
+  logic           [     SPAN_W-1:0]               rel_span;
+  logic           [     FILL_W-1:0]               rel_tail;
+  logic                                           rel_flush;
+  logic           [      LANES-1:0]               rel_last_valid;
+
+  // Read pipeline
+  logic                                           s1_valid_q;
+  entry_t                                         s1_q;
+  logic                                           s2_valid_q;
+  entry_t                                         s2_q;
+  brc_store_row_t                                 store_rd_data;
+  brc_store_row_t                                 s2_row_q;
+  brc_store_row_t                                 carry_q;
+  lane_t          [    2*LANES-1:0]               window;
+  logic           [      LANES-1:0][WINDOW_W-1:0] lane_source;
+
+  // Packing and output queue
+  out_beat_t                                      packed_beat;
+  logic                                           push;
+  logic                                           out_full;
+  logic                                           out_empty;
+  logic           [OUT_COUNT_W-1:0]               out_count;
+  logic           [   CREDIT_W-1:0]               in_flight;
+  out_beat_t                                      head;
+  logic                                           pop;
+  logic                                           word_out;
+  logic                                           pop_done;
+  logic                                           wait_set;
+  logic                                           wait_fire;
+  logic                                           wait_q;
+  logic           [      JOB_W-1:0]               wait_slot_q;
+  logic                                           done;
+  logic           [      JOB_W-1:0]               done_slot;
+  logic           [     SLOT_W-1:0]               free_index;
+  logic                                           out_done_q;
+  logic           [      JOB_W-1:0]               out_done_slot_q;
+
+  // Track the writer and mark words complete
+  assign wr_index   = SLOT_W'(store_wr_i.slot);
+  assign rd_index   = SLOT_W'(rd_slot_q);
+  assign done_index = SLOT_W'(head.slot);
+  assign wait_index = SLOT_W'(wait_slot_q);
+  assign free_index = SLOT_W'(done_slot);
+
+  always_comb begin
+    complete_d = complete_q;
+    if (store_wr_valid_i && store_wr_i.last) begin
+      complete_d[wr_index] = 1'b1;
+    end
+    if (done) begin
+      complete_d[free_index] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_q  <= '0;
+      wr_active_q <= 1'b0;
+      wr_slot_q   <= '0;
+      wr_rows_q   <= '0;
+    end else begin
+      complete_q <= complete_d;
+      if (store_wr_valid_i) begin
+        wr_active_q <= !store_wr_i.last;
+        wr_slot_q   <= store_wr_i.slot;
+        wr_rows_q   <= ROWCNT_W'(store_wr_i.row) + 1'b1;
+      end
+    end
+  end
+
+  // Size the released word
+  always_comb begin
+    rel_symbols = rel_i.out_parity ? rel_i.geom.n : rel_i.geom.k;
+    rel_span    = SPAN_W'(rel_i.geom.fill) + SPAN_W'(rel_symbols) - 1'b1;
+    rel_tail    = FILL_W'(rel_symbols - 1'b1);
+    // A last beat that fits inside the last row read is made from the carry alone
+    rel_flush   = (rel_i.geom.fill != '0) && ({1'b0, rel_i.geom.fill} + {1'b0, rel_tail} < 3'd4);
+    unique case (rel_symbols[FILL_W-1:0])
+      2'd1:    rel_last_valid = 4'b0001;
+      2'd2:    rel_last_valid = 4'b0011;
+      2'd3:    rel_last_valid = 4'b0111;
+      default: rel_last_valid = 4'b1111;
+    endcase
+  end
+
+  // Accept one release at a time
+  assign rel_accept = rel_valid_i && rel_ready_o;
+  assign rel_ready_o = rel_ready_q;
+
+  // Read a row only once the writer has passed it
+  assign readable = complete_q[rd_index]
+                 || (wr_active_q && wr_slot_q == rd_slot_q && wr_rows_q > ROWCNT_W'(rd_row_q));
+
+  // Count every issued beat against the output queue
+  assign in_flight = CREDIT_W'(out_count) + CREDIT_W'(s1_valid_q && s1_q.emit)
+                   + CREDIT_W'(s2_valid_q && s2_q.emit);
+  assign credit_ok = in_flight < CREDIT_W'(OUT_DEPTH);
+
+  always_comb begin
+    busy_d                 = busy_q;
+    flushing_d             = flushing_q;
+    rd_row_d               = rd_row_q;
+    issue                  = 1'b0;
+    issue_read             = 1'b0;
+    issue_entry            = '0;
+    issue_entry.fill       = rd_fill_q;
+    issue_entry.last_valid = rd_last_valid_q;
+    issue_entry.slot       = rd_slot_q;
+    issue_entry.side       = rd_side_q;
+
+    if (busy_q && flushing_q) begin
+      issue = credit_ok;
+      issue_entry.emit = 1'b1;
+      issue_entry.last = 1'b1;
+      if (issue) begin
+        busy_d     = 1'b0;
+        flushing_d = 1'b0;
+      end
+    end else if (busy_q) begin
+      issue = credit_ok && readable;
+      issue_read = issue;
+      issue_entry.read = 1'b1;
+      issue_entry.emit = (rd_fill_q == '0) || (rd_row_q != '0);
+      issue_entry.last = (rd_row_q == rd_last_row_q) && !rd_flush_q;
+      if (issue) begin
+        rd_row_d = rd_row_q + 1'b1;
+        if (rd_row_q == rd_last_row_q) begin
+          busy_d     = rd_flush_q;
+          flushing_d = rd_flush_q;
+        end
+      end
+    end
+
+    if (rel_accept) begin
+      busy_d     = 1'b1;
+      flushing_d = 1'b0;
+      rd_row_d   = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_ready_q     <= 1'b0;
+      busy_q          <= 1'b0;
+      flushing_q      <= 1'b0;
+      rd_row_q        <= '0;
+      rd_last_row_q   <= '0;
+      rd_flush_q      <= 1'b0;
+      rd_fill_q       <= '0;
+      rd_last_valid_q <= '0;
+      rd_slot_q       <= '0;
+      rd_side_q       <= '0;
+    end else begin
+      rel_ready_q <= !busy_d;
+      busy_q      <= busy_d;
+      flushing_q  <= flushing_d;
+      rd_row_q    <= rd_row_d;
+      if (rel_accept) begin
+        rd_last_row_q   <= ROW_W'(rel_span >> 2);
+        rd_flush_q      <= rel_flush;
+        rd_fill_q       <= rel_i.geom.fill;
+        rd_last_valid_q <= rel_last_valid;
+        rd_slot_q       <= rel_i.slot;
+        rd_side_q       <= rel_i.side;
+      end
+    end
+  end
+
+  // Store banks
+  brc_obuf_store #(
+      .SLOTS   (OBUF_SLOTS),
+      .WR_PORTS(1),
+      .RD_PORTS(1)
+  ) u_store (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (store_wr_valid_i),
+      .wr_slot_i(store_wr_i.slot),
+      .wr_row_i (store_wr_i.row),
+      .wr_data_i(store_wr_i.data),
+      .rd_en_i  (issue_read),
+      .rd_slot_i(rd_slot_q),
+      .rd_row_i (rd_row_q),
+      .rd_data_o(store_rd_data)
+  );
+
+  // Follow each read through the store and the data register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_q <= issue_entry;
+    end
+    if (s1_valid_q) begin
+      s2_q <= s1_q;
+    end
+    if (s1_valid_q && s1_q.read) begin
+      s2_row_q <= store_rd_data;
+    end
+    if (s2_valid_q && s2_q.read) begin
+      carry_q <= s2_row_q;
+    end
+  end
+
+  // Line up the previous row below the current one
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      window[lane].sym          = carry_q.sym[lane];
+      window[lane].erased       = carry_q.erased[lane];
+      window[LANES+lane].sym    = s2_row_q.sym[lane];
+      window[LANES+lane].erased = s2_row_q.erased[lane];
+    end
+  end
+
+  // Shift lanes by the fill, from the current row alone when there is none
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_source[lane] = WINDOW_W'(lane) + ((s2_q.fill == '0) ? WINDOW_W'(LANES) : WINDOW_W'(s2_q.fill));
+    end
+  end
+
+  // Mask the tail of the last beat
+  always_comb begin
+    packed_beat                 = '0;
+    packed_beat.slot            = s2_q.slot;
+    packed_beat.last            = s2_q.last;
+    packed_beat.user.side       = s2_q.side;
+    packed_beat.user.lane_valid = s2_q.last ? s2_q.last_valid : '1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (packed_beat.user.lane_valid[lane]) begin
+        packed_beat.data[lane]             = window[lane_source[lane]].sym;
+        packed_beat.user.lane_erased[lane] = window[lane_source[lane]].erased;
+      end
+    end
+  end
+
+  assign push = s2_valid_q && s2_q.emit;
+
+  // Output queue keeps the port steady across read latency
+  brc_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push),
+      .data_i (packed_beat),
+      .full_o (out_full),
+      .pop_i  (pop),
+      .data_o (head),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  assign m_tvalid_o = !out_empty;
+  assign m_tdata_o  = head.data;
+  assign m_tuser_o  = head.user;
+  assign m_tlast_o  = head.last;
+  assign pop        = m_tvalid_o && m_tready_i;
+
+  // Free the slot once its last beat has left and pass 2 has written its last row
+  assign word_out   = pop && head.last;
+  assign pop_done   = word_out && complete_q[done_index];
+  assign wait_set   = word_out && !complete_q[done_index];
+
+  // Data-only words can leave while pass 2 still writes their parity rows
+  assign wait_fire  = wait_q && complete_q[wait_index] && !pop_done;
+  assign done       = pop_done || wait_fire;
+  assign done_slot  = pop_done ? head.slot : wait_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q          <= 1'b0;
+      wait_slot_q     <= '0;
+      out_done_q      <= 1'b0;
+      out_done_slot_q <= '0;
+    end else begin
+      if (wait_set) begin
+        wait_q      <= 1'b1;
+        wait_slot_q <= head.slot;
+      end else if (wait_fire) begin
+        wait_q <= 1'b0;
+      end
+      out_done_q <= done;
+      if (done) begin
+        out_done_slot_q <= done_slot;
+      end
+    end
+  end
+
+  assign out_done_o      = out_done_q;
+  assign out_done_slot_o = out_done_slot_q;
+
+  // Output handshake
+  `BRC_ASSERT_KNOWN(a_tvalid_known, m_tvalid_o, clk_i, rst_ni)
+`ifndef BRC_NO_ASSERT
+  a_out_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(
+      {m_tdata_o, m_tuser_o, m_tlast_o}
+  ))
+  else $error("%m: a_out_hold");
+`endif
+  `BRC_ASSERT(a_no_push_full, push |-> !out_full, clk_i, rst_ni)
+
+  // Release and reader
+  `BRC_ASSERT(a_one_release, rel_accept |-> !busy_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_release_slot, rel_accept |-> int'(rel_i.slot) < OBUF_SLOTS, clk_i, rst_ni)
+  `BRC_ASSERT(a_release_rows,
+              rel_accept |-> rel_i.geom.rows <= ROWCNT_W'(ROWS_MAX) && rel_i.geom.rows != '0,
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_read_readable, issue_read |-> readable, clk_i, rst_ni)
+  `BRC_COVER(c_cut_through, busy_q && !flushing_q && !readable, clk_i, rst_ni)
+  `BRC_COVER(c_flush, issue && flushing_q, clk_i, rst_ni)
+
+  // Writes follow row order and never touch a word still held for output
+  `BRC_ASSERT(a_wr_slot_range, store_wr_valid_i |-> int'(store_wr_i.slot) < OBUF_SLOTS, clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_wr_complete, store_wr_valid_i |-> !complete_q[wr_index], clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_wr_order,
+      store_wr_valid_i |-> store_wr_i.row == '0 || (wr_active_q && store_wr_i.slot == wr_slot_q && ROWCNT_W'(store_wr_i.row) == wr_rows_q),
+      clk_i, rst_ni)
+  `BRC_ASSERT(a_wr_new_word, store_wr_valid_i && store_wr_i.row == '0 |-> !wr_active_q, clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_done_complete, done |-> complete_q[free_index], clk_i, rst_ni)
+  `BRC_ASSERT(a_wait_writer,
+              wait_set |-> wr_active_q && wr_slot_q == head.slot && (!wait_q || wait_fire), clk_i,
+              rst_ni)
+  `BRC_COVER(c_wait, wait_set, clk_i, rst_ni)
+  `BRC_COVER(c_wait_behind_pop, wait_q && complete_q[wait_index] && pop_done, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Shadow the rows written so reads of stale rows are caught independently
+  logic [ROWS_MAX-1:0] written_q[OBUF_SLOTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < OBUF_SLOTS; slot++) begin
+        written_q[slot] <= '0;
+      end
+    end else begin
+      if (done) begin
+        written_q[free_index] <= '0;
+      end
+      if (store_wr_valid_i) begin
+        written_q[wr_index][store_wr_i.row] <= 1'b1;
+      end
+    end
+  end
+
+  `BRC_ASSERT(a_read_written, issue_read |-> written_q[rd_index][rd_row_q], clk_i, rst_ni)
+`endif
+
+endmodule : brc_obuf
