@@ -1,0 +1,654 @@
+// Hard decoder unit testbench
+
+module tb_brc_hdd
+  import brc_pkg::*;
+  import brc_model_pkg::*;
+#(
+    parameter bit KEEP_LLR = 1'b1
+);
+
+  localparam int RING_ROWS = 512;
+  localparam int WORDS_PENDING = 8;
+  localparam int CYCLES_PER_WORD = 1000;
+
+  // Geometries used by the mixed runs
+  localparam int MIX_CODES = 9;
+  localparam int MIX_N[MIX_CODES] = '{458, 200, 512, 255, 101, 16, 10, 4, 64};
+  localparam int MIX_K[MIX_CODES] = '{410, 152, 464, 223, 75, 8, 6, 2, 48};
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  brc_geom_t      start_geom;
+  logic           start_ready;
+  logic           beat_valid;
+  brc_beat_t      beat;
+  brc_word_desc_t desc;
+  brc_word_err_t  err;
+  logic           verdict_valid;
+  brc_verdict_t   verdict;
+  logic           store_wr_valid;
+  brc_store_wr_t  store_wr;
+  logic           p2_valid;
+  brc_p2_beat_t   p2;
+
+  brc_hdd #(
+      .KEEP_LLR(KEEP_LLR)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .start_geom_i    (start_geom),
+      .start_ready_o   (start_ready),
+      .beat_valid_i    (beat_valid),
+      .beat_i          (beat),
+      .desc_i          (desc),
+      .err_i           (err),
+      .verdict_valid_o (verdict_valid),
+      .verdict_o       (verdict),
+      .store_wr_valid_o(store_wr_valid),
+      .store_wr_o      (store_wr),
+      .p2_valid_o      (p2_valid),
+      .p2_o            (p2)
+  );
+
+  // One word with its expected results
+  class hdd_word;
+    int             index;
+    int             n;
+    int             k;
+    int             rows;
+    int             parity;
+    int             lat;
+    int             ep_first;
+    int             kind;
+    int             eop_cycle;
+    int             verdict_cycle;
+    int             next_store;
+    int             next_p2;
+    int             idle;
+    brc_geom_t      geom;
+    brc_word_desc_t desc;
+    brc_word_err_t  err;
+    brc_verdict_t   exp_verdict;
+    brc_beat_t      beats         [$];
+    brc_store_row_t exp_rows      [$];
+    brc_p2_beat_t   exp_p2        [$];
+  endclass
+
+  // Settings
+  int      seed;
+  int      words;
+  int      gap_pct;
+  int      idle_pct;
+  int      reset_at;
+  bit      mixed;
+  bit      alternate;
+  bit      b2b;
+  int      fixed_n;
+  int      fixed_k;
+
+  // Word queues
+  hdd_word drive_q             [$];
+  hdd_word verdict_q           [$];
+  hdd_word store_q             [$];
+  hdd_word p2_q                [$];
+  hdd_word sent                [$];
+  hdd_word cur;
+  int      cur_row;
+
+  // Counters
+  int      errors = 0;
+  int      words_made = 0;
+  int      words_done = 0;
+  int      stalls = 0;
+  int      ready_checks = 0;
+  int      verdicts_ok = 0;
+  int      verdicts_failed = 0;
+  int      rows_written = 0;
+  int      in_reset = 0;
+  int      lat_seen            [int];
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+    if (errors > 20) begin
+      $display("FAIL: too many errors");
+      $finish;
+    end
+  endfunction
+
+  // Build a random word of code (n, k) with errors and erasures
+  function automatic hdd_word make_word(input int n, input int k, input bit allow_flags);
+    hdd_word      w;
+    brc_profile_t prof;
+    int           msg       [ 512];
+    int           cw        [ 512];
+    int           llr       [5120];
+    int           hard      [ 512];
+    int           rel       [ 512];
+    int           weak_bit  [ 512];
+    int           erased    [ 512];
+    int           erased_eff[ 512];
+    int           force_bit [ 512];
+    int           used      [ 512];
+    int           word_out  [ 512];
+    int           err_count;
+    int           rho;
+    int           ret;
+    int           thresh;
+    int           n_err;
+    int           n_era;
+    int           pick;
+    int           pos;
+    bit           ok;
+
+    w = new();
+    w.index = words_made++;
+    w.n = n;
+    w.k = k;
+    w.parity = n - k;
+    prof = PROFILE_RESET0;
+    prof.n = N_W'(n);
+    prof.k = N_W'(k);
+    thresh = mixed ? $urandom_range(4, 1) : 2;
+    prof.erase_thresh = LLR_MAG_W'(thresh);
+    w.geom = geom_of(prof);
+    w.rows = int'(w.geom.rows);
+    w.lat = int'(brc_hdd_pkg::hdd_verdict_latency(w.geom));
+    w.ep_first = int'(brc_hdd_pkg::hdd_ep_first_latency(w.geom));
+    w.desc = '0;
+    w.desc.job.id = JOB_W'(w.index % 64);
+    w.desc.job.gen = GEN_W'(w.index / 64);
+    w.desc.stream = STREAM_W'($urandom);
+    w.desc.tag = TAG_W'($urandom);
+    w.desc.profile = prof;
+    w.desc.geom = w.geom;
+    w.err = '0;
+    if (allow_flags) begin
+      pick = $urandom_range(99, 0);
+      w.err.length_err = pick < 4;
+      w.err.profile_err = (pick >= 4) && (pick < 8);
+      if (pick == 8) begin
+        w.err.length_err  = 1'b1;
+        w.err.profile_err = 1'b1;
+      end
+    end
+    w.idle = ($urandom_range(99, 0) < idle_pct) ? $urandom_range(40, 1) : 0;
+
+    // Encode a random message
+    for (int i = 0; i < 512; i++) msg[i] = (i < k) ? $urandom_range(1023, 0) : 0;
+    void'(brc_model_encode(n, k, msg, cw));
+
+    // Choose the error class
+    pick = $urandom_range(99, 0);
+    if (pick < 15) begin
+      w.kind = 0;
+      n_err  = 0;
+      n_era  = 0;
+    end else if (pick < 80) begin
+      w.kind = 1;
+      n_era  = $urandom_range(w.parity, 0);
+      n_err  = $urandom_range((w.parity - n_era) / 2, 0);
+    end else if (pick < 93) begin
+      w.kind = 2;
+      n_era  = $urandom_range(w.parity, 0);
+      n_err  = (w.parity - n_era) / 2 + $urandom_range(3, 1);
+    end else begin
+      w.kind = 3;
+      n_era  = w.parity + $urandom_range(4, 1);
+      n_err  = 0;
+    end
+    if (n_err + n_era > n) begin
+      n_err = 0;
+      n_era = (n_era > n) ? n : n_era;
+    end
+
+    // Strong LLRs of the codeword, with some weak single bits
+    for (int i = 0; i < n; i++) begin
+      force_bit[i] = 0;
+      for (int b = 0; b < SYM_W; b++) begin
+        int mag;
+        mag = $urandom_range(15, thresh);
+        // A weak bit keeps its decision, so a zero LLR only stands for a zero bit
+        if ($urandom_range(99, 0) < 2) begin
+          if (((cw[i] >> b) & 1) == 0) mag = $urandom_range(thresh - 1, 0);
+          else if (thresh > 1) mag = $urandom_range(thresh - 1, 1);
+        end
+        if (((cw[i] >> b) & 1) != 0) begin
+          llr[SYM_W*i+b] = ($urandom_range(9, 0) == 0) ? -16 : -mag;
+        end else begin
+          llr[SYM_W*i+b] = mag;
+        end
+      end
+      // Keep at most one weak bit so that only chosen symbols are erased
+      begin
+        int weak_bits;
+        weak_bits = 0;
+        for (int b = 0; b < SYM_W; b++) begin
+          int v;
+          v = llr[SYM_W*i+b];
+          if ((v < 0 ? -v : v) < thresh) begin
+            weak_bits++;
+            if (weak_bits > 1) llr[SYM_W*i+b] = (v < 0) ? -15 : 15;
+          end
+        end
+      end
+    end
+
+    // Inject errors on distinct positions, then erasures
+    for (int i = 0; i < 512; i++) used[i] = 0;
+    for (int e = 0; e < n_err + n_era; e++) begin
+      do pos = $urandom_range(n - 1, 0); while (used[pos] != 0);
+      used[pos] = 1;
+      if (e < n_err) begin
+        int pattern;
+        pattern = $urandom_range(1023, 1);
+        for (int b = 0; b < SYM_W; b++) begin
+          int v;
+          v = llr[SYM_W*pos+b];
+          if (((pattern >> b) & 1) != 0) v = (v == -16) ? 15 : -v;
+          if ((v < 0 ? -v : v) < thresh) v = (v < 0) ? -15 : 15;
+          llr[SYM_W*pos+b] = v;
+        end
+      end else if (allow_flags && $urandom_range(3, 0) == 0) begin
+        force_bit[pos] = 1;
+      end else begin
+        int first;
+        first = $urandom_range(SYM_W - 2, 0);
+        for (int b = first; b < first + 2; b++) begin
+          int mag;
+          mag = $urandom_range(thresh - 1, 0);
+          llr[SYM_W*pos+b] = $urandom_range(1, 0) ? -mag : mag;
+        end
+      end
+    end
+
+    // A disabled profile erases every symbol
+    if (w.err.profile_err) begin
+      for (int i = 0; i < n; i++) force_bit[i] = 1;
+    end
+
+    // Received metrics and the reference decode
+    brc_model_metrics(n, thresh, llr, hard, rel, weak_bit, erased);
+    for (int i = 0; i < 512; i++) erased_eff[i] = (i < n) ? (erased[i] | force_bit[i]) : 0;
+    ret = brc_model_hard_decode(n, k, hard, erased_eff, word_out, err_count, rho);
+    if ($test$plusargs("verbose")) begin
+      $display(
+          "word %0d (%0d,%0d): %0d errors, %0d erasures, model result %0d, %0d corrected, rho %0d",
+          w.index, n, k, n_err, n_era, ret, err_count, rho);
+    end
+    ok = ((ret == MODEL_CLEAN) || (ret == MODEL_CORRECTED)) && !w.err.length_err
+        && !w.err.profile_err;
+
+    w.exp_verdict.job = w.desc.job;
+    w.exp_verdict.ok = ok;
+    w.exp_verdict.err_count = ok ? ERRCNT_W'(err_count) : '0;
+    w.exp_verdict.erasures = ERASCNT_W'(rho);
+    if (w.err.profile_err) w.exp_verdict.reason = REASON_PROFILE;
+    else if (w.err.length_err) w.exp_verdict.reason = REASON_LENGTH;
+    else if (ret == MODEL_TOO_MANY_ERASURES) w.exp_verdict.reason = REASON_ERASURES;
+    else w.exp_verdict.reason = REASON_NONE;
+
+    // Rows as ingest sends them, with the expected store rows and fan-out beats
+    for (int r = 0; r < w.rows; r++) begin
+      brc_beat_t      bt;
+      brc_store_row_t sr;
+      brc_p2_beat_t   pb;
+      bt = '0;
+      sr = '0;
+      pb = '0;
+      bt.sop = (r == 0);
+      bt.eop = (r == w.rows - 1);
+      pb.job = w.desc.job;
+      pb.row = ROW_W'(r);
+      pb.sop = bt.sop;
+      pb.eop = bt.eop;
+      for (int l = 0; l < LANES; l++) begin
+        pos = 4 * w.rows - 1 - 4 * r - l;
+        if (pos >= n) begin
+          for (int b = 0; b < SYM_W; b++) bt.llr[l][b] = LLR_STRONG_ZERO;
+          pb.metric[l].reliability = 4'd15;
+        end else begin
+          for (int b = 0; b < SYM_W; b++) bt.llr[l][b] = llr_t'(llr[SYM_W*pos+b]);
+          bt.hard[l] = sym_t'(hard[pos]);
+          bt.erased[l] = erased_eff[pos] != 0;
+          bt.force_erase[l] = force_bit[pos] != 0;
+          sr.sym[l] = sym_t'(ok ? word_out[pos] : hard[pos]);
+          sr.erased[l] = !ok && (erased_eff[pos] != 0);
+          pb.metric[l].hard = sym_t'(hard[pos]);
+          pb.metric[l].reliability = LLR_MAG_W'(rel[pos]);
+          pb.metric[l].weak_bit = BIT_IDX_W'(weak_bit[pos]);
+          pb.metric[l].erased = erased_eff[pos] != 0;
+        end
+      end
+      pb.llr = bt.llr;
+      w.beats.push_back(bt);
+      w.exp_rows.push_back(sr);
+      w.exp_p2.push_back(pb);
+    end
+    return w;
+  endfunction
+
+  // Pick the code of the next word
+  function automatic void add_word();
+    int n;
+    int k;
+    int pick;
+    if (mixed) begin
+      pick = $urandom_range(MIX_CODES - 1, 0);
+      n = MIX_N[pick];
+      k = MIX_K[pick];
+    end else if (alternate) begin
+      n = (words_made % 2 == 0) ? 512 : 16;
+      k = (words_made % 2 == 0) ? 464 : 8;
+    end else begin
+      n = fixed_n;
+      k = fixed_k;
+    end
+    drive_q.push_back(make_word(n, k, mixed));
+  endfunction
+
+  // Expected start rule, worked out from the words already sent
+  function automatic bit expect_ready(input hdd_word w);
+    hdd_word last;
+    int      now;
+    int      used;
+    int      pending;
+    int      p2_first;
+    now = cycle;
+    if (!dut.u_core.start_ready_o) return 1'b0;
+    used = rows_written;
+    pending = 0;
+    foreach (sent[i]) begin
+      int start;
+      int read;
+      start = sent[i].eop_cycle + sent[i].lat - 2;
+      read  = now - start;
+      read  = (read < 0) ? 0 : ((read > sent[i].rows) ? sent[i].rows : read);
+      used -= read;
+      if (start >= now) pending++;
+    end
+    if (used + w.rows > RING_ROWS) return 1'b0;
+    if (pending >= WORDS_PENDING) return 1'b0;
+    p2_first = now + w.rows - 1 + w.lat - 2;
+    if (sent.size() > 0) begin
+      last = sent[$];
+      if (p2_first < last.eop_cycle + last.lat - 2 + last.rows) return 1'b0;
+    end
+    if (sent.size() > 1) begin
+      last = sent[$-1];
+      if (now + w.rows - 1 + w.ep_first < last.eop_cycle + last.lat + last.rows - 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Drop the history that no longer bears on the start rule
+  function automatic void trim_sent();
+    while (sent.size() > 2 && (sent[0].eop_cycle + sent[0].lat - 2 + sent[0].rows < cycle)) begin
+      rows_written -= sent[0].rows;
+      void'(sent.pop_front());
+    end
+  endfunction
+
+  // Drive rows on the falling edge
+  initial begin
+    int gap;
+    start_geom = '0;
+    beat_valid = 1'b0;
+    beat = '0;
+    desc = '0;
+    err = '0;
+    cur = null;
+    gap = 0;
+    forever begin
+      @(negedge clk);
+      beat_valid = 1'b0;
+      if (in_reset > 0) begin
+        in_reset--;
+        if (in_reset > 0) continue;
+        rst_n = 1'b1;
+        $display("[%0d] reset released, next row offered at once", cycle);
+      end
+      if ((reset_at > 0) && (cycle >= reset_at)) begin
+        $display("[%0d] reset in mid-traffic, dropping %0d words in flight", cycle,
+                 verdict_q.size() + (cur != null));
+        reset_at = 0;
+        rst_n = 1'b0;
+        in_reset = 3;
+        cur = null;
+        verdict_q.delete();
+        store_q.delete();
+        p2_q.delete();
+        sent.delete();
+        rows_written = 0;
+        continue;
+      end
+      while (drive_q.size() < 2 && words_made < words) add_word();
+      if (cur == null) begin
+        if (drive_q.size() == 0) continue;
+        start_geom = drive_q[0].geom;
+        if (drive_q[0].idle > 0) begin
+          drive_q[0].idle--;
+          continue;
+        end
+        trim_sent();
+        ready_checks++;
+        if (start_ready !== expect_ready(drive_q[0])) begin
+          fail($sformatf(
+               "start_ready %0b, expected %0b for (%0d,%0d)",
+               start_ready,
+               expect_ready(
+                   drive_q[0]
+               ),
+               drive_q[0].n,
+               drive_q[0].k
+               ));
+        end
+        if (!start_ready && (sent.size() > 0)) begin
+          if (b2b || $test$plusargs("show_stalls")) begin
+            $display(
+                "[%0d] stall before word %0d: core ready %0b, ring %0d rows, pass-2 wait %0d, bank wait %0d/%0d",
+                cycle, drive_q[0].index, dut.u_core.start_ready_o, dut.u_ring.used_o,
+                dut.u_spacing.p2_wait_q, dut.u_spacing.ep_wait_q[0], dut.u_spacing.ep_wait_q[1]);
+          end
+          stalls++;
+        end
+        if (!start_ready) continue;
+        cur = drive_q.pop_front();
+        cur_row = 0;
+        if ($test$plusargs("trace")) begin
+          $display("[%0d] word %0d (%0d,%0d) starts", cycle, cur.index, cur.n, cur.k);
+        end
+      end else if ((gap_pct > 0) && ($urandom_range(99, 0) < gap_pct)) begin
+        continue;
+      end
+
+      // Present one row
+      beat_valid = 1'b1;
+      beat = cur.beats[cur_row];
+      desc = beat.sop ? cur.desc : brc_word_desc_t'($urandom);
+      err = beat.eop ? cur.err : brc_word_err_t'($urandom);
+      rows_written++;
+      if (beat.eop) begin
+        cur.eop_cycle = cycle;
+        sent.push_back(cur);
+        verdict_q.push_back(cur);
+        store_q.push_back(cur);
+        if (KEEP_LLR) p2_q.push_back(cur);
+        cur = null;
+        if (drive_q.size() > 0) start_geom = drive_q[0].geom;
+      end else begin
+        cur_row++;
+      end
+    end
+  end
+
+  // Check the verdict
+  always @(posedge clk) begin
+    if (rst_n && verdict_valid) begin
+      if (verdict_q.size() == 0) begin
+        fail("verdict with no word outstanding");
+      end else begin
+        hdd_word w;
+        int      lat;
+        w = verdict_q.pop_front();
+        w.verdict_cycle = cycle;
+        lat = cycle - w.eop_cycle;
+        if (verdict !== w.exp_verdict) begin
+          fail($sformatf(
+               "word %0d (%0d,%0d) verdict %p, expected %p",
+               w.index,
+               w.n,
+               w.k,
+               verdict,
+               w.exp_verdict
+               ));
+        end
+        if (lat != w.lat) begin
+          fail($sformatf("word %0d verdict %0d cycles after eop, expected %0d", w.index, lat, w.lat
+               ));
+        end
+        if (w.exp_verdict.ok) verdicts_ok++;
+        else verdicts_failed++;
+      end
+    end
+  end
+
+  // Check store writes and measure the latency to the last one
+  always @(posedge clk) begin
+    if (rst_n && store_wr_valid) begin
+      if (store_q.size() == 0) begin
+        fail("store write with no word outstanding");
+      end else begin
+        hdd_word       w;
+        brc_store_wr_t exp;
+        w = store_q[0];
+        exp.slot = w.desc.job.id;
+        exp.row = ROW_W'(w.next_store);
+        exp.last = (w.next_store == w.rows - 1);
+        exp.data = w.exp_rows[w.next_store];
+        if ((w.next_store == 0) && (w.verdict_cycle == 0 || w.verdict_cycle >= cycle)) begin
+          fail($sformatf("word %0d store write before its verdict", w.index));
+        end
+        if (store_wr !== exp) begin
+          fail($sformatf(
+               "word %0d (%0d,%0d) kind %0d store row %0d: got %p, expected %p",
+               w.index,
+               w.n,
+               w.k,
+               w.kind,
+               w.next_store,
+               store_wr,
+               exp
+               ));
+        end
+        w.next_store++;
+        if (exp.last) begin
+          int key;
+          int lat;
+          void'(store_q.pop_front());
+          lat = cycle - w.eop_cycle;
+          key = w.n * 1024 + w.k;
+          if (lat != w.lat + w.rows) begin
+            fail($sformatf(
+                 "word %0d last store write %0d cycles after eop, expected %0d",
+                 w.index,
+                 lat,
+                 w.lat + w.rows
+                 ));
+          end
+          if (!lat_seen.exists(key)) begin
+            lat_seen[key] = lat;
+            $display("[%0d] (%0d,%0d) eop to verdict %0d cycles, eop to last store write %0d",
+                     cycle, w.n, w.k, w.lat, lat);
+          end else if (lat_seen[key] != lat) begin
+            fail($sformatf("(%0d,%0d) latency %0d differs from %0d", w.n, w.k, lat, lat_seen[key]));
+          end
+          words_done++;
+          if (words_done % 50 == 0) begin
+            $display("[%0d] %0d of %0d words checked", cycle, words_done, words);
+          end
+        end
+      end
+    end
+  end
+
+  // Check the fan-out beats
+  always @(posedge clk) begin
+    if (rst_n && p2_valid) begin
+      if (!KEEP_LLR) begin
+        fail("fan-out beat in a build without LLRs");
+      end else if (p2_q.size() == 0) begin
+        fail("fan-out beat with no word outstanding");
+      end else begin
+        hdd_word w;
+        w = p2_q[0];
+        if (p2 !== w.exp_p2[w.next_p2]) begin
+          fail($sformatf(
+               "word %0d fan-out row %0d: got %p, expected %p",
+               w.index,
+               w.next_p2,
+               p2,
+               w.exp_p2[w.next_p2]
+               ));
+        end
+        w.next_p2++;
+        if (w.next_p2 == w.rows) void'(p2_q.pop_front());
+      end
+    end
+  end
+
+  // Run and report
+  initial begin
+    int limit;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("words=%d", words)) words = 40;
+    if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 0;
+    if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("n=%d", fixed_n)) fixed_n = 458;
+    if (!$value$plusargs("k=%d", fixed_k)) fixed_k = 410;
+    mixed = $test$plusargs("mixed");
+    alternate = $test$plusargs("alternate");
+    b2b = !mixed && !alternate && (gap_pct == 0) && (idle_pct == 0);
+    void'($urandom(seed));
+    $display("tb_brc_hdd: seed %0d, %0d words, KEEP_LLR %0d, %s", seed, words, KEEP_LLR,
+             mixed ? "mixed codes" : (alternate ? "long and short codes" : $sformatf
+             ("(%0d,%0d)", fixed_n, fixed_k)));
+
+    // Assert reset with an edge so that the asynchronous resets act before the first clock
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    limit = words * CYCLES_PER_WORD + 10000;
+    while ((words_done < words || words_made < words) && cycle < limit) begin
+      @(posedge clk);
+      if (reset_at == 0 && in_reset == 0 && words_made == words && drive_q.size() == 0
+          && cur == null && store_q.size() == 0 && verdict_q.size() == 0) begin
+        break;
+      end
+    end
+    repeat (300) @(posedge clk);
+    if (cycle >= limit) fail("watchdog: words still outstanding");
+    if (store_q.size() != 0 || verdict_q.size() != 0 || p2_q.size() != 0) begin
+      fail("words left without results");
+    end
+    if (b2b && stalls != 0) fail($sformatf("%0d stall cycles in back-to-back traffic", stalls));
+    $display(
+        "tb_brc_hdd: %0d words stored, %0d verdicts ok, %0d failed, %0d start checks, %0d stall cycles",
+        words_done, verdicts_ok, verdicts_failed, ready_checks, stalls);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule : tb_brc_hdd
