@@ -102,6 +102,8 @@ module brc_ingest
   logic                               take;
   logic                               accept;
   logic                               emit;
+  logic                               advance;
+  logic                               sop_held;
   logic                               row_sop;
   logic                               row_last;
   logic                               word_force;
@@ -168,14 +170,13 @@ module brc_ingest
     end
   end
 
-  assign s_tready_o       = ready_q;
-  assign head_valid       = !skid_empty;
+  assign s_tready_o      = ready_q;
+  assign head_valid      = !skid_empty;
 
   // Look up the profile of a waiting first beat
-  assign head_profile_id  = head_valid ? head.user.profile : '0;
-  assign head_profile     = profiles_i[head_profile_id];
-  assign head_geom        = geom_of(head_profile);
-  assign hdd_start_geom_o = head_geom;
+  assign head_profile_id = head_valid ? head.user.profile : '0;
+  assign head_profile    = profiles_i[head_profile_id];
+  assign head_geom       = geom_of(head_profile);
 
   always_comb begin
     new_desc            = '0;
@@ -188,8 +189,12 @@ module brc_ingest
     new_desc.combined   = 1'b0;
   end
 
-  // Take a first beat only with both grants
-  assign take        = idle && head_valid && slot_avail_i && hdd_start_ready_i;
+  // Hold the row pipeline while a first row waits for the hard decoder
+  assign sop_held    = beat_valid_q && beat_q.sop && !hdd_start_ready_i;
+  assign advance     = !sop_held;
+
+  // Take a first beat once a slot is free
+  assign take        = idle && head_valid && slot_avail_i && advance;
   assign slot_take_o = take;
   assign slot_desc_o = new_desc;
   assign boundary_o  = idle && !take;
@@ -220,16 +225,16 @@ module brc_ingest
         end
       end
       ST_WORD: begin
-        if (head_valid) begin
+        if (head_valid && advance) begin
           accept = 1'b1;
           emit   = 1'b1;
         end
       end
       ST_PAD: begin
-        emit = 1'b1;
+        emit = advance;
       end
       ST_DROP: begin
-        if (head_valid) begin
+        if (head_valid && advance) begin
           accept = 1'b1;
         end
       end
@@ -303,15 +308,19 @@ module brc_ingest
       carry_force_q  <= 1'b0;
       staged_valid_q <= 1'b0;
     end else begin
-      state_q        <= state_d;
-      row_index_q    <= row_index_d;
-      carry_force_q  <= carry_force_d;
-      staged_valid_q <= emit;
+      state_q       <= state_d;
+      row_index_q   <= row_index_d;
+      carry_force_q <= carry_force_d;
+      if (advance) begin
+        staged_valid_q <= emit;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    carry_q <= carry_d;
+    if (advance) begin
+      carry_q <= carry_d;
+    end
     if (emit) begin
       staged_row_q <= row;
     end
@@ -337,13 +346,13 @@ module brc_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-    end else begin
+    end else if (advance) begin
       beat_valid_q <= staged_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (staged_valid_q) begin
+    if (staged_valid_q && advance) begin
       beat_q.sop         <= staged_row_q.sop;
       beat_q.eop         <= staged_row_q.eop;
       beat_q.force_erase <= staged_row_q.force_erase;
@@ -354,17 +363,20 @@ module brc_ingest
         beat_q.erased[lane] <= metric[lane].erased;
       end
     end
-    if (staged_valid_q && staged_row_q.sop) begin
+    if (staged_valid_q && staged_row_q.sop && advance) begin
       beat_desc_q <= staged_desc_q;
     end
   end
 
-  assign beat_valid_o   = beat_valid_q;
-  assign beat_o         = beat_q;
-  assign beat_desc_o    = beat_desc_q;
-  assign beat_err_o     = beat_err_q;
-  assign word_end_o     = beat_valid_q && beat_q.eop;
-  assign word_end_job_o = beat_desc_q.job;
+  // Offer the waiting first row's geometry to the hard decoder's start rule
+  assign hdd_start_geom_o = beat_desc_q.geom;
+
+  assign beat_valid_o     = beat_valid_q && advance;
+  assign beat_o           = beat_q;
+  assign beat_desc_o      = beat_desc_q;
+  assign beat_err_o       = beat_err_q;
+  assign word_end_o       = beat_valid_o && beat_q.eop;
+  assign word_end_job_o   = beat_desc_q.job;
 
   // Reliability and weak bit are used by the hard decoder's own metrics only
   logic unused_metric;
@@ -394,7 +406,9 @@ module brc_ingest
   `BRC_ASSERT(a_skid_room, skid_push |-> !skid_full, clk_i, rst_ni)
 
   // Slot taken only when granted
-  `BRC_ASSERT(a_take_granted, slot_take_o |-> slot_avail_i && hdd_start_ready_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_take_granted, slot_take_o |-> slot_avail_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_sop_granted, beat_valid_o && beat_o.sop |-> hdd_start_ready_i, clk_i, rst_ni)
+  `BRC_COVER(c_sop_held, sop_held, clk_i, rst_ni)
   `BRC_ASSERT(a_take_idle, slot_take_o |-> idle, clk_i, rst_ni)
   `BRC_ASSERT(a_boundary, boundary_o |-> !slot_take_o && idle, clk_i, rst_ni)
 

@@ -28,6 +28,7 @@ module tb_brc_ingest;
     brc_word_desc_t desc;
     int unsigned    rows;
     int unsigned    take_cycle;
+    int unsigned    take_held;
     brc_beat_t      row[ROWS_MAX];
     brc_word_err_t  err;
   } expect_t;
@@ -69,6 +70,7 @@ module tb_brc_ingest;
   int unsigned                      words_checked;
   int unsigned                      rows_checked;
   int unsigned                      stalls;
+  int unsigned                      held_cycles;
   int unsigned                      takes;
   int unsigned                      profile_changes;
   int unsigned                      length_words;
@@ -333,8 +335,8 @@ module tb_brc_ingest;
     word_t word;
     brc_word_desc_t desc;
     expect_t expected;
-    if (!slot_avail || !hdd_start_ready) begin
-      $display("ERROR cycle %0d: slot taken without both grants", cycle);
+    if (!slot_avail) begin
+      $display("ERROR cycle %0d: slot taken without a free slot", cycle);
       errors++;
     end
     if (boundary) begin
@@ -359,13 +361,9 @@ module tb_brc_ingest;
                desc);
       errors++;
     end
-    if (hdd_start_geom !== desc.geom) begin
-      $display("ERROR cycle %0d: word %0d start geometry %h, expected %h", cycle, word.id,
-               hdd_start_geom, desc.geom);
-      errors++;
-    end
     build_expect(word, desc, expected);
     expected.take_cycle = cycle;
+    expected.take_held  = held_cycles;
     expect_q.push_back(expected);
     takes++;
     if (expected.err.length_err) length_words++;
@@ -381,6 +379,11 @@ module tb_brc_ingest;
       return;
     end
     expected = expect_q[0];
+    if (beat.sop && (!hdd_start_ready || hdd_start_geom !== expected.desc.geom)) begin
+      $display("ERROR cycle %0d: word %0d first row with start grant %0b, geometry %h, expected %h",
+               cycle, expected.id, hdd_start_ready, hdd_start_geom, expected.desc.geom);
+      errors++;
+    end
     if (beat !== expected.row[out_row]) begin
       $display("ERROR cycle %0d: word %0d row %0d is %h", cycle, expected.id, out_row, beat);
       $display("      expected %h", expected.row[out_row]);
@@ -404,8 +407,13 @@ module tb_brc_ingest;
                  expected.err);
         errors++;
       end
-      // The unit may leave the word two cycles before its last row appears
-      for (int unsigned c = expected.take_cycle; c + 2 <= cycle; c++) begin
+      // The unit may leave the word two cycles before its last row appears, plus any cycles
+      // in which a first row waited for the start grant
+      for (
+          int unsigned c = expected.take_cycle;
+          c + 2 + (held_cycles - expected.take_held) <= cycle;
+          c++
+      ) begin
         if (boundary_seen[c%HISTORY]) begin
           $display("ERROR cycle %0d: boundary high at cycle %0d inside word %0d", cycle, c,
                    expected.id);
@@ -425,6 +433,7 @@ module tb_brc_ingest;
 
   // Sample outputs just before the clock edge
   task automatic sample_outputs();
+    if (u_dut.sop_held) held_cycles++;
     accepted = s_tvalid && s_tready;
     if (s_tvalid && !s_tready) stalls++;
     boundary_seen[cycle%HISTORY] = boundary;
