@@ -18,7 +18,6 @@ package brc_pkg;
   localparam int ROW_W = 7;
   localparam int ROWCNT_W = 8;
   localparam int FILL_W = 2;
-  localparam int POS_W = 10;
   localparam int ETA_W = 4;
   localparam int ERRCNT_W = 7;
   localparam int ERASCNT_W = 10;
@@ -33,7 +32,6 @@ package brc_pkg;
   localparam int SLOTS_MAX = 64;
   localparam int JOB_W = 6;
   localparam int GEN_W = 3;
-  localparam int RETAIN_SLOTS = 4;
   localparam int RETAIN_W = 2;
 
   // Time
