@@ -365,6 +365,13 @@ through the n − k − ρ points, starting from Q^(0) = 1 and Q^(1) = y (Kötte
 algorithm, as in Hardware Complexities of Algebraic Soft-decision Reed-Solomon
 Decoders and Comparisons, Sections II and IV.B). q1 is the error locator over R.
 
+Each step updates the polynomial of lower weighted degree among those with a
+nonzero discrepancy, and Q^(1) wins a tie, both as the pivot and as the final
+result. This tie rule matters: with Q^(0) winning, an odd number of points often
+leaves q1 constant, so a vector that cannot decode passes selection and the job
+then fails its final checks. The reference model and the interpolators must use
+the same rule, because it decides which test vector is chosen.
+
 Acceptance
 ~~~~~~~~~~
 

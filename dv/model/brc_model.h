@@ -1,0 +1,53 @@
+/* Boracite-RS reference model */
+
+#ifndef BRC_MODEL_H
+#define BRC_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define BRC_MODEL_N_MAX 512
+#define BRC_MODEL_PAR_MAX 48
+#define BRC_MODEL_ETA_MAX 10
+#define BRC_MODEL_SYM_BITS 10
+#define BRC_MODEL_LLR_LEN (BRC_MODEL_N_MAX * BRC_MODEL_SYM_BITS)
+
+/* Hard decoder results */
+#define BRC_MODEL_CLEAN 0
+#define BRC_MODEL_CORRECTED 1
+#define BRC_MODEL_FAILED 2
+#define BRC_MODEL_TOO_MANY_ERASURES 3
+
+/* Channel kinds */
+#define BRC_MODEL_CHANNEL_AWGN 0
+#define BRC_MODEL_CHANNEL_BURST 1
+
+/* Symbol arrays hold position i at index i; LLR arrays hold bit b of position i at 10*i+b. */
+int brc_model_encode(int n, int k, const int *msg, int *cw);
+void brc_model_metrics(int n, int thresh, const int *llr, int *hard, int *rel, int *weak,
+                       int *erased);
+int brc_model_syndromes(int n, int k, const int *word, int *syn);
+int brc_model_hard_decode(int n, int k, const int *hard, const int *erased, int *word_out,
+                          int *err_count, int *rho);
+int brc_model_soft_decode(int n, int k, int eta, int thresh, const int *llr, int *word_out,
+                          int *tv_index, int *err_count, int *eta_job);
+int brc_model_soft_latency(int n, int k, int eta_job, int rho, int p);
+int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int out_parity);
+int brc_model_channel(int seed, int kind, int snr_centi_db, int burst_param, int n, int k,
+                      const int *cw, int *llr);
+
+/* Soft-path internals for unit testbenches */
+int brc_model_eta_job(int n, int k, int eta, int rho);
+int brc_model_unreliable_set(int n, int k, int eta, int thresh, const int *llr, int *pos,
+                             int *rank);
+int brc_model_reenc_points(int n, int k, int eta, int thresh, const int *llr, int tv_index,
+                           int *point_pos, int *point_y);
+int brc_model_interp_vector(int n, int k, int eta, int thresh, const int *llr, int tv_index,
+                            int *q0, int *q1, int *root_count);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

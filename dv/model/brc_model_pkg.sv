@@ -1,0 +1,137 @@
+// Reference model imports
+
+package brc_model_pkg;
+
+  localparam int MODEL_N_MAX = 512;
+  localparam int MODEL_PAR_MAX = 48;
+  localparam int MODEL_LLR_LEN = 5120;
+
+  // Hard decoder results
+  localparam int MODEL_CLEAN = 0;
+  localparam int MODEL_CORRECTED = 1;
+  localparam int MODEL_FAILED = 2;
+  localparam int MODEL_TOO_MANY_ERASURES = 3;
+
+  // Channel kinds
+  localparam int MODEL_CHANNEL_AWGN = 0;
+  localparam int MODEL_CHANNEL_BURST = 1;
+
+  // Encoder, metrics and syndromes
+  import "DPI-C" function int brc_model_encode(
+    input  int n,
+    input  int k,
+    input  int msg[512],
+    output int cw[512]
+  );
+
+  import "DPI-C" function void brc_model_metrics(
+    input  int n,
+    input  int thresh,
+    input  int llr[5120],
+    output int hard[512],
+    output int rel[512],
+    output int weak_bit[512],
+    output int erased[512]
+  );
+
+  import "DPI-C" function int brc_model_syndromes(
+    input  int n,
+    input  int k,
+    input  int word[512],
+    output int syn[48]
+  );
+
+  // Decoders
+  import "DPI-C" function int brc_model_hard_decode(
+    input  int n,
+    input  int k,
+    input  int hard[512],
+    input  int erased[512],
+    output int word_out[512],
+    output int err_count,
+    output int rho
+  );
+
+  import "DPI-C" function int brc_model_soft_decode(
+    input  int n,
+    input  int k,
+    input  int eta,
+    input  int thresh,
+    input  int llr[5120],
+    output int word_out[512],
+    output int tv_index,
+    output int err_count,
+    output int eta_job
+  );
+
+  import "DPI-C" function int brc_model_soft_latency(
+    input int n,
+    input int k,
+    input int eta_job,
+    input int rho,
+    input int p
+  );
+
+  import "DPI-C" function int brc_model_soft_latency_out(
+    input int n,
+    input int k,
+    input int eta_job,
+    input int rho,
+    input int p,
+    input int out_parity
+  );
+
+  // Channel
+  import "DPI-C" function int brc_model_channel(
+    input  int seed,
+    input  int kind,
+    input  int snr_centi_db,
+    input  int burst_param,
+    input  int n,
+    input  int k,
+    input  int cw[512],
+    output int llr[5120]
+  );
+
+  // Soft-path internals
+  import "DPI-C" function int brc_model_eta_job(
+    input int n,
+    input int k,
+    input int eta,
+    input int rho
+  );
+
+  import "DPI-C" function int brc_model_unreliable_set(
+    input  int n,
+    input  int k,
+    input  int eta,
+    input  int thresh,
+    input  int llr[5120],
+    output int pos[48],
+    output int rank[48]
+  );
+
+  import "DPI-C" function int brc_model_reenc_points(
+    input  int n,
+    input  int k,
+    input  int eta,
+    input  int thresh,
+    input  int llr[5120],
+    input  int tv_index,
+    output int point_pos[48],
+    output int point_y[48]
+  );
+
+  import "DPI-C" function int brc_model_interp_vector(
+    input  int n,
+    input  int k,
+    input  int eta,
+    input  int thresh,
+    input  int llr[5120],
+    input  int tv_index,
+    output int q0[49],
+    output int q1[49],
+    output int root_count
+  );
+
+endpackage : brc_model_pkg

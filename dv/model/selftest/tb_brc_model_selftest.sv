@@ -1,0 +1,491 @@
+// Reference model self-test
+
+module tb_brc_model_selftest;
+  import brc_model_pkg::*;
+
+  localparam int CODES = 6;
+  localparam int CODE_N[CODES] = '{458, 200, 512, 60, 64, 6};
+  localparam int CODE_K[CODES] = '{410, 152, 464, 44, 32, 3};
+  localparam int HARD_TRIALS = 60;
+  localparam int THRESH = 2;
+
+  int unsigned rng_state;
+  int failures;
+
+  // Draw from a seeded xorshift generator
+  function automatic int unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int below(input int limit);
+    return int'(next_random() % int'(limit));
+  endfunction
+
+  function automatic void fail(input string what);
+    failures++;
+    $display("ERROR: %s", what);
+  endfunction
+
+  // Random message and its codeword
+  function automatic void random_codeword(input int n, input int k, output int cw[512]);
+    int msg[512];
+    for (int j = 0; j < 512; j++) begin
+      msg[j] = j < k ? below(1024) : 0;
+    end
+    if (brc_model_encode(n, k, msg, cw) != 0) begin
+      fail($sformatf("encode (%0d,%0d) refused", n, k));
+    end
+    for (int j = 0; j < k; j++) begin
+      if (cw[n - k + j] != msg[j]) begin
+        fail($sformatf("encode (%0d,%0d) message not systematic at %0d", n, k, j));
+      end
+    end
+  endfunction
+
+  // Noiseless LLRs of a codeword with every bit at magnitude 15
+  function automatic void clean_llr(input int n, input int cw[512], output int llr[5120]);
+    for (int t = 0; t < 5120; t++) begin
+      llr[t] = 15;
+    end
+    for (int i = 0; i < n; i++) begin
+      for (int b = 0; b < 10; b++) begin
+        llr[10 * i + b] = cw[i][b] ? -15 : 15;
+      end
+    end
+  endfunction
+
+  function automatic int count_diff(input int n, input int a[512], input int b[512]);
+    int diff = 0;
+    for (int i = 0; i < n; i++) begin
+      if (a[i] != b[i]) diff++;
+    end
+    return diff;
+  endfunction
+
+  // Field, limits and symbol metrics
+  task automatic check_directed();
+    int msg[512];
+    int cw[512];
+    int syn[48];
+    int llr[5120];
+    int hard[512];
+    int rel[512];
+    int weak_bit[512];
+    int erased[512];
+    int pos[48];
+    int rank[48];
+
+    $display("[selftest] directed checks");
+
+    // Check the profile limits
+    for (int j = 0; j < 512; j++) msg[j] = 0;
+    if (brc_model_encode(60, 12, msg, cw) != -1) fail("(60,12) accepted with k < n-k");
+    if (brc_model_encode(60, 59, msg, cw) != -1) fail("(60,59) accepted with one parity symbol");
+    if (brc_model_encode(513, 480, msg, cw) != -1) fail("n = 513 accepted");
+    if (brc_model_encode(100, 51, msg, cw) != -1) fail("49 parity symbols accepted");
+
+    // Check g(x) roots through a single-symbol message
+    msg[0] = 1;
+    void'(brc_model_encode(458, 410, msg, cw));
+    if (brc_model_syndromes(458, 410, cw, syn) != 1) fail("unit message gives nonzero syndromes");
+
+    // Check alpha^1 on a single error of value 1 at position 1
+    for (int i = 0; i < 512; i++) cw[i] = 0;
+    cw[1] = 1;
+    void'(brc_model_syndromes(458, 410, cw, syn));
+    if (syn[0] != 2 || syn[1] != 4 || syn[9] != 'h9) begin
+      fail($sformatf("syndromes of x: %0h %0h %0h", syn[0], syn[1], syn[9]));
+    end
+
+    // Check the metrics of hand-made LLRs
+    for (int t = 0; t < 5120; t++) llr[t] = 15;
+    llr[10 * 0 + 3] = -16;
+    llr[10 * 1 + 4] = 3;
+    llr[10 * 1 + 7] = -3;
+    llr[10 * 1 + 2] = 5;
+    llr[10 * 2 + 0] = 1;
+    llr[10 * 2 + 9] = -1;
+    llr[10 * 3 + 5] = 0;
+    brc_model_metrics(8, THRESH, llr, hard, rel, weak_bit, erased);
+    if (hard[0] != 'h8 || rel[0] != 15 || weak_bit[0] != 0 || erased[0] != 0) begin
+      fail($sformatf("metrics of -16: hard %0h rel %0d weak %0d", hard[0], rel[0], weak_bit[0]));
+    end
+    if (hard[1] != 'h80 || rel[1] != 3 || weak_bit[1] != 4 || erased[1] != 0) begin
+      fail($sformatf("metrics of a tie: hard %0h rel %0d weak %0d", hard[1], rel[1], weak_bit[1]));
+    end
+    if (hard[2] != 'h200 || rel[2] != 1 || weak_bit[2] != 0 || erased[2] != 1) begin
+      fail($sformatf("metrics of two weak bits: erased %0d", erased[2]));
+    end
+    if (hard[3] != 0 || rel[3] != 0 || weak_bit[3] != 5 || erased[3] != 0) begin
+      fail("metrics of a zero LLR");
+    end
+
+    // Check selection order on reliability ties
+    for (int t = 0; t < 5120; t++) llr[t] = 15;
+    llr[10 * 9 + 1] = 4;
+    llr[10 * 3 + 8] = -4;
+    llr[10 * 7 + 0] = 1;
+    llr[10 * 7 + 1] = 0;
+    llr[10 * 5 + 6] = 9;
+    void'(brc_model_unreliable_set(20, 16, 4, THRESH, llr, pos, rank));
+    if (pos[0] != 7 || pos[1] != 3 || pos[2] != 9 || pos[3] != 5) begin
+      fail($sformatf("unreliable set %0d %0d %0d %0d", pos[0], pos[1], pos[2], pos[3]));
+    end
+    if (rank[0] != -1 || rank[1] != 0 || rank[2] != 1 || rank[3] != 2) begin
+      fail($sformatf("ranks %0d %0d %0d %0d", rank[0], rank[1], rank[2], rank[3]));
+    end
+
+    // Check that erased symbols are ordered by reliability too
+    llr[10 * 2 + 4] = 1;
+    llr[10 * 2 + 5] = -1;
+    void'(brc_model_unreliable_set(20, 16, 4, THRESH, llr, pos, rank));
+    if (pos[0] != 7 || pos[1] != 2 || pos[2] != 3 || pos[3] != 9) begin
+      fail($sformatf("erased order %0d %0d %0d %0d", pos[0], pos[1], pos[2], pos[3]));
+    end
+    if (rank[0] != -1 || rank[1] != -1 || rank[2] != 0 || rank[3] != 1) begin
+      fail($sformatf("ranks with erasures %0d %0d %0d %0d", rank[0], rank[1], rank[2], rank[3]));
+    end
+    if (brc_model_eta_job(458, 410, 10, 42) != 6) fail("eta_job at 42 erasures");
+  endtask
+
+  // Encoding and errors-and-erasures decoding within and beyond the radius
+  task automatic check_hard(input int n, input int k);
+    int par = n - k;
+    int cw[512];
+    int word[512];
+    int erased[512];
+    int out[512];
+    int syn[48];
+    int rc;
+    int err_count;
+    int rho;
+    int erasures;
+    int errors;
+    int changed;
+    int pos;
+    int corrected = 0;
+    int refused = 0;
+
+    $display("[selftest] hard decoding (%0d,%0d)", n, k);
+    for (int trial = 0; trial < HARD_TRIALS; trial++) begin
+      random_codeword(n, k, cw);
+      if (brc_model_syndromes(n, k, cw, syn) != 1) fail($sformatf("(%0d,%0d) codeword syndromes", n, k));
+
+      // Place erasures, then errors on other symbols
+      erasures = trial < HARD_TRIALS / 2 ? 0 : below(par + 1);
+      errors = trial == 0 ? 0 : below((par - erasures) / 2 + 1);
+      if (trial == 1) errors = par / 2;
+      word = cw;
+      for (int i = 0; i < 512; i++) erased[i] = 0;
+      changed = 0;
+      for (int m = 0; m < erasures; m++) begin
+        do pos = below(n); while (erased[pos] != 0);
+        erased[pos] = 1;
+        if (below(2) != 0) begin
+          word[pos] ^= 1 + below(1023);
+          changed++;
+        end
+      end
+      for (int m = 0; m < errors; m++) begin
+        do pos = below(n); while (erased[pos] != 0 || word[pos] != cw[pos]);
+        word[pos] ^= 1 + below(1023);
+        changed++;
+      end
+
+      rc = brc_model_hard_decode(n, k, word, erased, out, err_count, rho);
+      if (count_diff(n, out, cw) != 0 || rho != erasures || err_count != changed) begin
+        fail($sformatf("(%0d,%0d) %0d errors %0d erasures: rc %0d, count %0d of %0d", n, k, errors,
+                       erasures, rc, err_count, changed));
+      end
+      if ((changed == 0) != (rc == MODEL_CLEAN)) fail("clean verdict");
+      if (changed != 0) corrected++;
+
+      // Exceed the radius by one error
+      errors = (par - erasures) / 2 + 1;
+      for (int m = 0; m < errors && erasures + m < n; m++) begin
+        do pos = below(n); while (erased[pos] != 0 || word[pos] != cw[pos]);
+        word[pos] ^= 1 + below(1023);
+      end
+      rc = brc_model_hard_decode(n, k, word, erased, out, err_count, rho);
+      if (rc == MODEL_CORRECTED) begin
+        if (brc_model_syndromes(n, k, out, syn) != 1) fail("corrected word with nonzero syndromes");
+      end else if (rc == MODEL_FAILED) begin
+        refused++;
+        if (count_diff(n, out, word) != 0 || err_count != 0) fail("failed word was changed");
+      end else begin
+        fail($sformatf("beyond the radius: rc %0d", rc));
+      end
+    end
+    $display("[selftest]   %0d corrected within the radius, %0d of %0d refused beyond it", corrected,
+             refused, HARD_TRIALS);
+  endtask
+
+  // Verdict corner cases at (458, 410)
+  task automatic check_verdict_corners();
+    int cw[512];
+    int word[512];
+    int erased[512];
+    int out[512];
+    int rc;
+    int err_count;
+    int rho;
+    int misses = 0;
+    int pos;
+
+    $display("[selftest] verdict corners");
+    for (int trial = 0; trial < 40; trial++) begin
+      random_codeword(458, 410, cw);
+
+      // 47 erasures and one error lie beyond the radius
+      word = cw;
+      for (int i = 0; i < 512; i++) erased[i] = 0;
+      for (int m = 0; m < 47; m++) begin
+        do pos = below(458); while (erased[pos] != 0);
+        erased[pos] = 1;
+        word[pos] ^= below(1024);
+      end
+      do pos = below(458); while (erased[pos] != 0);
+      word[pos] ^= 1 + below(1023);
+      rc = brc_model_hard_decode(458, 410, word, erased, out, err_count, rho);
+      if (rc != MODEL_FAILED) misses++;
+
+      // 48 erasures alone are corrected
+      erased[pos] = 1;
+      rc = brc_model_hard_decode(458, 410, word, erased, out, err_count, rho);
+      if (rc == MODEL_FAILED || count_diff(458, out, cw) != 0) fail("48 erasures not filled");
+
+      // 49 erasures fail at once
+      do pos = below(458); while (erased[pos] != 0);
+      erased[pos] = 1;
+      rc = brc_model_hard_decode(458, 410, cw, erased, out, err_count, rho);
+      if (rc != MODEL_TOO_MANY_ERASURES || rho != 49) fail("49 erasures");
+    end
+    if (misses != 0) fail($sformatf("47 erasures and one error corrected %0d times", misses));
+  endtask
+
+  // Soft decoding of a word within the hard radius matches the hard decoder
+  task automatic check_soft_agrees(input int n, input int k, input int eta);
+    int par = n - k;
+    int cw[512];
+    int llr[5120];
+    int hard[512];
+    int rel[512];
+    int weak_bit[512];
+    int erased[512];
+    int hard_out[512];
+    int soft_out[512];
+    int used[512];
+    int rc;
+    int soft_rc;
+    int err_count;
+    int soft_count;
+    int rho;
+    int tv_index;
+    int eta_job;
+    int erasures;
+    int errors;
+    int pos;
+    int bit_index;
+
+    $display("[selftest] soft against hard within the radius (%0d,%0d) eta %0d", n, k, eta);
+    for (int trial = 0; trial < 20; trial++) begin
+      random_codeword(n, k, cw);
+      clean_llr(n, cw, llr);
+      for (int i = 0; i < 512; i++) used[i] = 0;
+      erasures = below(par - 1);
+      errors = below((par - erasures) / 2 + 1);
+
+      // Erase with two weak bits, err by one confident wrong bit
+      for (int m = 0; m < erasures; m++) begin
+        do pos = below(n); while (used[pos] != 0);
+        used[pos] = 1;
+        llr[10 * pos + 2] = below(3) - 1;
+        llr[10 * pos + 6] = below(3) - 1;
+      end
+      for (int m = 0; m < errors; m++) begin
+        do pos = below(n); while (used[pos] != 0);
+        used[pos] = 1;
+        llr[10 * pos + below(10)] *= -1;
+      end
+      for (int m = 0; m < 2 * eta; m++) begin
+        pos = below(n);
+        bit_index = 10 * pos + below(10);
+        if (used[pos] == 0) llr[bit_index] = llr[bit_index] < 0 ? -3 - below(8) : 3 + below(8);
+      end
+
+      brc_model_metrics(n, THRESH, llr, hard, rel, weak_bit, erased);
+      rc = brc_model_hard_decode(n, k, hard, erased, hard_out, err_count, rho);
+      soft_rc = brc_model_soft_decode(n, k, eta, THRESH, llr, soft_out, tv_index, soft_count, eta_job);
+      if (rc > MODEL_CORRECTED || soft_rc != 1 || tv_index != 0 || soft_count != err_count ||
+          count_diff(n, soft_out, hard_out) != 0 || count_diff(n, soft_out, cw) != 0) begin
+        fail($sformatf("(%0d,%0d) %0d errors %0d erasures: hard %0d soft %0d index %0d", n, k, errors,
+                       erasures, rc, soft_rc, tv_index));
+      end
+      if (eta_job != brc_model_eta_job(n, k, eta, rho)) fail("eta_job");
+    end
+  endtask
+
+  // One interpolation point, wrong in vector 0 and right in vector 1
+  task automatic check_soft_odd_points();
+    int cw[512];
+    int llr[5120];
+    int out[512];
+    int used[512];
+    int rc;
+    int tv_index;
+    int err_count;
+    int eta_job;
+    int pos;
+    int weak_pos;
+
+    $display("[selftest] soft decoding with a single interpolation point");
+    for (int trial = 0; trial < 20; trial++) begin
+      random_codeword(60, 44, cw);
+      clean_llr(60, cw, llr);
+      for (int i = 0; i < 512; i++) used[i] = 0;
+
+      // Erase 15 symbols, leaving one unreliable point
+      for (int m = 0; m < 15; m++) begin
+        do pos = below(60); while (used[pos] != 0);
+        used[pos] = 1;
+        llr[10 * pos + 1] = below(3) - 1;
+        llr[10 * pos + 8] = below(3) - 1;
+      end
+
+      // Flip one bit of another symbol at low magnitude
+      do weak_pos = below(60); while (used[weak_pos] != 0);
+      pos = 10 * weak_pos + below(10);
+      llr[pos] = llr[pos] < 0 ? 2 : -2;
+
+      rc = brc_model_soft_decode(60, 44, 6, THRESH, llr, out, tv_index, err_count, eta_job);
+      if (rc != 1 || tv_index != 1 || eta_job != 1 || count_diff(60, out, cw) != 0) begin
+        fail($sformatf("single point: rc %0d index %0d eta_job %0d", rc, tv_index, eta_job));
+      end
+    end
+  endtask
+
+  // The chosen vector passes selection with n-k-rho points
+  function automatic void check_chosen_vector(input int n, input int k, input int eta,
+                                              input int llr[5120], input int tv_index,
+                                              input int rho);
+    int point_pos[48];
+    int point_y[48];
+    int q0[49];
+    int q1[49];
+    int roots;
+    int degree = -1;
+
+    if (brc_model_reenc_points(n, k, eta, THRESH, llr, tv_index, point_pos, point_y) != n - k - rho) begin
+      fail("interpolation point count");
+    end
+    if (brc_model_interp_vector(n, k, eta, THRESH, llr, tv_index, q0, q1, roots) != 1) begin
+      fail($sformatf("chosen vector %0d does not pass selection", tv_index));
+    end
+    for (int j = 0; j < 49; j++) begin
+      if (q1[j] != 0) degree = j;
+    end
+    if (degree < 0 || roots != degree || 2 * degree > n - k - rho) begin
+      fail($sformatf("chosen vector: deg q1 %0d, %0d roots", degree, roots));
+    end
+  endfunction
+
+  // Channel words near the hard threshold
+  task automatic check_soft_channel(input int n, input int k, input int eta, input int snr,
+                                    input int kind, input int words);
+    int cw[512];
+    int llr[5120];
+    int hard[512];
+    int rel[512];
+    int weak_bit[512];
+    int erased[512];
+    int out[512];
+    int syn[48];
+    int rc;
+    int err_count;
+    int rho;
+    int tv_index;
+    int eta_job;
+    int hard_failed = 0;
+    int soft_fixed = 0;
+    int soft_wrong = 0;
+    int symbol_errors = 0;
+    string kind_name;
+
+    kind_name = kind == MODEL_CHANNEL_AWGN ? "awgn" : "burst";
+    for (int w = 0; w < words; w++) begin
+      random_codeword(n, k, cw);
+      symbol_errors += brc_model_channel(int'(next_random()), kind, snr, 150, n, k, cw, llr);
+      brc_model_metrics(n, THRESH, llr, hard, rel, weak_bit, erased);
+      rc = brc_model_hard_decode(n, k, hard, erased, out, err_count, rho);
+      if (rc <= MODEL_CORRECTED) begin
+        if (count_diff(n, out, cw) != 0) fail("hard decoder miscorrected a channel word");
+        continue;
+      end
+
+      hard_failed++;
+      rc = brc_model_soft_decode(n, k, eta, THRESH, llr, out, tv_index, err_count, eta_job);
+      if (rc == 1) begin
+        if (brc_model_syndromes(n, k, out, syn) != 1) fail("soft result with nonzero syndromes");
+        if (tv_index < 0 || tv_index >= (1 << eta_job)) fail("soft index out of range");
+        check_chosen_vector(n, k, eta, llr, tv_index, rho);
+        if (count_diff(n, out, cw) == 0) soft_fixed++;
+        else soft_wrong++;
+      end else if (count_diff(n, out, hard) != 0) begin
+        fail("failed soft word was changed");
+      end
+    end
+    $display("[selftest] (%0d,%0d) eta %0d %s %0d.%02d dB: %0d words, %0d symbol errors, hard failed %0d, soft corrected %0d, miscorrected %0d",
+             n, k, eta, kind_name, snr / 100, snr % 100, words,
+             symbol_errors, hard_failed, soft_fixed, soft_wrong);
+    if (hard_failed == 0) fail("no hard failures to exercise the soft decoder");
+    if (soft_fixed == 0) fail("soft decoder corrected nothing");
+  endtask
+
+  // Soft latency at the targets
+  task automatic check_latency();
+    int latency;
+    latency = brc_model_soft_latency(458, 410, 10, 0, 8);
+    $display("[selftest] soft latency bound at (458,410) eta 10 P 8: %0d cycles", latency);
+    if (latency != 7799) fail("soft latency bound at (458,410) differs from 7,799 cycles");
+    if (latency > 8500) fail("soft latency bound above the 8,500-cycle target");
+    if (brc_model_soft_latency_out(458, 410, 10, 0, 8, 1) != latency + 12) fail("parity output term");
+    latency = brc_model_soft_latency(512, 464, 10, 0, 8);
+    $display("[selftest] soft latency bound at (512,464) eta 10 P 8: %0d cycles", latency);
+    if (brc_model_soft_latency(458, 410, 10, 0, 0) != -1) fail("latency with P = 0");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = seed * 32'h9e37_79b9 + 32'h1234_5678;
+    failures = 0;
+    $display("[selftest] seed %0d", seed);
+
+    check_directed();
+    for (int c = 0; c < CODES; c++) begin
+      check_hard(CODE_N[c], CODE_K[c]);
+    end
+    check_verdict_corners();
+    check_soft_agrees(458, 410, 10);
+    check_soft_agrees(60, 44, 6);
+    check_soft_agrees(6, 3, 2);
+    check_soft_odd_points();
+    check_soft_channel(458, 410, 10, 600, MODEL_CHANNEL_AWGN, 60);
+    check_soft_channel(458, 410, 6, 620, MODEL_CHANNEL_BURST, 60);
+    check_soft_channel(200, 152, 8, 550, MODEL_CHANNEL_AWGN, 80);
+    check_soft_channel(60, 44, 6, 550, MODEL_CHANNEL_AWGN, 200);
+    check_latency();
+
+    if (failures == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d checks failed", failures);
+      $fatal(1, "model self-test failed");
+    end
+    $finish;
+  end
+
+endmodule : tb_brc_model_selftest
