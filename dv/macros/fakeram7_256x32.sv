@@ -1,0 +1,31 @@
+// Single-port RAM model fakeram7_256x32
+
+module fakeram7_256x32 #(
+    localparam int DEPTH  = 256,
+    localparam int WIDTH  = 32,
+    localparam int ADDR_W = 8
+) (
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Write or read one word
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule : fakeram7_256x32

@@ -1,0 +1,35 @@
+// Register file model fakeregfile_64x64
+
+module fakeregfile_64x64 #(
+    localparam int DEPTH  = 64,
+    localparam int WIDTH  = 64,
+    localparam int ADDR_W = 6
+) (
+    input  logic              wclk,
+    input  logic              wen_in,
+    input  logic [ADDR_W-1:0] waddr_in,
+    input  logic [ WIDTH-1:0] wdata_in,
+    input  logic [ WIDTH-1:0] wmask_in,
+    input  logic              rclk,
+    input  logic              ren_in,
+    input  logic [ADDR_W-1:0] raddr_in,
+    output logic [ WIDTH-1:0] rdata_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Write masked bits
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read word, hold between reads
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule : fakeregfile_64x64
