@@ -1,0 +1,236 @@
+# Boracite-RS build and check targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules
+
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+BUILD_DIR := build
+RTL_F := rtl/brc.f
+TOP := brc_top
+MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+# Shipped builds
+BUILDS := full hard hardnc
+full_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1
+hard_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=1
+hardnc_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=0
+
+# Full-size synthesis and reduced layout
+SYNTH_PARAMS := -GP=8 -GOBUF_SLOTS=64
+SYNTH_SDC := syn/$(TOP).sdc
+PNR_PARAMS := -GP=2
+
+VERILATOR ?= verilator
+SLANG ?= slang
+
+.PHONY: help lint test test-run list-tests sim-alt elab synth pnr coverage formal \
+        mutants mutants-ci format clean tool-versions FORCE
+
+help:
+	@echo "Targets:"
+	@echo "  lint         Verilator -Wall and slang on every build"
+	@echo "  test         all tests (TESTS_ONLY=name runs one)"
+	@echo "  sim-alt      one test in the second simulator (TEST=name)"
+	@echo "  elab         design rule check of every build in synthesis"
+	@echo "  synth        full-size synthesis with area and slack reports"
+	@echo "  mutants      mutant table run (see scripts/mutants.py)"
+	@echo "  mutants-ci   mutant rows of the units in dv/mutants_units.txt"
+	@echo "  pnr, coverage, formal"
+
+# ---------------------------------------------------------------------------
+# Lint
+
+LINT_DIR := $(BUILD_DIR)/lint
+
+lint:
+	@mkdir -p $(LINT_DIR)
+	@status=0; \
+	for build in $(BUILDS); do \
+	  case $$build in \
+	    full) params="$(full_PARAMS)" ;; \
+	    hard) params="$(hard_PARAMS)" ;; \
+	    hardnc) params="$(hardnc_PARAMS)" ;; \
+	  esac; \
+	  echo "lint: Verilator $$build ($$params)"; \
+	  if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$params \
+	       $(LINT_WAIVERS) -f $(RTL_F) $(MACRO_MODELS) \
+	       > $(LINT_DIR)/verilator_$$build.log 2>&1; then \
+	    echo "lint: Verilator $$build clean"; \
+	  else \
+	    grep -E '^%(Warning|Error)' $(LINT_DIR)/verilator_$$build.log || cat $(LINT_DIR)/verilator_$$build.log; \
+	    echo "lint: Verilator $$build FAILED"; status=1; \
+	  fi; \
+	  echo "lint: slang $$build"; \
+	  if $(SLANG) -q -Werror --top $(TOP) $$params -f $(RTL_F) $(MACRO_MODELS) \
+	       > $(LINT_DIR)/slang_$$build.log 2>&1 \
+	     && ! grep -qE '(warning|error):' $(LINT_DIR)/slang_$$build.log; then \
+	    echo "lint: slang $$build clean"; \
+	  else \
+	    grep -E '(warning|error):' $(LINT_DIR)/slang_$$build.log || cat $(LINT_DIR)/slang_$$build.log; \
+	    echo "lint: slang $$build FAILED"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ---------------------------------------------------------------------------
+# Tests
+#
+# Each dv/<area>/<unit>/test.mk adds names to TESTS and sets <name>_TB,
+# <name>_TOP, <name>_ARGS, <name>_C and <name>_BUILD. A test passes when its
+# binary exits 0 and its log has a line starting with PASS.
+
+SIM_DIR := $(BUILD_DIR)/sim
+SIM_LOG_DIR := $(SIM_DIR)/logs
+SIM_RESULT_DIR := $(SIM_DIR)/results
+KNOWN_ISSUES := dv/known_issues.txt
+TEST_TIMEOUT ?= 900
+
+TESTS :=
+PYTESTS :=
+include $(sort $(wildcard dv/*/*/test.mk))
+
+# Python checks run as tests of their own, by <name>_CMD
+TESTS += $(PYTESTS)
+
+ifneq ($(TESTS_ONLY),)
+RUN_TESTS := $(filter $(TESTS_ONLY),$(TESTS))
+else
+RUN_TESTS := $(TESTS)
+endif
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
+                       --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                       --build-jobs $(JOBS) -CFLAGS -O1 +incdir+rtl/include
+
+test_build = $(or $($(1)_BUILD),full)
+test_key = $($(1)_TOP).$(call test_build,$(1))
+test_seed = $(or $(patsubst +seed=%,%,$(filter +seed=%,$($(1)_ARGS))),1)
+RUN_SIM_TESTS := $(filter-out $(PYTESTS),$(RUN_TESTS))
+RUN_PY_TESTS := $(filter $(PYTESTS),$(RUN_TESTS))
+SIM_KEYS := $(sort $(foreach t,$(RUN_SIM_TESTS),$(call test_key,$(t))))
+
+# -G options of a build that a testbench top declares as parameters
+top_file = $(shell grep -rlE '^\s*module\s+$(1)\b' dv rtl 2>/dev/null)
+declares_param = $(shell grep -lE '^\s*parameter\b[^;]*\b$(2)\s*=' /dev/null $(call top_file,$(1)))
+tb_params = $(foreach p,$($(2)_PARAMS),$(if $(call declares_param,$(1),$(word 1,$(subst =, ,$(p:-G%=%)))),$(p)))
+
+# Compile one testbench build; a failed build is recorded, not fatal, so
+# that the other tests still run.
+define SIM_BUILD_RULE
+$(SIM_DIR)/$(1)/build.status: FORCE
+	@mkdir -p $(SIM_DIR)/$(1) $(SIM_LOG_DIR)
+	@echo "build: $(1)"
+	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(BUILDS))" ]; then \
+	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(basename $(1)) \
+	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
+	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) \
+	     $(foreach c,$(3),-CFLAGS -I$(CURDIR)/$(dir $(c))) \
+	     > $(SIM_LOG_DIR)/build_$(1).log 2>&1; then \
+	  echo ok > $$@; \
+	else \
+	  echo "build failed, see $(SIM_LOG_DIR)/build_$(1).log" > $$@; \
+	  echo "build: $(1) FAILED (see $(SIM_LOG_DIR)/build_$(1).log)"; \
+	fi
+endef
+
+# Run one test and record PASS or FAIL with a reason
+define SIM_RUN_RULE
+$(SIM_RESULT_DIR)/$(1): $(SIM_DIR)/$(call test_key,$(1))/build.status FORCE
+	@mkdir -p $(SIM_RESULT_DIR) $(SIM_LOG_DIR)
+	@log=$(SIM_LOG_DIR)/$(1).log; \
+	if [ "$$$$(cat $$<)" != ok ]; then \
+	  echo "FAIL $$$$(cat $$<)" > $$@; \
+	else \
+	  rc=0; \
+	  timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(call test_key,$(1))/sim $($(1)_ARGS) \
+	    +verilator+seed+$(call test_seed,$(1)) +verilator+rand+reset+2 \
+	    > $$$$log 2>&1 || rc=$$$$?; \
+	  if [ $$$$rc -eq 124 ]; then echo "FAIL timeout after $(TEST_TIMEOUT) s" > $$@; \
+	  elif [ $$$$rc -ne 0 ]; then echo "FAIL exit code $$$$rc" > $$@; \
+	  elif ! grep -qE '^PASS\b' $$$$log; then echo "FAIL no PASS line" > $$@; \
+	  else echo "PASS" > $$@; fi; \
+	fi; \
+	echo "ran: $(1) $$$$(cat $$@)"
+endef
+
+# Run one Python check; it passes when it exits 0
+define PY_RUN_RULE
+$(SIM_RESULT_DIR)/$(1): FORCE
+	@mkdir -p $(SIM_RESULT_DIR) $(SIM_LOG_DIR)
+	@log=$(SIM_LOG_DIR)/$(1).log; \
+	rc=0; \
+	timeout $(TEST_TIMEOUT) $($(1)_CMD) > $$$$log 2>&1 || rc=$$$$?; \
+	if [ $$$$rc -eq 124 ]; then echo "FAIL timeout after $(TEST_TIMEOUT) s" > $$@; \
+	elif [ $$$$rc -ne 0 ]; then echo "FAIL exit code $$$$rc" > $$@; \
+	else echo "PASS" > $$@; fi; \
+	echo "ran: $(1) $$$$(cat $$@)"
+endef
+
+$(foreach k,$(SIM_KEYS),$(eval $(call SIM_BUILD_RULE,$(k),$(firstword $(foreach t,$(RUN_SIM_TESTS),$(if $(filter $(k),$(call test_key,$(t))),$($(t)_TB)))),$(sort $(foreach t,$(RUN_SIM_TESTS),$(if $(filter $(k),$(call test_key,$(t))),$($(t)_C)))))))
+$(foreach t,$(RUN_SIM_TESTS),$(eval $(call SIM_RUN_RULE,$(t))))
+$(foreach t,$(RUN_PY_TESTS),$(eval $(call PY_RUN_RULE,$(t))))
+
+test-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_TESTS))
+
+test:
+	@rm -rf $(SIM_RESULT_DIR)
+	@if [ -n "$(TESTS_ONLY)" ] && [ -z "$(RUN_TESTS)" ]; then \
+	  echo "test: no test named $(TESTS_ONLY)"; echo "0 passed, 1 failed"; exit 1; fi
+	@if [ -z "$(RUN_TESTS)" ]; then echo "test: no test found"; echo "0 passed, 1 failed"; exit 1; fi
+	@$(MAKE) --no-print-directory -j $(JOBS) test-run || true
+	@passed=0; failed=0; known=""; \
+	for t in $(RUN_TESTS); do \
+	  result=$$(cat $(SIM_RESULT_DIR)/$$t 2>/dev/null || echo "FAIL no result"); \
+	  reason=$$(awk -v name=$$t '$$1 == name { $$1 = ""; sub(/^ /, ""); print; exit }' $(KNOWN_ISSUES) 2>/dev/null || true); \
+	  if [ -n "$$reason" ]; then \
+	    known="$$known$$(printf '  %-28s %s (known issue: %s)' $$t "$$result" "$$reason")"$$'\n'; \
+	    continue; \
+	  fi; \
+	  printf '%-30s %s\n' $$t "$$result"; \
+	  case "$$result" in PASS) passed=$$((passed + 1)) ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	if [ -n "$$known" ]; then echo "Known issues, not counted:"; printf '%s' "$$known"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	if [ $$failed -gt 0 ] || [ $$passed -eq 0 ]; then exit 1; fi
+
+# One line a test: name, testbench list, top, build, C sources, arguments
+list-tests:
+	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\t%s\n' '$(t)' '$($(t)_TB)' '$($(t)_TOP)' '$(call test_build,$(t))' '$($(t)_C)' '$($(t)_ARGS)';)
+
+# ---------------------------------------------------------------------------
+# Mutants
+
+mutants:
+	$(PYTHON) scripts/mutants.py --run
+
+mutants-ci:
+	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt
+
+# ---------------------------------------------------------------------------
+# Later flows
+
+coverage formal:
+	@echo "$@: not set up yet"; exit 1
+
+# ---------------------------------------------------------------------------
+# Formatting
+
+SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null | grep -v '_rom_pkg\.sv$$')
+
+format:
+	verible-verilog-format --inplace $(SV_SOURCES)
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:
+
+# Tool commands and their recipes for elab, synth and sim-alt
+include tools/tools.mk

@@ -1,0 +1,24 @@
+# Boracite-RS timing constraints (ASAP7, times in ps)
+
+set clock_port clk_i
+set reset_port rst_ni
+set clock_period 3000
+set clock_uncertainty 50
+
+# Port budgets
+set input_delay_max 600
+set input_delay_min 50
+set output_delay_max 600
+set output_delay_min 0
+
+create_clock -name clk_i -period $clock_period [get_ports $clock_port]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk_i]
+
+# Data ports
+set_input_delay -max $input_delay_max -clock clk_i [all_inputs -no_clocks]
+set_input_delay -min $input_delay_min -clock clk_i [all_inputs -no_clocks]
+set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+
+# The reset net is unbuffered until placement, so only data pins are timed before it
+set_false_path -from [get_ports $reset_port]
