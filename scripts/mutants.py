@@ -1,0 +1,510 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table and run them against their tests."""
+
+import argparse
+import concurrent.futures
+import math
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE_DEFAULT = ROOT / "dv" / "mutants.tsv"
+WAIVERS_DEFAULT = ROOT / "dv" / "mutants_waivers.txt"
+WORK_DEFAULT = ROOT / "build" / "mutants"
+COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+MAX_WAIVERS = 2
+
+CONTROL_TOKENS = re.compile(
+    r"\b(if|case|unique|priority)\b|state|valid|ready|==|!=|(?<![<>=!])[<>](?![<>=])"
+)
+SKIP_LINE = re.compile(
+    r"^\s*($|//|/\*|\*|`|module\b|endmodule\b|import\b|package\b|endpackage\b|"
+    r"typedef\b|parameter\b|localparam\b|input\b|output\b|inout\b|logic\b|wire\b|"
+    r"bit\b|int\b|genvar\b|for\b|function\b|endfunction\b|task\b|endtask\b|return\b|"
+    r"begin\b|end\b|else\s*(begin)?\s*$|endcase\b|endgenerate\b|generate\b|default\s*:\s*(begin)?\s*$|"
+    r"always_ff\b|always_comb\b|always_latch\b|initial\b|[a-z_]+\s*:\s*(assert|assume|cover)\b|\)|\.|\(|"
+    r"[A-Za-z_][A-Za-z0-9_]*\s*#?\s*\($|[A-Za-z_][A-Za-z0-9_]*\s+u_)"
+)
+
+GENERATE_HEADER = re.compile(r"^(end\s+else\s+)?if\s*\(.*\)\s*begin\s*:\s*g_\w+$")
+CONSTANT_LIST = re.compile(r"^['{}\d,_\s]+$")
+
+
+# ---------------------------------------------------------------------------
+# Fault operators, each returning the mutated line or None
+
+
+def op_invert_condition(line):
+    match = re.search(r"\b(if|while)\s*\(", line)
+    if not match:
+        return None
+    start = match.end() - 1
+    depth = 0
+    for pos in range(start, len(line)):
+        if line[pos] == "(":
+            depth += 1
+        elif line[pos] == ")":
+            depth -= 1
+            if depth == 0:
+                inner = line[start + 1 : pos]
+                return line[: start + 1] + "!(" + inner + ")" + line[pos:]
+    return None
+
+
+def op_swap_and_or(line):
+    if "&&" in line:
+        return line.replace("&&", "||", 1)
+    if "||" in line:
+        return line.replace("||", "&&", 1)
+    return None
+
+
+def op_swap_comparison(line):
+    swaps = [("==", "!="), ("!=", "=="), (" < ", " >= "), (" >= ", " < "), (" > ", " <= ")]
+    for old, new in swaps:
+        if old in line:
+            return line.replace(old, new, 1)
+    return None
+
+
+def bump_literal(match):
+    size, base, digits = match.group(1), match.group(2), match.group(3)
+    radix = {"b": 2, "d": 10, "h": 16, "o": 8}[base.lower()]
+    value = int(digits.replace("_", ""), radix) + 1
+    width = int(size)
+    value %= 1 << width
+    text = {2: format(value, "b"), 10: str(value), 16: format(value, "x"), 8: format(value, "o")}[radix]
+    return f"{size}'{base}{text}"
+
+
+def op_off_by_one(line):
+    code = line.split("//")[0]
+    sized = re.search(r"\b(\d+)'([bdhoBDHO])([0-9a-fA-F_]+)\b", code)
+    if sized:
+        return line[: sized.start()] + bump_literal(sized) + line[sized.end() :]
+    plain = re.search(r"(?<![\w'\[:])(\d+)(?![\w'])", code)
+    if plain and "[" not in code[max(0, plain.start() - 1) : plain.start()]:
+        return line[: plain.start()] + str(int(plain.group(1)) + 1) + line[plain.end() :]
+    return None
+
+
+def op_replace_constant(line):
+    swaps = [("1'b0", "1'b1"), ("1'b1", "1'b0"), ("'0", "'1"), ("'1", "'0")]
+    for old, new in swaps:
+        if old in line:
+            return line.replace(old, new, 1)
+    return None
+
+
+def op_drop_increment(line):
+    match = re.search(r"\s*[+-]\s*(\d+'[bdh])?1\b", line)
+    if not match:
+        return None
+    return line[: match.start()] + line[match.end() :]
+
+
+def op_stuck_at(line):
+    match = re.match(r"^(\s*(assign\s+)?[\w.\[\]:+\-* ]+?\s*(<=|=)\s*)(.+?);(.*)$", line)
+    if not match or match.group(4).strip() in ("'0", "'1"):
+        return None
+    value = "'1" if match.group(4).strip() == "1'b0" else "'0"
+    return f"{match.group(1)}{value};{match.group(5)}"
+
+
+OPERATORS = [
+    ("invert_condition", op_invert_condition),
+    ("swap_and_or", op_swap_and_or),
+    ("swap_comparison", op_swap_comparison),
+    ("off_by_one", op_off_by_one),
+    ("replace_constant", op_replace_constant),
+    ("drop_increment", op_drop_increment),
+    ("stuck_at", op_stuck_at),
+]
+
+
+# ---------------------------------------------------------------------------
+# Table and test list
+
+
+def read_table(path):
+    rows = []
+    if not path.exists():
+        return rows
+    with path.open() as handle:
+        lines = handle.read().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit(f"mutants: {path} has no header row {COLUMNS}")
+    for number, text in enumerate(lines[1:], start=2):
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: {path}:{number} has {len(fields)} fields, expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if not path.exists():
+        return waivers
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            sys.exit(f"mutants: {path}:{number} waives {parts[0]} without a reason")
+        waivers[parts[0]] = parts[1]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {path} has {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+def list_tests():
+    result = subprocess.run(
+        ["make", "--no-print-directory", "-s", "list-tests"],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=False,
+    )
+    if result.returncode != 0:
+        sys.exit(f"mutants: make list-tests failed\n{result.stderr}")
+    tests = {}
+    for text in result.stdout.splitlines():
+        fields = text.split("\t")
+        if len(fields) != 6:
+            sys.exit(f"mutants: cannot parse test line: {text}")
+        tests[fields[0]] = {"tb": fields[1], "top": fields[2]}
+    return tests
+
+
+def expand_file_list(list_path, seen=None):
+    seen = seen if seen is not None else set()
+    files = []
+    path = ROOT / list_path
+    if not path.exists() or path in seen:
+        return files
+    seen.add(path)
+    words = path.read_text().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            files += expand_file_list(words[index + 1], seen)
+            index += 2
+            continue
+        if not word.startswith(("+", "-", "//")):
+            files.append(os.path.normpath(word))
+        index += 1
+    return files
+
+
+def pick_test(file_name, tests):
+    covering = sorted(name for name, test in tests.items() if file_name in expand_file_list(test["tb"]))
+    unit_tests = [name for name in covering if tests[name]["tb"].startswith("dv/unit/")]
+    return (unit_tests or covering or [""])[0]
+
+
+# ---------------------------------------------------------------------------
+# Drawing
+
+
+def candidate_lines(unit):
+    control, datapath = [], []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        relative = path.relative_to(ROOT).as_posix()
+        depth = 0
+        in_process = False
+        in_assertion = False
+        in_function = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            stripped = text.strip()
+            # Skip elaboration-time code and constant tables
+            if re.match(r"^(function|task)\b", stripped):
+                in_function = True
+            if in_function:
+                in_function = not re.match(r"^end(function|task)\b", stripped)
+                continue
+            if GENERATE_HEADER.match(stripped) or CONSTANT_LIST.match(stripped):
+                continue
+            if re.match(r"^(always_ff|always_comb)\b", stripped):
+                in_process = True
+                depth = 0
+            if in_process:
+                depth += len(re.findall(r"\bbegin\b", stripped)) - len(re.findall(r"\bend\b", stripped))
+            if stripped.startswith("`BRC_"):
+                in_assertion = not stripped.endswith(")")
+                continue
+            if in_assertion:
+                in_assertion = not stripped.endswith(")")
+                continue
+            if SKIP_LINE.match(text) and not re.match(r"^\s*(if|end\s+else\s+if)\b", text):
+                if in_process and depth <= 0 and not stripped.startswith("always"):
+                    in_process = False
+                continue
+            mutations = [name for name, operator in OPERATORS if operator(text) not in (None, text)]
+            if mutations:
+                entry = f"{relative}\t{number}"
+                if in_process and CONTROL_TOKENS.search(stripped):
+                    control.append(entry)
+                else:
+                    datapath.append(entry)
+            if in_process and depth <= 0:
+                in_process = False
+    return control, datapath
+
+
+def shuf(entries, count):
+    if count <= 0 or not entries:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count)],
+        input="\n".join(entries) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def choose_fault(file_name, number, text):
+    rng = random.Random(f"{file_name}:{number}")
+    order = list(OPERATORS)
+    rng.shuffle(order)
+    for name, operator in order:
+        mutated = operator(text)
+        if mutated is not None and mutated != text:
+            return name, mutated
+    return None, None
+
+
+def draw(args):
+    table = Path(args.table)
+    rows = read_table(table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    units = [unit for unit in args.units.split(",") if unit]
+    if not units:
+        sys.exit("mutants: --units names no unit")
+    control, datapath = [], []
+    for unit in units:
+        if not (ROOT / "rtl" / unit).is_dir():
+            sys.exit(f"mutants: rtl/{unit} does not exist")
+        unit_control, unit_datapath = candidate_lines(unit)
+        control += [entry for entry in unit_control if tuple(entry.split("\t")) not in taken]
+        datapath += [entry for entry in unit_datapath if tuple(entry.split("\t")) not in taken]
+    print(f"mutants: {len(control)} control and {len(datapath)} datapath lines in {', '.join(units)}")
+
+    control_count = math.ceil(args.draw / 2)
+    picked = shuf(control, control_count)
+    picked += shuf(datapath, args.draw - len(picked))
+    if len(picked) < args.draw:
+        sys.exit(f"mutants: only {len(picked)} lines could be drawn, {args.draw} requested")
+
+    tests = list_tests()
+    next_id = 1 + max([int(row["id"][1:]) for row in rows if row["id"][1:].isdigit()] or [0])
+    new_rows = []
+    for entry in picked:
+        file_name, number = entry.split("\t")
+        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        operator, mutated = choose_fault(file_name, number, text)
+        test = pick_test(file_name, tests)
+        if not test:
+            print(f"mutants: warning, no test covers {file_name}; the row names none")
+        new_rows.append(
+            {
+                "id": f"m{next_id:03d}",
+                "file": file_name,
+                "line": number,
+                "old": text.strip().replace("\t", " "),
+                "new": mutated.strip().replace("\t", " "),
+                "test": test or "none",
+                "status": f"active {operator}",
+            }
+        )
+        next_id += 1
+
+    write_header = not table.exists() or table.stat().st_size == 0
+    with table.open("a") as handle:
+        if write_header:
+            handle.write("\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            print(f"mutants: drew {row['id']} {row['file']}:{row['line']} ({row['status'].split()[-1]})")
+    print(f"mutants: {len(new_rows)} rows appended to {table}")
+
+
+# ---------------------------------------------------------------------------
+# Running
+
+
+def prepare_tree(work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for name in ("dv", "tools", "syn", "scripts", "Makefile"):
+        if (ROOT / name).exists():
+            (work / name).symlink_to(ROOT / name)
+
+
+def run_test(tree, test, timeout, jobs):
+    started = time.monotonic()
+    result = subprocess.run(
+        [
+            "make",
+            "--no-print-directory",
+            "test",
+            f"TESTS_ONLY={test}",
+            f"TEST_TIMEOUT={timeout}",
+            f"JOBS={jobs}",
+        ],
+        cwd=tree,
+        capture_output=True,
+        text=True,
+        check=False,
+    )
+    elapsed = time.monotonic() - started
+    result_file = tree / "build" / "sim" / "results" / test
+    outcome = result_file.read_text().strip() if result_file.exists() else "FAIL no result"
+    (tree / "build").mkdir(exist_ok=True)
+    (tree / "build" / "make.log").write_text(result.stdout + result.stderr)
+    return outcome, elapsed
+
+
+def classify(outcome):
+    if outcome == "PASS":
+        return "survived"
+    if "build failed" in outcome:
+        return "build error"
+    if "timeout" in outcome:
+        return "timeout"
+    if outcome == "FAIL no result":
+        return "no result"
+    return "killed"
+
+
+def run_row(row, work_root, timeout, jobs):
+    tree = work_root / row["id"]
+    prepare_tree(tree)
+    target = tree / row["file"]
+    if not target.exists():
+        return "line gone", f"{row['file']} no longer exists"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone", "line no longer matches the table"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    outcome, elapsed = run_test(tree, row["test"], timeout, jobs)
+    return classify(outcome), f"{outcome} ({elapsed:.0f} s)"
+
+
+def run(args):
+    rows = read_table(Path(args.table))
+    waivers = read_waivers(Path(args.waivers))
+    if args.units_file:
+        units_path = Path(args.units_file)
+        if not units_path.exists():
+            sys.exit(f"mutants: {units_path} does not exist")
+        units = [
+            line.split("#")[0].strip()
+            for line in units_path.read_text().splitlines()
+            if line.split("#")[0].strip()
+        ]
+        if not units:
+            print(f"mutants: no units listed in {units_path}, nothing to run")
+            return 0
+        rows = [row for row in rows if row["file"].split("/")[1] in units]
+        print(f"mutants: units {', '.join(units)}")
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("mutants: no mutant rows to run")
+        return 1
+
+    work_root = Path(args.work)
+    work_root.mkdir(parents=True, exist_ok=True)
+    tests = list_tests()
+
+    # Check that each test passes on the unchanged design
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        if test not in tests:
+            baseline[test] = "unknown test"
+            print(f"mutants: baseline {test}: unknown test")
+            continue
+        tree = work_root / f"baseline_{test}"
+        prepare_tree(tree)
+        outcome, elapsed = run_test(tree, test, args.timeout, args.jobs)
+        baseline[test] = outcome
+        print(f"mutants: baseline {test}: {outcome} ({elapsed:.0f} s)")
+
+    results = {}
+    runnable = [row for row in rows if baseline.get(row["test"]) == "PASS"]
+    for row in rows:
+        if row not in runnable:
+            results[row["id"]] = ("no baseline", f"{row['test']}: {baseline.get(row['test'])}")
+    workers = max(1, args.parallel)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {
+            pool.submit(run_row, row, work_root, args.timeout, args.jobs): row for row in runnable
+        }
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            results[row["id"]] = future.result()
+            print(f"mutants: {row['id']} {results[row['id']][0]}: {results[row['id']][1]}")
+
+    # Table and counts
+    print()
+    print(f"{'id':<6} {'file:line':<36} {'test':<24} {'result':<12} detail")
+    counts = {}
+    failures = 0
+    for row in rows:
+        state, detail = results[row["id"]]
+        if state == "survived" and row["id"] in waivers:
+            state = "waived"
+            detail = waivers[row["id"]]
+        counts[state] = counts.get(state, 0) + 1
+        if state != "killed" and state != "waived":
+            failures += 1
+        location = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:<6} {location:<36} {row['test']:<24} {state:<12} {detail}")
+    summary = ", ".join(f"{counts[state]} {state}" for state in sorted(counts))
+    print(f"mutants: {len(rows)} rows: {summary}")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--draw", type=int, help="append this many new rows")
+    parser.add_argument("--units", default="", help="units (folders of rtl/) to draw from, comma separated")
+    parser.add_argument("--run", action="store_true", help="apply and run the rows")
+    parser.add_argument("--units-file", help="run only rows of the units listed in this file")
+    parser.add_argument("--ids", help="run only these row ids, comma separated")
+    parser.add_argument("--table", default=str(TABLE_DEFAULT))
+    parser.add_argument("--waivers", default=str(WAIVERS_DEFAULT))
+    parser.add_argument("--work", default=str(WORK_DEFAULT))
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test run in s")
+    parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=2, help="build jobs of each run")
+    args = parser.parse_args()
+
+    if args.draw is None and not args.run:
+        parser.error("give --draw N --units LIST, --run, or both")
+    if args.draw is not None:
+        draw(args)
+    if args.run:
+        return run(args)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
