@@ -93,7 +93,7 @@ TEST_TIMEOUT ?= 900
 
 TESTS :=
 PYTESTS :=
-include $(sort $(wildcard dv/*/*/test.mk))
+include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
 # Python checks run as tests of their own, by <name>_CMD
 TESTS += $(PYTESTS)

@@ -1,0 +1,1167 @@
+// Top-level testbench classes
+
+package brc_tb_pkg;
+  import brc_pkg::*;
+  import brc_model_pkg::*;
+
+  // Cycle count, advanced by the testbench top at every rising edge
+  longint tb_cycle = 0;
+
+  // Register map
+  localparam int REG_ID = 'h000;
+  localparam int REG_BUILD = 'h004;
+  localparam int REG_CTRL = 'h008;
+  localparam int REG_STATUS = 'h00C;
+  localparam int REG_IRQ_STATUS = 'h010;
+  localparam int REG_IRQ_ENABLE = 'h014;
+  localparam int REG_TIME = 'h018;
+  localparam int REG_REC_STATUS = 'h020;
+  localparam int REG_REC_DATA0 = 'h024;
+  localparam int REG_REC_POP = 'h030;
+  localparam int REG_SHADOW = 'h100;
+  localparam int REG_ACTIVE = 'h180;
+  localparam int REG_PROFILE_STRIDE = 'h20;
+  localparam int REG_COUNTER = 'h200;
+
+  localparam int PROF_CODE = 'h00;
+  localparam int PROF_SOFT = 'h04;
+  localparam int PROF_DEADLINE = 'h08;
+  localparam int PROF_GUARD = 'h0C;
+  localparam int PROF_BUDGET = 'h10;
+  localparam int PROF_FLAGS = 'h14;
+
+  // Outcome counters
+  localparam int CNT_HARD_CLEAN = 0;
+  localparam int CNT_HARD_CORRECTED = 1;
+  localparam int CNT_SOFT_CORRECTED = 2;
+  localparam int CNT_UNC_LENGTH = 3;
+  localparam int CNT_UNC_PROFILE = 4;
+  localparam int CNT_UNC_ERASURES = 5;
+  localparam int CNT_UNC_NOT_ADMITTED = 6;
+  localparam int CNT_UNC_SOFT_FAILED = 7;
+  localparam int CNT_UNC_INTEGRITY = 8;
+  localparam int CNT_UNC_EXPIRED = 9;
+  localparam int CNT_COMBINED = 10;
+  localparam int CNT_COMBINE_MISMATCH = 11;
+  localparam int COUNTERS = 12;
+
+  localparam int HARD_LATENCY_MAX = 256;
+
+  typedef enum int {
+    SHAPE_NORMAL,
+    SHAPE_EARLY_LAST,
+    SHAPE_MISSING_LAST
+  } brc_shape_e;
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_STALLS,
+    READY_TOGGLE
+  } brc_ready_e;
+
+  // Profile as the testbench believes it is applied
+  typedef struct {
+    int n;
+    int k;
+    int eta;
+    int thresh;
+    int deadline;
+    int guard;
+    int budget;
+    bit enable;
+    bit soft_en;
+    bit retain;
+    bit out_parity;
+  } brc_tb_profile_t;
+
+  function automatic brc_tb_profile_t tb_profile_of(brc_profile_t p);
+    brc_tb_profile_t t;
+    t.n = int'(p.n);
+    t.k = int'(p.k);
+    t.eta = int'(p.eta);
+    t.thresh = int'(p.erase_thresh);
+    t.deadline = int'(p.deadline);
+    t.guard = int'(p.expire_guard);
+    t.budget = int'(p.soft_budget);
+    t.enable = p.enable;
+    t.soft_en = p.soft_en;
+    t.retain = p.retain;
+    t.out_parity = p.out_parity;
+    return t;
+  endfunction
+
+  // Profile limits of the specification
+  function automatic bit tb_profile_legal(brc_tb_profile_t p);
+    int parity;
+    parity = p.n - p.k;
+    return p.n <= N_MAX && p.k < p.n && parity >= 2 && parity <= PAR_MAX && p.k >= parity &&
+        p.eta >= 1 && p.eta <= ETA_MAX && p.eta <= parity;
+  endfunction
+
+  function automatic int ceil4(int value);
+    return (value + 3) / 4;
+  endfunction
+
+  // Seeded generator (splitmix64), the same sequence in every simulator
+  class brc_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h5DEECE66D2B7E151;
+    endfunction
+
+    function int unsigned next32();
+      longint unsigned z;
+      state = state + 64'h9E3779B97F4A7C15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+      z = z ^ (z >> 31);
+      return z[63:32];
+    endfunction
+
+    // Uniform in [lo, hi]
+    function int range(int lo, int hi);
+      if (hi <= lo) return lo;
+      return lo + int'(next32() % (hi - lo + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return int'(next32() % 100) < percent;
+    endfunction
+  endclass
+
+  // One codeword on its way through the block
+  class brc_word;
+    int id;
+    int stream;
+    int profile;
+    int tag;
+    brc_tb_profile_t prof;
+    int n;
+    int k;
+    brc_shape_e shape;
+    int shape_beats;
+    int cw[512];
+    int llr[5120];
+    int inj_errors;
+    int inj_erasures;
+    bit within_capability;
+    bit cw_is_codeword;
+
+    // Expected result
+    brc_outcome_e exp_outcome;
+    brc_reason_e exp_reason;
+    int exp_err_count;
+    int exp_rho;
+    int model_rc;
+    int model_word[512];
+    int exp_sym[$];
+    bit exp_era[$];
+
+    // Timing
+    longint t_first_in;
+    longint t_last_in;
+    longint t_last_out;
+    int latency;
+    int stall_cycles;
+    int first_stall_beat;
+
+    function new();
+      id = 0;
+      stream = 0;
+      profile = 0;
+      tag = 0;
+      n = 0;
+      k = 0;
+      shape = SHAPE_NORMAL;
+      shape_beats = 0;
+      inj_errors = 0;
+      inj_erasures = 0;
+      within_capability = 0;
+      cw_is_codeword = 0;
+      exp_outcome = OUTCOME_CLEAN;
+      exp_reason = REASON_NONE;
+      exp_err_count = 0;
+      exp_rho = 0;
+      model_rc = 0;
+      t_first_in = -1;
+      t_last_in = -1;
+      t_last_out = -1;
+      latency = -1;
+      stall_cycles = 0;
+      first_stall_beat = -1;
+      foreach (cw[i]) cw[i] = 0;
+      foreach (llr[i]) llr[i] = 0;
+      foreach (model_word[i]) model_word[i] = 0;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "word %0d stream %0d tag 0x%04h profile %0d (%0d,%0d) errors %0d erasures %0d shape %s",
+          id,
+          stream,
+          tag,
+          profile,
+          n,
+          k,
+          inj_errors,
+          inj_erasures,
+          shape.name()
+      );
+    endfunction
+  endclass
+
+  // One word as collected at the output
+  class brc_out_word;
+    int sym[$];
+    bit era[$];
+    brc_out_side_t side;
+    int beats;
+    longint t_first;
+    longint t_last;
+    string format_error;
+
+    function new();
+      beats = 0;
+      side = '0;
+      t_first = -1;
+      t_last = -1;
+      format_error = "";
+    endfunction
+  endclass
+
+  // Cover points of the test plan
+  class brc_cov;
+    int err_count;
+    int erasures;
+    int outcome;
+    int reason;
+    int profile;
+    int fill;
+    int backpressure;
+    int shape;
+
+    // Plain tallies, printed at the end because not every simulator reports covergroups
+    int hit_err[25];
+    int hit_era_exact48;
+    int hit_era_over;
+    int hit_era_some;
+    int hit_outcome_reason[3][8];
+    int hit_profile[4];
+    int hit_fill[4];
+    int hit_backpressure;
+    int hit_shape[3];
+
+    covergroup cg;
+      cp_err: coverpoint err_count {bins count[] = {[0 : 24]};}
+      cp_erasures: coverpoint erasures {
+        bins none = {0};
+        bins some = {[1 : 46]};
+        bins e47 = {47};
+        bins e48 = {48};
+        bins over = {[49 : 512]};
+      }
+      cp_outcome: coverpoint outcome {
+        bins clean = {0}; bins corrected = {1}; bins uncorrectable = {2};
+      }
+      cp_reason: coverpoint reason {bins reason[] = {[0 : 7]};}
+      x_outcome_reason: cross cp_outcome, cp_reason;
+      cp_profile: coverpoint profile {bins profile[] = {[0 : 3]};}
+      cp_fill: coverpoint fill {bins fill[] = {[0 : 3]};}
+      cp_backpressure: coverpoint backpressure {bins seen = {1};}
+      cp_shape: coverpoint shape {
+        bins normal = {0}; bins early_last = {1}; bins missing_last = {2};
+      }
+    endgroup
+
+    function new();
+      cg = new();
+      foreach (hit_err[i]) hit_err[i] = 0;
+      foreach (hit_outcome_reason[i, j]) hit_outcome_reason[i][j] = 0;
+      foreach (hit_profile[i]) hit_profile[i] = 0;
+      foreach (hit_fill[i]) hit_fill[i] = 0;
+      foreach (hit_shape[i]) hit_shape[i] = 0;
+      hit_era_exact48 = 0;
+      hit_era_over = 0;
+      hit_era_some = 0;
+      hit_backpressure = 0;
+    endfunction
+
+    function void sample_word(brc_word w, bit saw_backpressure);
+      err_count = w.exp_err_count;
+      erasures = w.exp_rho;
+      outcome = int'(w.exp_outcome);
+      reason = int'(w.exp_reason);
+      profile = w.profile;
+      fill = (4 - (w.n % 4)) % 4;
+      backpressure = saw_backpressure;
+      shape = int'(w.shape);
+      cg.sample();
+
+      if (w.exp_outcome != OUTCOME_UNCORRECTABLE && err_count <= 24) hit_err[err_count]++;
+      if (erasures == 48) hit_era_exact48++;
+      else if (erasures > 48) hit_era_over++;
+      else if (erasures > 0) hit_era_some++;
+      hit_outcome_reason[outcome][reason]++;
+      hit_profile[profile]++;
+      hit_fill[fill]++;
+      if (saw_backpressure) hit_backpressure++;
+      hit_shape[shape]++;
+    endfunction
+
+    function void report();
+      string line;
+      int covered;
+      brc_outcome_e outcome_name;
+      brc_reason_e reason_name;
+      covered = 0;
+      foreach (hit_err[i]) if (hit_err[i] > 0) covered++;
+      $display("cover: corrected error counts 0..24 hit %0d of 25", covered);
+      line = "";
+      foreach (hit_err[i]) line = {line, $sformatf(" %0d:%0d", i, hit_err[i])};
+      $display("cover:  %s", line);
+      $display("cover: erasures 1..47 %0d, exactly 48 %0d, over 48 %0d", hit_era_some,
+               hit_era_exact48, hit_era_over);
+      for (int o = 0; o < 3; o++) begin
+        for (int r = 0; r < 8; r++) begin
+          if (hit_outcome_reason[o][r] > 0) begin
+            outcome_name = brc_outcome_e'(o);
+            reason_name  = brc_reason_e'(r);
+            $display("cover: outcome %s reason %s: %0d", outcome_name.name(), reason_name.name(),
+                     hit_outcome_reason[o][r]);
+          end
+        end
+      end
+      $display("cover: profiles %0d %0d %0d %0d, fill 0..3 %0d %0d %0d %0d", hit_profile[0],
+               hit_profile[1], hit_profile[2], hit_profile[3], hit_fill[0], hit_fill[1],
+               hit_fill[2], hit_fill[3]);
+      $display(
+          "cover: output backpressure seen %0d, shapes normal %0d early tlast %0d missing tlast %0d",
+          hit_backpressure, hit_shape[0], hit_shape[1], hit_shape[2]);
+    endfunction
+  endclass
+
+  // Stimulus and expected values
+  class brc_stim;
+    brc_rng rng;
+    brc_tb_profile_t prof[PROFILES];
+    int next_id;
+    int next_tag;
+
+    function new(brc_rng rng);
+      this.rng = rng;
+      next_id  = 0;
+      next_tag = 0;
+      reset_profiles();
+    endfunction
+
+    function void reset_profiles();
+      prof[0] = tb_profile_of(PROFILE_RESET0);
+      for (int p = 1; p < PROFILES; p++) prof[p] = tb_profile_of(PROFILE_RESET_OFF);
+    endfunction
+
+    // New word of a profile with a random message and clean LLRs
+    function brc_word new_word(int stream, int profile);
+      brc_word w;
+      int msg[512];
+      int rc;
+      w = new();
+      w.id = next_id++;
+      w.tag = next_tag;
+      next_tag = (next_tag + 1) & 16'hFFFF;
+      w.stream = stream;
+      w.profile = profile;
+      w.prof = prof[profile];
+      w.n = w.prof.n;
+      w.k = w.prof.k;
+      foreach (msg[i]) msg[i] = (i < w.k) ? rng.range(0, 1023) : 0;
+
+      // A disabled illegal profile has no code; send random symbols
+      if (tb_profile_legal(w.prof)) begin
+        rc = brc_model_encode(w.n, w.k, msg, w.cw);
+        if (rc != 0) $display("ERROR: model refused to encode (%0d,%0d)", w.n, w.k);
+        w.cw_is_codeword = (rc == 0);
+      end else begin
+        foreach (w.cw[i]) w.cw[i] = (i < w.n) ? rng.range(0, 1023) : 0;
+      end
+      clean_llr(w);
+      return w;
+    endfunction
+
+    // Word cut from a codeword of the same generator that is longer by extra symbols, so the
+    // decoder sees errors at positions n and above (fill or never sent)
+    function brc_word new_word_from_longer(int stream, int profile, int extra);
+      brc_word w;
+      int msg[512];
+      int longer[512];
+      int rc;
+      w = new_word(stream, profile);
+      foreach (msg[i]) msg[i] = (i < w.k + extra) ? rng.range(0, 1023) : 0;
+      msg[w.k+rng.range(0, extra-1)] = rng.range(1, 1023);
+      rc = brc_model_encode(w.n + extra, w.k + extra, msg, longer);
+      if (rc != 0) $display("ERROR: model refused to encode (%0d,%0d)", w.n + extra, w.k + extra);
+      foreach (w.cw[i]) w.cw[i] = (i < w.n) ? longer[i] : 0;
+      w.cw_is_codeword = 0;
+      clean_llr(w);
+      return w;
+    endfunction
+
+    // Magnitude that is not weak against the threshold
+    function int strong_magnitude(int thresh);
+      int low;
+      low = (thresh < 1) ? 1 : thresh;
+      if (rng.chance(5)) return 16;
+      return rng.range(low, 15);
+    endfunction
+
+    function int llr_for(int bit_value, int magnitude);
+      if (bit_value != 0) return -magnitude;
+      if (magnitude > 15) return 15;
+      return magnitude;
+    endfunction
+
+    // Clean LLRs; some symbols carry one weak bit, which must not erase them
+    function void clean_llr(brc_word w);
+      int bit_value;
+      int weak_bit;
+      for (int i = 0; i < 512; i++) begin
+        weak_bit = -1;
+        if (i < w.n && w.prof.thresh > 0 && rng.chance(3)) weak_bit = rng.range(0, 9);
+        for (int b = 0; b < 10; b++) begin
+          bit_value = (w.cw[i] >> b) & 1;
+          if (i >= w.n) w.llr[10*i+b] = 0;
+          else if (b == weak_bit)
+            w.llr[10*i+b] = llr_for(bit_value, rng.range(bit_value, w.prof.thresh - 1));
+          else w.llr[10*i+b] = llr_for(bit_value, strong_magnitude(w.prof.thresh));
+        end
+      end
+    endfunction
+
+    // Pick distinct positions in [0, n)
+    function void pick_positions(int n, int count, ref int positions[$]);
+      int taken[512];
+      int pos;
+      foreach (taken[i]) taken[i] = 0;
+      positions.delete();
+      if (count > n) count = n;
+      while (positions.size() < count) begin
+        pos = rng.range(0, n - 1);
+        if (!taken[pos]) begin
+          taken[pos] = 1;
+          positions.push_back(pos);
+        end
+      end
+    endfunction
+
+    // Wrong hard decision on a symbol, every bit strong
+    function void make_error(brc_word w, int pos);
+      int pattern;
+      int bit_value;
+      pattern = rng.range(1, 1023);
+      for (int b = 0; b < 10; b++) begin
+        bit_value = ((w.cw[pos] ^ pattern) >> b) & 1;
+        w.llr[10*pos+b] = llr_for(bit_value, strong_magnitude(w.prof.thresh));
+      end
+    endfunction
+
+    // Two or more weak bits; the hard decision may or may not be right
+    function void make_erasure(brc_word w, int pos);
+      int weak_count;
+      int chosen[$];
+      int bit_value;
+      weak_count = rng.chance(50) ? 2 : rng.range(2, 10);
+      for (int b = 0; b < 10; b++) begin
+        bit_value = (w.cw[pos] >> b) & 1;
+        w.llr[10*pos+b] = llr_for(bit_value, strong_magnitude(w.prof.thresh));
+      end
+      chosen.delete();
+      while (chosen.size() < weak_count) begin
+        int b;
+        b = rng.range(0, 9);
+        if (!(b inside {chosen})) chosen.push_back(b);
+      end
+      foreach (chosen[j]) begin
+        int magnitude;
+        magnitude = rng.range(0, w.prof.thresh - 1);
+        w.llr[10*pos+chosen[j]] = rng.chance(50) ? magnitude : -magnitude;
+      end
+    endfunction
+
+    // Directed injection of errors and erasures at random positions
+    function void inject(brc_word w, int errors, int erasures);
+      int positions[$];
+      pick_positions(w.n, errors + erasures, positions);
+      foreach (positions[j]) begin
+        if (j < erasures) make_erasure(w, positions[j]);
+        else make_error(w, positions[j]);
+      end
+      w.inj_errors   = errors;
+      w.inj_erasures = erasures;
+    endfunction
+
+    // Reliability ties: every bit of a run of symbols has the same magnitude
+    function void make_ties(brc_word w, int count, int magnitude);
+      int positions[$];
+      pick_positions(w.n, count, positions);
+      foreach (positions[j]) begin
+        for (int b = 0; b < 10; b++) begin
+          w.llr[10*positions[j]+b] = llr_for((w.cw[positions[j]] >> b) & 1, magnitude);
+        end
+      end
+    endfunction
+
+    // LLRs from the model's channel
+    function void channel(brc_word w, int kind, int snr_centi_db, int burst_param);
+      int llr[5120];
+      int symbol_errors;
+      symbol_errors = brc_model_channel(rng.range(1, 32'h7FFFFFFF), kind, snr_centi_db, burst_param,
+                                        w.n, w.k, w.cw, llr);
+      w.llr = llr;
+      w.inj_errors = symbol_errors;
+      w.inj_erasures = -1;
+    endfunction
+
+    // Expected output from the model
+    function void predict(brc_word w);
+      int hard[512];
+      int rel[512];
+      int weakest[512];
+      int erased[512];
+      int word_out[512];
+      int err_count;
+      int rho;
+      int received;
+      int lowest;
+      bit all_erased;
+
+      brc_model_metrics(w.n, w.prof.thresh, w.llr, hard, rel, weakest, erased);
+      rho = 0;
+      for (int i = 0; i < w.n; i++) rho += erased[i];
+
+      // Errors against the sent codeword decide whether it must come back
+      err_count = 0;
+      for (int i = 0; i < w.n; i++) if (!erased[i] && hard[i] != w.cw[i]) err_count++;
+      w.within_capability = w.cw_is_codeword && w.prof.enable && w.shape == SHAPE_NORMAL &&
+          (2 * err_count + rho <= w.n - w.k);
+
+      // Symbols never received are zero and erased
+      if (w.shape == SHAPE_EARLY_LAST) begin
+        received = 4 * w.shape_beats;
+        for (int i = 0; i < w.n - received; i++) begin
+          hard[i]   = 0;
+          erased[i] = 1;
+        end
+        rho = 0;
+        for (int i = 0; i < w.n; i++) rho += erased[i];
+      end
+
+      w.exp_rho = rho;
+      w.exp_err_count = 0;
+      all_erased = 0;
+      word_out = hard;
+
+      if (!w.prof.enable) begin
+        w.model_rc = -2;
+        w.exp_outcome = OUTCOME_UNCORRECTABLE;
+        w.exp_reason = REASON_PROFILE;
+        all_erased = 1;
+      end else if (w.shape != SHAPE_NORMAL) begin
+        w.model_rc = -3;
+        w.exp_outcome = OUTCOME_UNCORRECTABLE;
+        w.exp_reason = REASON_LENGTH;
+      end else begin
+        w.model_rc = brc_model_hard_decode(w.n, w.k, hard, erased, word_out, err_count, rho);
+        w.exp_rho  = rho;
+        case (w.model_rc)
+          MODEL_CLEAN: begin
+            w.exp_outcome = OUTCOME_CLEAN;
+            w.exp_reason  = REASON_NONE;
+          end
+          MODEL_CORRECTED: begin
+            w.exp_outcome   = OUTCOME_CORRECTED;
+            w.exp_reason    = REASON_NONE;
+            w.exp_err_count = err_count;
+          end
+          MODEL_TOO_MANY_ERASURES: begin
+            w.exp_outcome = OUTCOME_UNCORRECTABLE;
+            w.exp_reason = REASON_ERASURES;
+            word_out = hard;
+          end
+          default: begin
+            w.exp_outcome = OUTCOME_UNCORRECTABLE;
+            w.exp_reason = REASON_NOT_ADMITTED;
+            word_out = hard;
+          end
+        endcase
+      end
+      w.model_word = word_out;
+
+      // Output order is the wire order, message first
+      lowest = w.prof.out_parity ? 0 : (w.n - w.k);
+      w.exp_sym.delete();
+      w.exp_era.delete();
+      for (int i = w.n - 1; i >= lowest; i--) begin
+        w.exp_sym.push_back(word_out[i]);
+        if (w.exp_outcome == OUTCOME_UNCORRECTABLE)
+          w.exp_era.push_back(all_erased || erased[i] != 0);
+        else w.exp_era.push_back(1'b0);
+      end
+    endfunction
+  endclass
+
+  // Scoreboard: per-stream order, exactly once, model comparison, invariants
+  class brc_scoreboard;
+    brc_word pending[STREAMS][$];
+    brc_word done[$];
+    brc_cov cov;
+    int errors;
+    int compared;
+    int tally[COUNTERS];
+    bit check_deadline;
+    bit saw_backpressure;
+    int max_report;
+
+    function new(brc_cov cov);
+      this.cov = cov;
+      errors = 0;
+      compared = 0;
+      check_deadline = 1;
+      saw_backpressure = 0;
+      max_report = 8;
+      foreach (tally[i]) tally[i] = 0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $display("ERROR: [cycle %0d] %s", tb_cycle, text);
+    endfunction
+
+    function void expect_word(brc_word w);
+      pending[w.stream].push_back(w);
+    endfunction
+
+    function int outstanding();
+      int count;
+      count = 0;
+      foreach (pending[s]) count += pending[s].size();
+      return count;
+    endfunction
+
+    // Words lost by a reset are dropped from the expectations
+    function int flush();
+      int count;
+      count = outstanding();
+      foreach (pending[s]) pending[s].delete();
+      foreach (tally[i]) tally[i] = 0;
+      return count;
+    endfunction
+
+    function void count_outcome(brc_word w);
+      if (w.exp_outcome == OUTCOME_CLEAN) tally[CNT_HARD_CLEAN]++;
+      else if (w.exp_outcome == OUTCOME_CORRECTED) tally[CNT_HARD_CORRECTED]++;
+      else begin
+        case (w.exp_reason)
+          REASON_LENGTH: tally[CNT_UNC_LENGTH]++;
+          REASON_PROFILE: tally[CNT_UNC_PROFILE]++;
+          REASON_ERASURES: tally[CNT_UNC_ERASURES]++;
+          REASON_NOT_ADMITTED: tally[CNT_UNC_NOT_ADMITTED]++;
+          REASON_SOFT_FAILED: tally[CNT_UNC_SOFT_FAILED]++;
+          REASON_INTEGRITY: tally[CNT_UNC_INTEGRITY]++;
+          REASON_EXPIRED: tally[CNT_UNC_EXPIRED]++;
+          default: ;
+        endcase
+      end
+    endfunction
+
+    function void check(brc_out_word o);
+      brc_word w;
+      int stream;
+      int position;
+      int mismatches;
+      int syn[48];
+      int full[512];
+      string where;
+
+      stream = int'(o.side.stream);
+      if (o.format_error != "")
+        fail($sformatf("stream %0d tag 0x%04h: %s", stream, o.side.tag, o.format_error));
+
+      // Exactly once and in stream order
+      if (pending[stream].size() == 0) begin
+        fail($sformatf(
+             "unexpected word on stream %0d tag 0x%04h (%0d beats, outcome %0d)",
+             stream,
+             o.side.tag,
+             o.beats,
+             o.side.outcome
+             ));
+        return;
+      end
+      position = -1;
+      for (int j = 0; j < pending[stream].size(); j++) begin
+        if (pending[stream][j].tag == int'(o.side.tag) && position < 0) position = j;
+      end
+      if (position < 0) begin
+        fail($sformatf(
+             "stream %0d: tag 0x%04h unknown or duplicated, next expected 0x%04h",
+             stream,
+             o.side.tag,
+             pending[stream][0].tag
+             ));
+        return;
+      end
+      if (position > 0) begin
+        fail($sformatf(
+             "stream %0d: tag 0x%04h left ahead of %0d older words (next 0x%04h)",
+             stream,
+             o.side.tag,
+             position,
+             pending[stream][0].tag
+             ));
+      end
+      w = pending[stream][position];
+      pending[stream].delete(position);
+      w.t_last_out = o.t_last;
+      w.latency = int'(o.t_last - w.t_last_in);
+      where = w.describe();
+      compared++;
+
+      // Sideband
+      if (o.side.outcome != w.exp_outcome)
+        fail($sformatf(
+             "%s: outcome %s, expected %s", where, o.side.outcome.name(), w.exp_outcome.name()));
+      if (o.side.reason != w.exp_reason)
+        fail($sformatf(
+             "%s: reason %s, expected %s", where, o.side.reason.name(), w.exp_reason.name()));
+      if (o.side.path != 2'b00) fail($sformatf("%s: path %b, expected hard", where, o.side.path));
+      if (int'(o.side.err_count) != w.exp_err_count)
+        fail($sformatf("%s: err_count %0d, expected %0d", where, o.side.err_count, w.exp_err_count
+             ));
+
+      // Symbols and erasure flags
+      if (o.sym.size() != w.exp_sym.size()) begin
+        fail($sformatf("%s: %0d symbols out, expected %0d", where, o.sym.size(), w.exp_sym.size()));
+      end
+      mismatches = 0;
+      for (int j = 0; j < o.sym.size() && j < w.exp_sym.size(); j++) begin
+        if (o.sym[j] != w.exp_sym[j] || o.era[j] != w.exp_era[j]) begin
+          mismatches++;
+          if (mismatches <= max_report)
+            fail($sformatf(
+                 "%s: position %0d symbol 0x%03h erased %0d, expected 0x%03h erased %0d",
+                 where,
+                 w.n - 1 - j,
+                 o.sym[j],
+                 o.era[j],
+                 w.exp_sym[j],
+                 w.exp_era[j]
+                 ));
+        end
+      end
+      if (mismatches > max_report) fail($sformatf("%s: %0d symbol mismatches", where, mismatches));
+
+      // Corrected and clean words are codewords
+      if (w.exp_outcome != OUTCOME_UNCORRECTABLE && o.side.outcome != OUTCOME_UNCORRECTABLE) begin
+        if (w.prof.out_parity && o.sym.size() == w.n) begin
+          foreach (full[i]) full[i] = 0;
+          for (int j = 0; j < w.n; j++) full[w.n-1-j] = o.sym[j];
+          if (brc_model_syndromes(w.n, w.k, full, syn) != 1)
+            fail($sformatf("%s: output word has nonzero syndromes", where));
+        end else if (brc_model_syndromes(w.n, w.k, w.model_word, syn) != 1) begin
+          fail($sformatf("%s: model's corrected word has nonzero syndromes", where));
+        end
+      end
+
+      // Within capability the sent codeword comes back
+      if (w.within_capability && w.shape == SHAPE_NORMAL && w.prof.enable) begin
+        if (o.side.outcome == OUTCOME_UNCORRECTABLE)
+          fail($sformatf("%s: within capability but uncorrectable", where));
+        else if (o.sym.size() == w.exp_sym.size())
+          for (int j = 0; j < o.sym.size(); j++)
+          if (o.sym[j] != w.cw[w.n-1-j]) begin
+            fail($sformatf(
+                 "%s: corrected data differs from the sent codeword at %0d", where, w.n - 1 - j));
+            break;
+          end
+      end
+      if (o.side.outcome == OUTCOME_CORRECTED && o.sym.size() == w.exp_sym.size()) begin
+        for (int j = 0; j < o.sym.size(); j++) begin
+          if (o.sym[j] != w.model_word[w.n-1-j]) begin
+            fail($sformatf(
+                 "%s: marked corrected with wrong data at position %0d", where, w.n - 1 - j));
+            break;
+          end
+        end
+      end
+
+      // Deadline, counted from the last input beat with tready high
+      if (check_deadline && w.latency > w.prof.deadline)
+        fail($sformatf("%s: latency %0d past deadline %0d", where, w.latency, w.prof.deadline));
+
+      count_outcome(w);
+      cov.sample_word(w, saw_backpressure);
+      done.push_back(w);
+    endfunction
+
+    function void report_pending();
+      foreach (pending[s]) begin
+        for (int j = 0; j < pending[s].size(); j++) begin
+          fail($sformatf(
+               "never completed: %s (last beat at %0d)",
+               pending[s][j].describe(),
+               pending[s][j].t_last_in
+               ));
+        end
+      end
+    endfunction
+  endclass
+
+  // Track-detector model on s_dec
+  class brc_det_bfm;
+    virtual brc_dec_in_if vif;
+    brc_rng rng;
+    brc_scoreboard sb;
+    int gap_percent;
+    bit random_idle_lanes;
+    bit abort;
+    longint beats;
+    longint stall_cycles;
+    bit busy;
+    bit random_tail_user;
+    int drive_count;
+
+    function new(virtual brc_dec_in_if vif, brc_rng rng, brc_scoreboard sb);
+      this.vif = vif;
+      this.rng = rng;
+      this.sb = sb;
+      gap_percent = 0;
+      random_idle_lanes = 1;
+      abort = 0;
+      beats = 0;
+      stall_cycles = 0;
+      busy = 0;
+      random_tail_user = 0;
+      drive_count = 0;
+    endfunction
+
+    function void idle();
+      vif.tvalid = 1'b0;
+      vif.tdata  = '0;
+      vif.tuser  = '0;
+      vif.tlast  = 1'b0;
+    endfunction
+
+    // Beat of symbols first .. first+count-1 in wire order
+    function logic [DEC_IN_W-1:0] pack(brc_word w, int first, int count);
+      logic [DEC_IN_W-1:0] data;
+      int pos;
+      int value;
+      data = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int b = 0; b < SYM_W; b++) begin
+          pos = w.n - 1 - (first + lane);
+          if (lane < count && pos >= 0) value = w.llr[10*pos+b];
+          else if (random_idle_lanes) value = rng.range(-16, 15);
+          else value = 0;
+          data[LLR_W*(SYM_W*lane+b)+:LLR_W] = value[LLR_W-1:0];
+        end
+      end
+      return data;
+    endfunction
+
+    // Offer one beat from the next falling edge and wait until it is taken; taken_at stays
+    // negative when a reset aborts it
+    task automatic put(logic [DEC_IN_W-1:0] data, logic [DEC_TUSER_W-1:0] user, bit last, bit now,
+                       output longint taken_at);
+      taken_at = -1;
+      if (!now) @(negedge vif.clk);
+      if (abort || !vif.rst_n) begin
+        idle();
+        return;
+      end
+      while (gap_percent > 0 && rng.chance(
+          gap_percent
+      )) begin
+        idle();
+        @(negedge vif.clk);
+        if (abort || !vif.rst_n) return;
+      end
+      vif.tvalid = 1'b1;
+      vif.tdata  = data;
+      vif.tuser  = user;
+      vif.tlast  = last;
+      drive_count++;
+      forever begin
+        @(posedge vif.clk);
+        if (abort || !vif.rst_n) begin
+          @(negedge vif.clk);
+          idle();
+          return;
+        end
+        if (vif.tready) break;
+        stall_cycles++;
+      end
+      taken_at = tb_cycle;
+      beats++;
+    endtask
+
+    // Drop tvalid at the next falling edge unless another beat is driven there
+    task automatic release_bus();
+      int count;
+      count = drive_count;
+      fork
+        begin
+          @(negedge vif.clk);
+          if (drive_count == count) idle();
+        end
+      join_none
+    endtask
+
+    // Send one word; it is handed to the scoreboard at its first beat
+    task automatic send(brc_word w, bit now = 0);
+      int total;
+      int count;
+      int symbols;
+      int sent;
+      bit last;
+      longint taken_at;
+      longint stalls_before;
+      logic [DEC_TUSER_W-1:0] user;
+      brc_dec_tuser_t tuser;
+
+      tuser.tag = w.tag[TAG_W-1:0];
+      tuser.profile = w.profile[PROF_W-1:0];
+      tuser.stream = w.stream[STREAM_W-1:0];
+      user = tuser;
+      symbols = (w.shape == SHAPE_EARLY_LAST) ? 4 * w.shape_beats : w.n;
+      total = ceil4(symbols) + ((w.shape == SHAPE_MISSING_LAST) ? w.shape_beats : 0);
+      sent = 0;
+      busy = 1;
+      for (int beat = 0; beat < total; beat++) begin
+        count = symbols - sent;
+        if (count > 4) count = 4;
+        if (count < 0) count = 0;
+        last = (beat == total - 1);
+        if (beat > 0 && random_tail_user) user = DEC_TUSER_W'(rng.next32());
+        stalls_before = stall_cycles;
+        put(pack(w, sent, count), user, last, now && beat == 0, taken_at);
+        if (stall_cycles != stalls_before) begin
+          w.stall_cycles += int'(stall_cycles - stalls_before);
+          if (w.first_stall_beat < 0) w.first_stall_beat = beat;
+        end
+        if (taken_at < 0) begin
+          busy = 0;
+          return;
+        end
+        if (beat == 0) begin
+          w.t_first_in = taken_at;
+          sb.expect_word(w);
+        end
+        sent += count;
+        if (count > 0 && sent == symbols) w.t_last_in = taken_at;
+      end
+      release_bus();
+      busy = 0;
+    endtask
+  endclass
+
+  // Outer-stage model on m_dec
+  class brc_out_bfm;
+    virtual brc_dec_out_if vif;
+    brc_rng rng;
+    brc_scoreboard sb;
+    brc_ready_e mode;
+    int ready_percent;
+    int stall_high;
+    int stall_low;
+    int phase;
+    brc_out_word current;
+    longint beats;
+    longint words;
+    longint stalled_cycles;
+
+    function new(virtual brc_dec_out_if vif, brc_rng rng, brc_scoreboard sb);
+      this.vif = vif;
+      this.rng = rng;
+      this.sb = sb;
+      mode = READY_ALWAYS;
+      ready_percent = 70;
+      stall_high = 400;
+      stall_low = 2000;
+      phase = 0;
+      current = null;
+      beats = 0;
+      words = 0;
+      stalled_cycles = 0;
+    endfunction
+
+    function void set_mode(brc_ready_e mode, int a = 70, int b = 0);
+      this.mode = mode;
+      if (mode == READY_RANDOM) ready_percent = a;
+      if (mode == READY_STALLS) begin
+        stall_high = a;
+        stall_low  = b;
+      end
+      phase = 0;
+    endfunction
+
+    function bit next_ready();
+      case (mode)
+        READY_ALWAYS: return 1'b1;
+        READY_RANDOM: return rng.chance(ready_percent);
+        READY_TOGGLE: begin
+          phase++;
+          return phase[0];
+        end
+        default: begin
+          phase++;
+          if (phase >= stall_high + stall_low) phase = 0;
+          return phase < stall_high;
+        end
+      endcase
+    endfunction
+
+    task automatic drive_ready();
+      forever begin
+        @(negedge vif.clk);
+        vif.tready = next_ready();
+      end
+    endtask
+
+    // Take every accepted beat; a word ends at tlast
+    task automatic collect();
+      brc_dec_out_tuser_t user;
+      int valid_lanes;
+      bit prefix;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          current = null;
+          continue;
+        end
+        if (vif.tvalid && !vif.tready) begin
+          stalled_cycles++;
+          sb.saw_backpressure = 1;
+        end
+        if (!(vif.tvalid && vif.tready)) continue;
+        beats++;
+        user = vif.tuser;
+        if (current == null) begin
+          current = new();
+          current.side = user.side;
+          current.t_first = tb_cycle;
+        end else if (user.side != current.side && current.format_error == "") begin
+          current.format_error = $sformatf("sideband changed at beat %0d", current.beats);
+        end
+        current.beats++;
+        valid_lanes = 0;
+        prefix = 1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (user.lane_valid[lane]) begin
+            if (!prefix && current.format_error == "")
+              current.format_error = $sformatf(
+                  "lane_valid %b has a hole at beat %0d", user.lane_valid, current.beats - 1
+              );
+            current.sym.push_back(int'(vif.tdata[SYM_W*lane+:SYM_W]));
+            current.era.push_back(user.lane_erased[lane]);
+            valid_lanes++;
+          end else begin
+            prefix = 0;
+            if ((vif.tdata[SYM_W*lane+:SYM_W] != '0 || user.lane_erased[lane]) &&
+                current.format_error == "")
+              current.format_error = $sformatf(
+                  "invalid lane %0d carries data or an erasure flag at beat %0d",
+                  lane,
+                  current.beats - 1
+              );
+          end
+        end
+        if (valid_lanes == 0 && current.format_error == "")
+          current.format_error = $sformatf("beat %0d has no valid lane", current.beats - 1);
+        if (!vif.tlast && valid_lanes != LANES && current.format_error == "")
+          current.format_error = $sformatf(
+              "beat %0d is not the last but has lane_valid %b", current.beats - 1, user.lane_valid
+          );
+        if (vif.tlast) begin
+          current.t_last = tb_cycle;
+          words++;
+          sb.check(current);
+          current = null;
+        end
+      end
+    endtask
+  endclass
+
+  // APB4 requester
+  class brc_apb_drv;
+    virtual brc_apb_if vif;
+    brc_scoreboard sb;
+    int timeout;
+    logic [APB_DATA_W/8-1:0] strobe;
+
+    function new(virtual brc_apb_if vif, brc_scoreboard sb);
+      this.vif = vif;
+      this.sb  = sb;
+      timeout  = 200;
+      strobe   = '1;
+    endfunction
+
+    function void idle();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    // Setup phase starts at the next falling edge
+    task automatic transfer(bit write, int addr, int wdata, output int rdata, output bit error);
+      int waited;
+      @(negedge vif.clk);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr[APB_ADDR_W-1:0];
+      vif.pwdata = write ? wdata : 32'h0;
+      vif.pstrb = write ? strobe : 4'h0;
+      vif.pprot = 3'b000;
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      waited = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.pready) break;
+        waited++;
+        if (waited > timeout) begin
+          sb.fail($sformatf("apb: no pready for 0x%03h after %0d cycles", addr, timeout));
+          break;
+        end
+      end
+      rdata = int'(vif.prdata);
+      error = vif.pslverr;
+      @(negedge vif.clk);
+      idle();
+    endtask
+
+    task automatic write(int addr, int data, bit expect_error = 0);
+      int rdata;
+      bit error;
+      transfer(1'b1, addr, data, rdata, error);
+      if (error != expect_error)
+        sb.fail($sformatf("apb: write 0x%03h pslverr %0d, expected %0d", addr, error, expect_error
+                ));
+    endtask
+
+    task automatic read(int addr, output int data, input bit expect_error = 0);
+      bit error;
+      transfer(1'b0, addr, 0, data, error);
+      if (error != expect_error)
+        sb.fail($sformatf("apb: read 0x%03h pslverr %0d, expected %0d", addr, error, expect_error));
+    endtask
+  endclass
+
+endpackage : brc_tb_pkg
