@@ -29,22 +29,22 @@ module brc_hdd_chien
     output logic           [      ERASCNT_W-1:0] verdict_rho_o
 );
 
-  localparam int NL = HDD_CHIEN_LANES;
-  localparam int HALF = NL / 2;
-  localparam int CNT_W = $clog2(NL + 1);
+  localparam int CHIEN_LANES = HDD_CHIEN_LANES;
+  localparam int HALF = CHIEN_LANES / 2;
+  localparam int COUNT_W = $clog2(CHIEN_LANES + 1);
 
   // Constant multipliers
-  localparam hdd_pow_t POW_STEP = hdd_pow_table(NL, 0);
-  localparam hdd_pow_t POW_STEP_SHIFT = hdd_pow_table(NL, NL);
-  localparam hdd_pow_t POW_PRE = hdd_pow_table(NL - 1, 0);
+  localparam hdd_pow_t POW_STEP = hdd_pow_table(CHIEN_LANES, 0);
+  localparam hdd_pow_t POW_STEP_SHIFT = hdd_pow_table(CHIEN_LANES, CHIEN_LANES);
+  localparam hdd_pow_t POW_PRE = hdd_pow_table(CHIEN_LANES - 1, 0);
 
-  typedef hdd_pow_t [NL-1:0] lane_pow_t;
+  typedef hdd_pow_t [CHIEN_LANES-1:0] lane_pow_t;
 
-  // Per-lane tables alpha^(l*i + shift*l), or alpha^((NL-1-l)*i) when reversed
+  // Per-lane tables alpha^(l*i + shift*l), or alpha^((CHIEN_LANES-1-l)*i) when reversed
   function automatic lane_pow_t lane_pow_table(input int shift, input logic reversed);
     lane_pow_t powers;
-    for (int l = 0; l < NL; l++) begin
-      powers[l] = reversed ? hdd_pow_table(NL - 1 - l, 0) : hdd_pow_table(l, shift * l);
+    for (int l = 0; l < CHIEN_LANES; l++) begin
+      powers[l] = reversed ? hdd_pow_table(CHIEN_LANES - 1 - l, 0) : hdd_pow_table(l, shift * l);
     end
     return powers;
   endfunction
@@ -54,13 +54,13 @@ module brc_hdd_chien
   localparam lane_pow_t LANE_POW_CHECK = lane_pow_table(0, 1'b1);
 
   typedef struct packed {
-    logic             valid;
-    logic             first;
-    logic             last;
-    brc_job_tag_t     job;
-    logic [ROW_W-1:0] row;
-    logic [NL-1:0]    live;
-    logic [NL-1:0]    fill;
+    logic                   valid;
+    logic                   first;
+    logic                   last;
+    brc_job_tag_t           job;
+    logic [ROW_W-1:0]       row;
+    logic [CHIEN_LANES-1:0] live;
+    logic [CHIEN_LANES-1:0] fill;
   } lane_ctl_t;
 
   // Front stage: running coefficients and the word record
@@ -85,17 +85,17 @@ module brc_hdd_chien
   lane_ctl_t                           ctl1_q;
   lane_ctl_t                           ctl2_q;
   lane_ctl_t                           ctl3_q;
-  sym_t           [            NL-1:0] even_d;
-  sym_t           [            NL-1:0] odd_d;
-  sym_t           [            NL-1:0] value_d;
-  sym_t           [            NL-1:0] even_q;
-  sym_t           [            NL-1:0] odd_q;
-  sym_t           [            NL-1:0] value1_q;
-  logic           [            NL-1:0] root2_q;
-  sym_t           [            NL-1:0] inverse2_q;
-  sym_t           [            NL-1:0] value2_q;
-  logic           [            NL-1:0] root3_q;
-  sym_t           [            NL-1:0] error3_q;
+  sym_t           [   CHIEN_LANES-1:0] even_d;
+  sym_t           [   CHIEN_LANES-1:0] odd_d;
+  sym_t           [   CHIEN_LANES-1:0] value_d;
+  sym_t           [   CHIEN_LANES-1:0] even_q;
+  sym_t           [   CHIEN_LANES-1:0] odd_q;
+  sym_t           [   CHIEN_LANES-1:0] value1_q;
+  logic           [   CHIEN_LANES-1:0] root2_q;
+  sym_t           [   CHIEN_LANES-1:0] inverse2_q;
+  sym_t           [   CHIEN_LANES-1:0] value2_q;
+  logic           [   CHIEN_LANES-1:0] root3_q;
+  sym_t           [   CHIEN_LANES-1:0] error3_q;
 
   // Accumulators
   sym_t           [       PAR_MAX-1:0] check_q;
@@ -185,7 +185,7 @@ module brc_hdd_chien
     ctl_e.last  = (step_q == step_last_q);
     ctl_e.job   = word_q.job;
     ctl_e.row   = {step_q, 1'b0};
-    for (int l = 0; l < NL; l++) begin
+    for (int l = 0; l < CHIEN_LANES; l++) begin
       ctl_e.fill[l] = (step_q == '0) && (l < int'(word_q.geom.fill));
       ctl_e.live[l] = !ctl_e.fill[l] && !(ctl_e.last && word_q.geom.rows[0] && (l >= HALF));
     end
@@ -193,7 +193,7 @@ module brc_hdd_chien
 
   // Evaluate locator halves and x * evaluator at alpha^(8c + l)
   always_comb begin
-    for (int l = 0; l < NL; l++) begin
+    for (int l = 0; l < CHIEN_LANES; l++) begin
       even_d[l]  = '0;
       odd_d[l]   = '0;
       value_d[l] = '0;
@@ -232,14 +232,14 @@ module brc_hdd_chien
       // Stage 2: roots and inverse of the odd half
       ctl2_q   <= ctl1_q;
       value2_q <= value1_q;
-      for (int l = 0; l < NL; l++) begin
+      for (int l = 0; l < CHIEN_LANES; l++) begin
         root2_q[l] <= ctl1_q.valid && (ctl1_q.live[l] || ctl1_q.fill[l]) && (even_q[l] == odd_q[l]);
         inverse2_q[l] <= gf_inv(odd_q[l]);
       end
 
       // Stage 3: Forney value
       ctl3_q <= ctl2_q;
-      for (int l = 0; l < NL; l++) begin
+      for (int l = 0; l < CHIEN_LANES; l++) begin
         root3_q[l]  <= root2_q[l];
         error3_q[l] <= (root2_q[l] && ctl2_q.live[l]) ? gf_mul(value2_q[l], inverse2_q[l]) : '0;
       end
@@ -248,9 +248,9 @@ module brc_hdd_chien
 
   // Accumulate the error-pattern syndromes, roots and errors
   always_comb begin
-    logic [CNT_W-1:0] root_count;
-    logic [CNT_W-1:0] error_count;
-    sym_t             term;
+    logic [COUNT_W-1:0] root_count;
+    logic [COUNT_W-1:0] error_count;
+    sym_t               term;
     term        = '0;
     check_d     = check_q;
     roots_d     = roots_q;
@@ -258,15 +258,15 @@ module brc_hdd_chien
     fill_root_d = fill_root_q;
     root_count  = '0;
     error_count = '0;
-    for (int l = 0; l < NL; l++) begin
-      root_count  = root_count + CNT_W'(root3_q[l] && ctl3_q.live[l]);
-      error_count = error_count + CNT_W'(error3_q[l] != '0);
+    for (int l = 0; l < CHIEN_LANES; l++) begin
+      root_count  = root_count + COUNT_W'(root3_q[l] && ctl3_q.live[l]);
+      error_count = error_count + COUNT_W'(error3_q[l] != '0);
     end
     if (ctl3_q.valid) begin
       for (int j = 1; j <= PAR_MAX; j++) begin
         term = ctl3_q.first ? hdd_mul_const(syn_q[j-1], POW_PRE[j]) :
             hdd_mul_const(check_q[j-1], POW_STEP[j]);
-        for (int l = 0; l < NL; l++) begin
+        for (int l = 0; l < CHIEN_LANES; l++) begin
           term ^= hdd_mul_const(error3_q[l], LANE_POW_CHECK[l][j]);
         end
         check_d[j-1] = term;

@@ -32,7 +32,9 @@ module brc_hdd_core
     output logic         [      ERASCNT_W-1:0] verdict_rho_o
 );
 
-  localparam int SPAN_W = HDD_WAIT_W + 2;
+  localparam int WAIT_SPAN_W = HDD_WAIT_W + 2;
+  localparam int LENGTH_SUM_W = N_W + 1;
+  localparam int LANE_SHIFT = $clog2(LANES);
 
   hdd_core_word_t                      syn_word;
   sym_t           [       PAR_MAX-1:0] syn_tilde;
@@ -115,16 +117,17 @@ module brc_hdd_core
       .verdict_rho_o      (verdict_rho_o)
   );
 
-  // Start rule: a word's eop may come no earlier than the BM of the word before it frees, and its
-  // first Chien evaluation no earlier than the end of the previous word's Chien slot.
+  // Start rule: the new word's BM loads in the cycle after its eop, once the BM of the word
+  // before it is free, and its Chien search loads no earlier than the last cycle of that word's
+  // Chien slot.
   function automatic logic fits(input logic [ROWCNT_W-1:0] rows, input logic [PAR_W-1:0] parity,
                                 input logic [HDD_WAIT_W-1:0] bm_wait,
                                 input logic [HDD_WAIT_W-1:0] chien_wait);
-    logic [SPAN_W-1:0] rows_span;
-    logic [SPAN_W-1:0] chien_span;
-    rows_span  = SPAN_W'(rows) - 1'b1;
-    chien_span = rows_span + SPAN_W'(parity);
-    return (rows_span >= SPAN_W'(bm_wait)) && (chien_span >= SPAN_W'(chien_wait));
+    logic [WAIT_SPAN_W-1:0] rows_span;
+    logic [WAIT_SPAN_W-1:0] chien_span;
+    rows_span  = WAIT_SPAN_W'(rows);
+    chien_span = rows_span - 1'b1 + WAIT_SPAN_W'(parity);
+    return (rows_span >= WAIT_SPAN_W'(bm_wait)) && (chien_span >= WAIT_SPAN_W'(chien_wait));
   endfunction
 
   assign start_ready_o = ready_q && !syn_busy && fits(
@@ -168,7 +171,7 @@ module brc_hdd_core
   `BRC_ASSERT(a_chien_free, bm_done |-> !chien_busy, clk_i, rst_ni)
   `BRC_ASSERT(
       a_geom_rows,
-      in_valid_i && in_sop_i |-> in_geom_i.rows == ROWCNT_W'(({1'b0, in_geom_i.n} + 11'd3) >> 2),
+      in_valid_i && in_sop_i |-> in_geom_i.rows == ROWCNT_W'((LENGTH_SUM_W'(in_geom_i.n) + LENGTH_SUM_W'(LANES - 1)) >> LANE_SHIFT),
       clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_ready_known, start_ready_o, clk_i, rst_ni)

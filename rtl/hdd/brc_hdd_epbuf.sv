@@ -56,7 +56,15 @@ module brc_hdd_epbuf
       .rd_data_o(rd_data_o)
   );
 
-  // Pair ownership, kept for the checks below only
+  // Port checks
+  `BRC_ASSERT(a_ep_row_even, ep_valid_i |-> !ep_row_i[0], clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_ep_valid_known, ep_valid_i, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i, clk_i, rst_ni)
+
+  `BRC_COVER(c_write_and_read, ep_valid_i && rd_valid_i, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Track pair ownership for the checks
   logic         [EP_BANKS*EP_PAIRS-1:0] live_q;
   brc_job_tag_t                         bank_job_q [EP_BANKS];
   logic         [            ROW_W-1:0] last_row_q;
@@ -85,8 +93,6 @@ module brc_hdd_epbuf
     end
   end
 
-  // Ownership checks
-  `BRC_ASSERT(a_ep_row_even, ep_valid_i |-> !ep_row_i[0], clk_i, rst_ni)
   `BRC_ASSERT(a_ep_row_order,
               ep_valid_i && (ep_row_i != '0) |-> ep_row_i == last_row_q + ROW_W'(2), clk_i, rst_ni)
   `BRC_ASSERT(a_ep_same_job, ep_valid_i && (ep_row_i != '0) |-> ep_job_i == bank_job_q[wr_bank],
@@ -94,10 +100,7 @@ module brc_hdd_epbuf
   `BRC_ASSERT(a_no_overwrite_live, ep_valid_i |-> !live_q[wr_addr], clk_i, rst_ni)
   `BRC_ASSERT(a_read_live, rd_valid_i |-> live_q[rd_addr], clk_i, rst_ni)
   `BRC_ASSERT(a_read_owner, rd_valid_i |-> bank_job_q[rd_bank_i] == rd_job_i, clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(a_ep_valid_known, ep_valid_i, clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i, clk_i, rst_ni)
-
-  `BRC_COVER(c_write_and_read, ep_valid_i && rd_valid_i, clk_i, rst_ni)
   `BRC_COVER(c_bank_switch, ep_valid_i && (ep_row_i == '0) && (live_q != '0), clk_i, rst_ni)
+`endif
 
 endmodule : brc_hdd_epbuf

@@ -17,8 +17,8 @@ package brc_hdd_pkg;
   // in the front stage when its first error values reach the accumulators.
   localparam int HDD_CHIEN_MIN = 4;
 
-  // Cycles from the eop row to the first Chien evaluation
-  localparam int HDD_CHIEN_START = 3;
+  // Cycles from the eop row to the first Chien evaluation, besides the BM iterations
+  localparam int HDD_CHIEN_START = 2;
 
   // Cycles from a Chien evaluation to its error values at the ports
   localparam int HDD_EP_DELAY = 3;
@@ -40,7 +40,7 @@ package brc_hdd_pkg;
   // and parity.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // BM iterations, one a cycle
+  // BM occupancy, one iteration a cycle with the first in the load cycle
   function automatic logic [HDD_LAT_W-1:0] hdd_bm_cycles(input brc_geom_t g);
     return HDD_LAT_W'(g.parity);
   endfunction
@@ -69,20 +69,6 @@ package brc_hdd_pkg;
     return hdd_ep_first_latency(g) + hdd_chien_cycles(g) - 1'b1 + HDD_LAT_W'(HDD_VERDICT_DELAY);
   endfunction
 
-  // Smallest eop-to-eop distance from a word of geometry prev to the next word of geometry next
-  function automatic logic [HDD_LAT_W:0] hdd_eop_spacing(input brc_geom_t prev,
-                                                         input brc_geom_t next);
-    logic [HDD_LAT_W:0] bm_gap;
-    logic [HDD_LAT_W:0] chien_gap;
-    logic [HDD_LAT_W:0] spacing;
-    bm_gap = (HDD_LAT_W + 1)'(prev.parity) + 1'b1;
-    chien_gap = (HDD_LAT_W + 1)'(prev.parity) + (HDD_LAT_W + 1)'(hdd_chien_slot(prev));
-    chien_gap = (chien_gap > (HDD_LAT_W + 1)'(next.parity)) ?
-        chien_gap - (HDD_LAT_W + 1)'(next.parity) : '0;
-    spacing = (bm_gap > chien_gap) ? bm_gap : chien_gap;
-    return (spacing > (HDD_LAT_W + 1)'(next.rows)) ? spacing : (HDD_LAT_W + 1)'(next.rows);
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Alpha to a constant power, for constant multipliers
@@ -90,10 +76,16 @@ package brc_hdd_pkg;
     int   reduced;
     sym_t power;
     reduced = exponent;
-    while (reduced < 0) reduced += brc_gf_pkg::GF_ORDER;
-    while (reduced >= brc_gf_pkg::GF_ORDER) reduced -= brc_gf_pkg::GF_ORDER;
+    while (reduced < 0) begin
+      reduced += brc_gf_pkg::GF_ORDER;
+    end
+    while (reduced >= brc_gf_pkg::GF_ORDER) begin
+      reduced -= brc_gf_pkg::GF_ORDER;
+    end
     power = sym_t'(1);
-    for (int i = 0; i < reduced; i++) power = brc_gf_pkg::gf_mul_alpha(power);
+    for (int i = 0; i < reduced; i++) begin
+      power = brc_gf_pkg::gf_mul_alpha(power);
+    end
     return power;
   endfunction
 
@@ -116,7 +108,9 @@ package brc_hdd_pkg;
     sym_t     ratio;
     ratio = hdd_alpha_pow(step);
     powers[0] = hdd_alpha_pow(offset);
-    for (int j = 1; j < HDD_LAMBDA_LEN; j++) powers[j] = brc_gf_pkg::gf_mul(powers[j-1], ratio);
+    for (int j = 1; j < HDD_LAMBDA_LEN; j++) begin
+      powers[j] = brc_gf_pkg::gf_mul(powers[j-1], ratio);
+    end
     return powers;
   endfunction
 

@@ -79,7 +79,20 @@ module brc_hdd_ring
       .rd_data_o(rd_data_o)
   );
 
-  // Row ownership, kept for the checks below only
+  // Occupancy checks
+  `BRC_ASSERT(a_write_room, wr_valid_i |-> used_q < USED_FULL, clk_i, rst_ni)
+  `BRC_ASSERT(a_read_data, rd_valid_i |-> used_q != '0, clk_i, rst_ni)
+  `BRC_ASSERT(a_used_range, used_q <= USED_FULL, clk_i, rst_ni)
+  `BRC_ASSERT(a_used_ptrs, (used_q == USED_FULL) || (RING_ADDR_W'(used_q) == wr_ptr_q - rd_ptr_q),
+              clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_wr_valid_known, wr_valid_i, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i, clk_i, rst_ni)
+
+  `BRC_COVER(c_write_and_read, wr_valid_i && rd_valid_i, clk_i, rst_ni)
+  `BRC_COVER(c_wrap, wr_valid_i && (wr_ptr_q == '1), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Track row ownership for the checks
   logic [RING_ROWS-1:0] live_q;
   logic [    SEQ_W-1:0] owner_q[RING_ROWS];
 
@@ -102,19 +115,9 @@ module brc_hdd_ring
     end
   end
 
-  // Ownership checks
   `BRC_ASSERT(a_no_overwrite_live, wr_valid_i |-> !live_q[wr_ptr_q], clk_i, rst_ni)
   `BRC_ASSERT(a_read_live, rd_valid_i |-> live_q[rd_ptr_q], clk_i, rst_ni)
   `BRC_ASSERT(a_read_owner, rd_valid_i |-> owner_q[rd_ptr_q] == rd_seq_i, clk_i, rst_ni)
-  `BRC_ASSERT(a_write_room, wr_valid_i |-> used_q < USED_FULL, clk_i, rst_ni)
-  `BRC_ASSERT(a_read_data, rd_valid_i |-> used_q != '0, clk_i, rst_ni)
-  `BRC_ASSERT(a_used_range, used_q <= USED_FULL, clk_i, rst_ni)
-  `BRC_ASSERT(a_used_ptrs, (used_q == USED_FULL) || (RING_ADDR_W'(used_q) == wr_ptr_q - rd_ptr_q),
-              clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(a_wr_valid_known, wr_valid_i, clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i, clk_i, rst_ni)
-
-  `BRC_COVER(c_write_and_read, wr_valid_i && rd_valid_i, clk_i, rst_ni)
-  `BRC_COVER(c_wrap, wr_valid_i && (wr_ptr_q == '1), clk_i, rst_ni)
+`endif
 
 endmodule : brc_hdd_ring

@@ -13,10 +13,14 @@ package brc_gf_pkg;
     logic [2*SYM_W-2:0] prod;
     prod = '0;
     for (int i = 0; i < SYM_W; i++) begin
-      if (b[i]) prod ^= (2 * SYM_W - 1)'(a) << i;
+      if (b[i]) begin
+        prod ^= (2 * SYM_W - 1)'(a) << i;
+      end
     end
     for (int i = 2 * SYM_W - 2; i >= SYM_W; i--) begin
-      if (prod[i]) prod ^= (2 * SYM_W - 1)'(GF_POLY) << (i - SYM_W);
+      if (prod[i]) begin
+        prod ^= (2 * SYM_W - 1)'(GF_POLY) << (i - SYM_W);
+      end
     end
     return prod[SYM_W-1:0];
   endfunction
@@ -35,7 +39,9 @@ package brc_gf_pkg;
   function automatic logic [SYM_W-1:0] gf_exp_mod(input logic [SYM_W:0] e);
     logic [SYM_W:0] folded;
     folded = {1'b0, e[SYM_W-1:0]} + {{(SYM_W) {1'b0}}, e[SYM_W]};
-    if (folded >= (SYM_W + 1)'(GF_ORDER)) folded -= (SYM_W + 1)'(GF_ORDER);
+    if (folded >= (SYM_W + 1)'(GF_ORDER)) begin
+      folded -= (SYM_W + 1)'(GF_ORDER);
+    end
     return folded[SYM_W-1:0];
   endfunction
 

@@ -11,6 +11,18 @@ module tb_brc_hdd
   localparam int WORDS_PENDING = 8;
   localparam int CYCLES_PER_WORD = 1000;
 
+  // Hard-path stage timing. The BM loads BM_LOAD cycles after a word's eop row and holds the word
+  // for n - k cycles. The Chien stage loads as the BM finishes, evaluates one row pair a cycle from
+  // the next cycle on, and holds the word for at least CHIEN_MIN_SLOT cycles. Error values follow
+  // an evaluation by EP_DELAY cycles and the verdict follows the last of them by VERDICT_DELAY.
+  // Pass 2 reads its first row PASS2_LEAD cycles before the verdict.
+  localparam int BM_LOAD = 1;
+  localparam int CHIEN_EVAL = 1;
+  localparam int CHIEN_MIN_SLOT = 4;
+  localparam int EP_DELAY = 3;
+  localparam int VERDICT_DELAY = 2;
+  localparam int PASS2_LEAD = 2;
+
   // Geometries used by the mixed runs
   localparam int MIX_CODES = 9;
   localparam int MIX_N[MIX_CODES] = '{458, 200, 512, 255, 101, 16, 10, 4, 64};
@@ -94,6 +106,14 @@ module tb_brc_hdd
   int      fixed_n;
   int      fixed_k;
 
+  // Single-code runs
+  int      run_codes;
+  int      run_n               [$];
+  int      run_k               [$];
+
+  // Low in reset and in the first cycle after it
+  bit      out_of_reset = 1'b0;
+
   // Word queues
   hdd_word drive_q             [$];
   hdd_word verdict_q           [$];
@@ -108,6 +128,7 @@ module tb_brc_hdd
   int      words_made = 0;
   int      words_done = 0;
   int      stalls = 0;
+  int      code_changes = 0;
   int      ready_checks = 0;
   int      verdicts_ok = 0;
   int      verdicts_failed = 0;
@@ -122,6 +143,33 @@ module tb_brc_hdd
       $display("FAIL: too many errors");
       $finish;
     end
+  endfunction
+
+  // Row pairs the Chien stage evaluates, and the cycles it holds a word
+  function automatic int chien_pairs(input int rows);
+    return (rows + 1) / 2;
+  endfunction
+
+  function automatic int chien_slot(input int rows);
+    return (chien_pairs(rows) < CHIEN_MIN_SLOT) ? CHIEN_MIN_SLOT : chien_pairs(rows);
+  endfunction
+
+  // Cycles from the eop row to the first error-pattern pair and to the verdict
+  function automatic int ep_first_latency(input int parity);
+    return BM_LOAD + parity + CHIEN_EVAL + EP_DELAY;
+  endfunction
+
+  function automatic int verdict_latency(input int parity, input int rows);
+    return ep_first_latency(parity) + chien_pairs(rows) - 1 + VERDICT_DELAY;
+  endfunction
+
+  // Smallest eop-to-eop distance the BM and the Chien stage allow after word prev
+  function automatic int core_spacing(input hdd_word prev, input hdd_word next);
+    int bm_gap;
+    int chien_gap;
+    bm_gap    = prev.parity;
+    chien_gap = prev.parity + chien_slot(prev.rows) - next.parity;
+    return (bm_gap > chien_gap) ? bm_gap : chien_gap;
   endfunction
 
   // Build a random word of code (n, k) with errors and erasures
@@ -160,9 +208,9 @@ module tb_brc_hdd
     thresh = mixed ? $urandom_range(4, 1) : 2;
     prof.erase_thresh = LLR_MAG_W'(thresh);
     w.geom = geom_of(prof);
-    w.rows = int'(w.geom.rows);
-    w.lat = int'(brc_hdd_pkg::hdd_verdict_latency(w.geom));
-    w.ep_first = int'(brc_hdd_pkg::hdd_ep_first_latency(w.geom));
+    w.rows = (n + LANES - 1) / LANES;
+    w.lat = verdict_latency(w.parity, w.rows);
+    w.ep_first = ep_first_latency(w.parity);
     w.desc = '0;
     w.desc.job.id = JOB_W'(w.index % 64);
     w.desc.job.gen = GEN_W'(w.index / 64);
@@ -348,6 +396,10 @@ module tb_brc_hdd
     end else if (alternate) begin
       n = (words_made % 2 == 0) ? 512 : 16;
       k = (words_made % 2 == 0) ? 464 : 8;
+    end else if (run_codes > 0) begin
+      pick = words_made * run_codes / words;
+      n = run_n[pick];
+      k = run_k[pick];
     end else begin
       n = fixed_n;
       k = fixed_k;
@@ -355,51 +407,68 @@ module tb_brc_hdd
     drive_q.push_back(make_word(n, k, mixed));
   endfunction
 
-  // Expected start rule, worked out from the words already sent
-  function automatic bit expect_ready(input hdd_word w);
+  // Expected start rule, worked out from the words already sent. Returns an empty string when
+  // the word may start now, or the reason it must wait.
+  function automatic string expect_ready(input hdd_word w);
     hdd_word last;
     int      now;
     int      used;
     int      pending;
     int      p2_first;
+    int      eop_next;
     now = cycle;
-    if (!dut.u_core.start_ready_o) return 1'b0;
+    if (!out_of_reset) return "reset";
     used = rows_written;
     pending = 0;
     foreach (sent[i]) begin
       int start;
       int read;
-      start = sent[i].eop_cycle + sent[i].lat - 2;
+      start = sent[i].eop_cycle + sent[i].lat - PASS2_LEAD;
       read  = now - start;
       read  = (read < 0) ? 0 : ((read > sent[i].rows) ? sent[i].rows : read);
       used -= read;
       if (start >= now) pending++;
     end
-    if (used + w.rows > RING_ROWS) return 1'b0;
-    if (pending >= WORDS_PENDING) return 1'b0;
-    p2_first = now + w.rows - 1 + w.lat - 2;
+    eop_next = now + w.rows - 1;
     if (sent.size() > 0) begin
       last = sent[$];
-      if (p2_first < last.eop_cycle + last.lat - 2 + last.rows) return 1'b0;
+      if (eop_next - last.eop_cycle < core_spacing(last, w)) return "core stages";
+    end
+    if (used + w.rows > RING_ROWS) return $sformatf("ring, %0d rows in use", used);
+    if (pending >= WORDS_PENDING) return "pass-2 queue";
+    p2_first = eop_next + w.lat - PASS2_LEAD;
+    if (sent.size() > 0) begin
+      last = sent[$];
+      if (p2_first < last.eop_cycle + last.lat - PASS2_LEAD + last.rows) return "pass 2";
     end
     if (sent.size() > 1) begin
       last = sent[$-1];
-      if (now + w.rows - 1 + w.ep_first < last.eop_cycle + last.lat + last.rows - 1) return 1'b0;
+      if (eop_next + w.ep_first < last.eop_cycle + last.lat + last.rows - 1) begin
+        return "error-pattern bank";
+      end
     end
-    return 1'b1;
+    return "";
   endfunction
 
   // Drop the history that no longer bears on the start rule
   function automatic void trim_sent();
-    while (sent.size() > 2 && (sent[0].eop_cycle + sent[0].lat - 2 + sent[0].rows < cycle)) begin
+    while (sent.size() > 2 && (sent[0].eop_cycle + sent[0].lat - PASS2_LEAD + sent[0].rows < cycle))
+    begin
       rows_written -= sent[0].rows;
       void'(sent.pop_front());
     end
   endfunction
 
+  // Track the first cycle after reset, in which no word may start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
   // Drive rows on the falling edge
   initial begin
-    int gap;
+    int    gap;
+    string wait_reason;
     start_geom = '0;
     beat_valid = 1'b0;
     beat = '0;
@@ -440,25 +509,29 @@ module tb_brc_hdd
         end
         trim_sent();
         ready_checks++;
-        if (start_ready !== expect_ready(drive_q[0])) begin
+        wait_reason = expect_ready(drive_q[0]);
+        if (start_ready !== (wait_reason == "")) begin
           fail($sformatf(
-               "start_ready %0b, expected %0b for (%0d,%0d)",
+               "start_ready %0b, expected %0b (%s) for (%0d,%0d)",
                start_ready,
-               expect_ready(
-                   drive_q[0]
-               ),
+               wait_reason == "",
+               wait_reason,
                drive_q[0].n,
                drive_q[0].k
                ));
         end
         if (!start_ready && (sent.size() > 0)) begin
-          if (b2b || $test$plusargs("show_stalls")) begin
-            $display(
-                "[%0d] stall before word %0d: core ready %0b, ring %0d rows, pass-2 wait %0d, bank wait %0d/%0d",
-                cycle, drive_q[0].index, dut.u_core.start_ready_o, dut.u_ring.used_o,
-                dut.u_spacing.p2_wait_q, dut.u_spacing.ep_wait_q[0], dut.u_spacing.ep_wait_q[1]);
+          // Count only stalls behind a word of the same code
+          if ((sent[$].n == drive_q[0].n) && (sent[$].k == drive_q[0].k)) begin
+            if (b2b || $test$plusargs("show_stalls")) begin
+              $display("[%0d] stall before word %0d (%0d,%0d): %s", cycle, drive_q[0].index,
+                       drive_q[0].n, drive_q[0].k,
+                       (wait_reason == "") ? "no wait expected" : wait_reason);
+            end
+            stalls++;
+          end else begin
+            code_changes++;
           end
-          stalls++;
         end
         if (!start_ready) continue;
         cur = drive_q.pop_front();
@@ -618,10 +691,34 @@ module tb_brc_hdd
     mixed = $test$plusargs("mixed");
     alternate = $test$plusargs("alternate");
     b2b = !mixed && !alternate && (gap_pct == 0) && (idle_pct == 0);
+    begin
+      string codes;
+      if ($value$plusargs("codes=%s", codes)) begin
+        int pos;
+        pos = 0;
+        while (pos < codes.len()) begin
+          int n;
+          int k;
+          int stop;
+          stop = pos;
+          while ((stop < codes.len()) && (codes[stop] != ",")) stop++;
+          if ($sscanf(codes.substr(pos, stop - 1), "%d:%d", n, k) != 2) begin
+            $display("FAIL: bad +codes entry %s", codes.substr(pos, stop - 1));
+            $finish;
+          end
+          $display("run %0d: (%0d,%0d) back to back", run_n.size(), n, k);
+          run_n.push_back(n);
+          run_k.push_back(k);
+          pos = stop + 1;
+        end
+      end
+      run_codes = run_n.size();
+    end
     void'($urandom(seed));
-    $display("tb_brc_hdd: seed %0d, %0d words, KEEP_LLR %0d, %s", seed, words, KEEP_LLR,
-             mixed ? "mixed codes" : (alternate ? "long and short codes" : $sformatf
-             ("(%0d,%0d)", fixed_n, fixed_k)));
+    $display(
+        "tb_brc_hdd: seed %0d, %0d words, KEEP_LLR %0d, %s", seed, words, KEEP_LLR,
+        mixed ? "mixed codes" : (alternate ? "long and short codes" : (run_codes > 0 ? $sformatf
+        ("%0d single-code runs", run_codes) : $sformatf("(%0d,%0d)", fixed_n, fixed_k))));
 
     // Assert reset with an edge so that the asynchronous resets act before the first clock
     rst_n = 1'b1;
@@ -646,6 +743,9 @@ module tb_brc_hdd
     $display(
         "tb_brc_hdd: %0d words stored, %0d verdicts ok, %0d failed, %0d start checks, %0d stall cycles",
         words_done, verdicts_ok, verdicts_failed, ready_checks, stalls);
+    if (code_changes != 0) begin
+      $display("tb_brc_hdd: %0d wait cycles at a change of code", code_changes);
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;

@@ -16,6 +16,12 @@ hdd_b2b_512_TOP  := tb_brc_hdd
 hdd_b2b_512_C    := dv/model/brc_model.c
 hdd_b2b_512_ARGS := +seed=3 +words=50 +n=512 +k=464
 
+TESTS += hdd_b2b_runs
+hdd_b2b_runs_TB   := dv/unit/hdd/tb.f
+hdd_b2b_runs_TOP  := tb_brc_hdd
+hdd_b2b_runs_C    := dv/model/brc_model.c
+hdd_b2b_runs_ARGS := +seed=11 +words=160 +codes=64:48,192:144,458:410,512:464
+
 TESTS += hdd_mixed
 hdd_mixed_TB   := dv/unit/hdd/tb.f
 hdd_mixed_TOP  := tb_brc_hdd

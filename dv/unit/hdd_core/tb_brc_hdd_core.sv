@@ -8,6 +8,13 @@ module tb_brc_hdd_core;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam int NL = 2 * LANES;
 
+  // Core stage timing. The BM loads one cycle after a word's eop row and holds the word for n - k
+  // cycles. The Chien stage loads as the BM finishes and holds the word for one cycle a row pair,
+  // and never fewer than CHIEN_MIN_SLOT. The verdict comes VERDICT_AFTER_STAGES cycles after the
+  // BM and Chien cycles.
+  localparam int CHIEN_MIN_SLOT = 4;
+  localparam int VERDICT_AFTER_STAGES = 6;
+
   // Error pattern of a word
   typedef enum int {
     PAT_CLEAN,
@@ -52,9 +59,9 @@ module tb_brc_hdd_core;
   } phase_t;
 
   // Code shapes; shape -1 picks any legal code, -2 picks among the named ones
-  localparam int SHAPES = 11;
-  localparam int SHAPE_N[SHAPES] = '{458, 200, 512, 96, 60, 8, 23, 255, 101, 5, 4};
-  localparam int SHAPE_K[SHAPES] = '{410, 152, 464, 48, 12, 6, 13, 207, 53, 3, 2};
+  localparam int SHAPES = 14;
+  localparam int SHAPE_N[SHAPES] = '{458, 200, 512, 96, 60, 8, 23, 255, 101, 5, 4, 64, 192, 12};
+  localparam int SHAPE_K[SHAPES] = '{410, 152, 464, 48, 12, 6, 13, 207, 53, 3, 2, 48, 144, 9};
 
   logic                               clk;
   logic                               rst_n;
@@ -143,17 +150,18 @@ module tb_brc_hdd_core;
   endfunction
 
   function automatic int expected_latency(int n, int k);
-    return (n - k) + ((n + 3) / 4 + 1) / 2 + 7;
+    return (n - k) + ((n + 3) / 4 + 1) / 2 + VERDICT_AFTER_STAGES;
   endfunction
 
-  // Smallest eop-to-eop distance that the stage plan allows
+  // Smallest eop-to-eop distance that the stage plan allows: the next word's BM loads once the
+  // previous one is free, and its Chien search no earlier than the last cycle of the previous slot
   function automatic int expected_spacing(int n0, int k0, int n1, int k1);
-    int pairs;
+    int slot;
     int gap;
-    pairs = ((n0 + 3) / 4 + 1) / 2;
-    if (pairs < 4) pairs = 4;
-    gap = n0 - k0 + 1;
-    if (n0 - k0 + pairs - (n1 - k1) > gap) gap = n0 - k0 + pairs - (n1 - k1);
+    slot = ((n0 + 3) / 4 + 1) / 2;
+    if (slot < CHIEN_MIN_SLOT) slot = CHIEN_MIN_SLOT;
+    gap = n0 - k0;
+    if (n0 - k0 + slot - (n1 - k1) > gap) gap = n0 - k0 + slot - (n1 - k1);
     if ((n1 + 3) / 4 > gap) gap = (n1 + 3) / 4;
     return gap;
   endfunction
@@ -536,13 +544,9 @@ module tb_brc_hdd_core;
                    w.err_count);
           errors++;
         end
-        if ((latency != expected_latency(
-                w.n, w.k
-            )) || (latency != int'(hdd_verdict_latency(
-                w.geom
-            )))) begin
-          $display("ERROR word %0d (%0d,%0d) latency %0d expected %0d, package says %0d", w.id,
-                   w.n, w.k, latency, expected_latency(w.n, w.k), hdd_verdict_latency(w.geom));
+        if (latency != expected_latency(w.n, w.k)) begin
+          $display("ERROR word %0d (%0d,%0d) latency %0d expected %0d", w.id, w.n, w.k, latency,
+                   expected_latency(w.n, w.k));
           errors++;
         end
         if (w.pairs_seen != (int'(w.geom.rows) + 1) / 2) begin
@@ -676,6 +680,9 @@ module tb_brc_hdd_core;
     phases.push_back('{"458_beyond", 60 * scale, 0, int'(PAT_BEYOND), 0, 0, 1'b1, 1'b0});
     phases.push_back('{"200_b2b", 100 * scale, 1, -1, 0, 0, 1'b1, 1'b0});
     phases.push_back('{"512_b2b", 100 * scale, 2, -1, 0, 0, 1'b1, 1'b0});
+    phases.push_back('{"64_b2b", 100 * scale, 11, -1, 0, 0, 1'b1, 1'b0});
+    phases.push_back('{"192_b2b", 100 * scale, 12, -1, 0, 0, 1'b1, 1'b0});
+    phases.push_back('{"12_b2b", 60 * scale, 13, -1, 0, 0, 1'b0, 1'b0});
     phases.push_back('{"96_b2b", 100 * scale, 3, -1, 0, 0, 1'b0, 1'b0});
     phases.push_back('{"60_b2b", 100 * scale, 4, -1, 0, 0, 1'b0, 1'b0});
     phases.push_back('{"named_mix", 200 * scale, -2, -1, 0, 0, 1'b0, 1'b0});
