@@ -29,7 +29,7 @@ PNR_PARAMS := -GP=2
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: help lint test test-run list-tests sim-alt elab synth pnr coverage formal \
+.PHONY: help lint test test-run cov-run list-tests sim-alt elab synth pnr coverage formal \
         mutants mutants-ci format clean tool-versions FORCE
 
 help:
@@ -41,7 +41,8 @@ help:
 	@echo "  synth        full-size synthesis with area and slack reports"
 	@echo "  mutants      mutant table run (see scripts/mutants.py)"
 	@echo "  mutants-ci   mutant rows of the units in dv/mutants_units.txt"
-	@echo "  pnr, coverage, formal"
+	@echo "  coverage     line and branch coverage of rtl/ over all tests, and cover points"
+	@echo "  pnr, formal"
 
 # ---------------------------------------------------------------------------
 # Lint
@@ -107,6 +108,20 @@ endif
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
                        --build-jobs $(JOBS) -CFLAGS -O1 +incdir+rtl/include
+
+# Coverage builds. The coverage target runs the rules below again with
+# COVERAGE=1 and its own SIM_DIR, so these builds never replace the ordinary
+# ones. Each test writes its points to its own file, and a test that ends in
+# $fatal still writes them through dv/coverage_fatal.cpp.
+#
+# The counters that coverage adds keep the simulator from splitting
+# combinational blocks, so it reports loops that are not in the design.
+# Lint runs without them and still catches real loops.
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT -CFLAGS -DVL_USER_FATAL
+$(foreach t,$(filter-out $(PYTESTS),$(TESTS)),$(eval $(t)_C += dv/coverage_fatal.cpp))
+$(foreach t,$(filter-out $(PYTESTS),$(TESTS)),$(eval $(t)_ARGS += +verilator+coverage+file+$(SIM_DIR)/logs/$(t).dat))
+endif
 
 test_build = $(or $($(1)_BUILD),full)
 test_key = $($(1)_TOP).$(call test_build,$(1))
@@ -214,9 +229,42 @@ mutants-ci:
 	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt
 
 # ---------------------------------------------------------------------------
+# Coverage
+#
+# Line and branch coverage of rtl/ and the testbench cover points, over every
+# simulation test. Exclusions, each with its reason, are in COV_EXCLUSIONS.
+
+COV_DIR := $(BUILD_DIR)/cov
+COV_EXCLUSIONS := dv/coverage_exclusions.txt
+COV_MIN ?= 90
+VERILATOR_COVERAGE ?= verilator_coverage
+
+cov-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_SIM_TESTS))
+
+coverage:
+	@if [ -z "$(RUN_SIM_TESTS)" ]; then echo "coverage: no simulation test found"; exit 1; fi
+	@rm -rf $(COV_DIR)/results $(COV_DIR)/annotated $(COV_DIR)/merged.dat $(COV_DIR)/coverage.txt
+	@mkdir -p $(COV_DIR)/logs
+	@find $(COV_DIR)/logs -name '*.dat' -delete
+	@echo "coverage: building and running $(words $(RUN_SIM_TESTS)) tests in $(COV_DIR)"
+	@$(MAKE) --no-print-directory -j $(JOBS) cov-run COVERAGE=1 SIM_DIR=$(COV_DIR) || true
+	@dats="$$(find $(COV_DIR)/logs -name '*.dat' | sort)"; \
+	if [ -z "$$dats" ]; then echo "coverage: no test wrote coverage data"; exit 1; fi; \
+	echo "coverage: merging $$(echo $$dats | wc -w) data files"; \
+	if ! $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1; then \
+	  cat $(COV_DIR)/merge.log; echo "coverage: merge FAILED"; exit 1; fi; \
+	if ! $(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 \
+	     $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1; then \
+	  cat $(COV_DIR)/annotate.log; echo "coverage: annotation FAILED"; exit 1; fi
+	@$(PYTHON) scripts/coverage_report.py --data $(COV_DIR)/merged.dat \
+	  --exclusions $(COV_EXCLUSIONS) --results $(COV_DIR)/results --data-dir $(COV_DIR)/logs \
+	  --tests "$(RUN_SIM_TESTS)" --known-issues $(KNOWN_ISSUES) --min $(COV_MIN) \
+	  --annotated $(COV_DIR)/annotated --build-root $(COV_DIR) --out $(COV_DIR)/coverage.txt
+
+# ---------------------------------------------------------------------------
 # Later flows
 
-coverage formal:
+formal:
 	@echo "$@: not set up yet"; exit 1
 
 # ---------------------------------------------------------------------------
