@@ -34,11 +34,17 @@ module brc_obuf
   localparam int CREDIT_W = OUT_COUNT_W + 1;
   localparam int SPAN_W = N_W + 1;
   localparam int WINDOW_W = $clog2(2 * LANES);
+  localparam int LANE_SUM_W = FILL_W + 1;
+  localparam int ROW_SHIFT = $clog2(LANES);
+  localparam int READ_PORTS = 2;
+  localparam int WORD_PORT = 0;
+  localparam int LEAD_PORT = 1;
   localparam int SLOT_W = (OBUF_SLOTS > 1) ? $clog2(OBUF_SLOTS) : 1;
 
   // Read issued to the store and its place in the output word
   typedef struct packed {
     logic              read;
+    logic              lead;
     logic              emit;
     logic              last;
     logic [FILL_W-1:0] fill;
@@ -75,6 +81,7 @@ module brc_obuf
   // Reader
   logic                                           rel_accept;
   logic                                           rel_ready_q;
+  logic                                           word_end;
   logic                                           busy_q;
   logic                                           busy_d;
   logic                                           flushing_q;
@@ -92,6 +99,9 @@ module brc_obuf
   logic                                           issue;
   logic                                           issue_read;
   entry_t                                         issue_entry;
+  logic           [     SLOT_W-1:0]               rel_index;
+  logic                                           lead_readable;
+  logic                                           lead_read;
 
   // Release geometry
   logic           [        N_W-1:0]               rel_symbols;
@@ -99,13 +109,18 @@ module brc_obuf
   logic           [     FILL_W-1:0]               rel_tail;
   logic                                           rel_flush;
   logic           [      LANES-1:0]               rel_last_valid;
+  logic           [      ROW_W-1:0]               rel_last_row;
 
   // Read pipeline
   logic                                           s1_valid_q;
   entry_t                                         s1_q;
   logic                                           s2_valid_q;
   entry_t                                         s2_q;
-  brc_store_row_t                                 store_rd_data;
+  logic           [ READ_PORTS-1:0]               store_rd_en;
+  logic           [ READ_PORTS-1:0][   JOB_W-1:0] store_rd_slot;
+  logic           [ READ_PORTS-1:0][   ROW_W-1:0] store_rd_row;
+  brc_store_row_t [ READ_PORTS-1:0]               store_rd_data;
+  brc_store_row_t                                 lead_row_q;
   brc_store_row_t                                 s2_row_q;
   brc_store_row_t                                 carry_q;
   lane_t          [    2*LANES-1:0]               window;
@@ -135,6 +150,7 @@ module brc_obuf
   // Track the writer and mark words complete
   assign wr_index   = SLOT_W'(store_wr_i.slot);
   assign rd_index   = SLOT_W'(rd_slot_q);
+  assign rel_index  = SLOT_W'(rel_i.slot);
   assign done_index = SLOT_W'(head.slot);
   assign wait_index = SLOT_W'(wait_slot_q);
   assign free_index = SLOT_W'(done_slot);
@@ -168,21 +184,28 @@ module brc_obuf
   // Size the released word
   always_comb begin
     rel_symbols = rel_i.out_parity ? rel_i.geom.n : rel_i.geom.k;
-    rel_span    = SPAN_W'(rel_i.geom.fill) + SPAN_W'(rel_symbols) - 1'b1;
-    rel_tail    = FILL_W'(rel_symbols - 1'b1);
+    rel_span = SPAN_W'(rel_i.geom.fill) + SPAN_W'(rel_symbols) - 1'b1;
+    rel_tail = FILL_W'(rel_symbols - 1'b1);
+    rel_last_row = ROW_W'(rel_span >> ROW_SHIFT);
+
     // A last beat that fits inside the last row read is made from the carry alone
-    rel_flush   = (rel_i.geom.fill != '0) && ({1'b0, rel_i.geom.fill} + {1'b0, rel_tail} < 3'd4);
-    unique case (rel_symbols[FILL_W-1:0])
-      2'd1:    rel_last_valid = 4'b0001;
-      2'd2:    rel_last_valid = 4'b0011;
-      2'd3:    rel_last_valid = 4'b0111;
-      default: rel_last_valid = 4'b1111;
-    endcase
+    rel_flush = (rel_i.geom.fill != '0)
+             && (LANE_SUM_W'(rel_i.geom.fill) + LANE_SUM_W'(rel_tail) < LANE_SUM_W'(LANES));
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      rel_last_valid[lane] = FILL_W'(lane) <= rel_tail;
+    end
   end
 
-  // Accept one release at a time
+  // Take the next release in the cycle the current word issues its last entry
   assign rel_accept = rel_valid_i && rel_ready_o;
-  assign rel_ready_o = rel_ready_q;
+  assign rel_ready_o = rel_ready_q || word_end;
+
+  // Read row 0 of a filled word on the lead port as it is accepted, because that row
+  // emits no beat and would otherwise cost a cycle between words
+  assign lead_readable = complete_q[rel_index]
+                      || (wr_active_q && wr_slot_q == rel_i.slot && wr_rows_q != '0);
+  assign lead_read = rel_accept && rel_i.geom.fill != '0 && lead_readable;
 
   // Read a row only once the writer has passed it
   assign readable = complete_q[rd_index]
@@ -199,7 +222,9 @@ module brc_obuf
     rd_row_d               = rd_row_q;
     issue                  = 1'b0;
     issue_read             = 1'b0;
+    word_end               = 1'b0;
     issue_entry            = '0;
+    issue_entry.lead       = lead_read;
     issue_entry.fill       = rd_fill_q;
     issue_entry.last_valid = rd_last_valid_q;
     issue_entry.slot       = rd_slot_q;
@@ -207,6 +232,7 @@ module brc_obuf
 
     if (busy_q && flushing_q) begin
       issue = credit_ok;
+      word_end = issue;
       issue_entry.emit = 1'b1;
       issue_entry.last = 1'b1;
       if (issue) begin
@@ -216,6 +242,7 @@ module brc_obuf
     end else if (busy_q) begin
       issue = credit_ok && readable;
       issue_read = issue;
+      word_end = issue && (rd_row_q == rd_last_row_q) && !rd_flush_q;
       issue_entry.read = 1'b1;
       issue_entry.emit = (rd_fill_q == '0) || (rd_row_q != '0);
       issue_entry.last = (rd_row_q == rd_last_row_q) && !rd_flush_q;
@@ -228,10 +255,11 @@ module brc_obuf
       end
     end
 
+    // Start the next word after its row 0, or at row 0 when the lead read could not go
     if (rel_accept) begin
       busy_d     = 1'b1;
-      flushing_d = 1'b0;
-      rd_row_d   = '0;
+      flushing_d = lead_read && (rel_last_row == '0);
+      rd_row_d   = lead_read ? ROW_W'(1) : '0;
     end
   end
 
@@ -253,7 +281,7 @@ module brc_obuf
       flushing_q  <= flushing_d;
       rd_row_q    <= rd_row_d;
       if (rel_accept) begin
-        rd_last_row_q   <= ROW_W'(rel_span >> 2);
+        rd_last_row_q   <= rel_last_row;
         rd_flush_q      <= rel_flush;
         rd_fill_q       <= rel_i.geom.fill;
         rd_last_valid_q <= rel_last_valid;
@@ -263,11 +291,21 @@ module brc_obuf
     end
   end
 
+  // Reader and lead ports
+  always_comb begin
+    store_rd_en[WORD_PORT]   = issue_read;
+    store_rd_slot[WORD_PORT] = rd_slot_q;
+    store_rd_row[WORD_PORT]  = rd_row_q;
+    store_rd_en[LEAD_PORT]   = lead_read;
+    store_rd_slot[LEAD_PORT] = rel_i.slot;
+    store_rd_row[LEAD_PORT]  = '0;
+  end
+
   // Store banks
   brc_obuf_store #(
       .SLOTS   (OBUF_SLOTS),
       .WR_PORTS(1),
-      .RD_PORTS(1)
+      .RD_PORTS(READ_PORTS)
   ) u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -275,9 +313,9 @@ module brc_obuf
       .wr_slot_i(store_wr_i.slot),
       .wr_row_i (store_wr_i.row),
       .wr_data_i(store_wr_i.data),
-      .rd_en_i  (issue_read),
-      .rd_slot_i(rd_slot_q),
-      .rd_row_i (rd_row_q),
+      .rd_en_i  (store_rd_en),
+      .rd_slot_i(store_rd_slot),
+      .rd_row_i (store_rd_row),
       .rd_data_o(store_rd_data)
   );
 
@@ -287,22 +325,28 @@ module brc_obuf
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue;
+      s1_valid_q <= issue || lead_read;
       s2_valid_q <= s1_valid_q;
     end
   end
 
+  // Hand the lead row to the carry only after the entry it rode with has packed its beat
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (issue || lead_read) begin
       s1_q <= issue_entry;
     end
     if (s1_valid_q) begin
       s2_q <= s1_q;
     end
     if (s1_valid_q && s1_q.read) begin
-      s2_row_q <= store_rd_data;
+      s2_row_q <= store_rd_data[WORD_PORT];
     end
-    if (s2_valid_q && s2_q.read) begin
+    if (s1_valid_q && s1_q.lead) begin
+      lead_row_q <= store_rd_data[LEAD_PORT];
+    end
+    if (s2_valid_q && s2_q.lead) begin
+      carry_q <= lead_row_q;
+    end else if (s2_valid_q && s2_q.read) begin
       carry_q <= s2_row_q;
     end
   end
@@ -409,7 +453,9 @@ module brc_obuf
   `BRC_ASSERT(a_no_push_full, push |-> !out_full, clk_i, rst_ni)
 
   // Release and reader
-  `BRC_ASSERT(a_one_release, rel_accept |-> !busy_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_one_release, rel_accept |-> !busy_q || word_end, clk_i, rst_ni)
+  `BRC_ASSERT(a_lead_flush, lead_read && rel_last_row == '0 |-> rel_flush, clk_i, rst_ni)
+  `BRC_ASSERT(a_lead_other_slot, lead_read && issue_read |-> rel_i.slot != rd_slot_q, clk_i, rst_ni)
   `BRC_ASSERT(a_release_slot, rel_accept |-> int'(rel_i.slot) < OBUF_SLOTS, clk_i, rst_ni)
   `BRC_ASSERT(a_release_rows,
               rel_accept |-> rel_i.geom.rows <= ROWCNT_W'(ROWS_MAX) && rel_i.geom.rows != '0,
@@ -417,6 +463,11 @@ module brc_obuf
   `BRC_ASSERT(a_read_readable, issue_read |-> readable, clk_i, rst_ni)
   `BRC_COVER(c_cut_through, busy_q && !flushing_q && !readable, clk_i, rst_ni)
   `BRC_COVER(c_flush, issue && flushing_q, clk_i, rst_ni)
+  `BRC_COVER(c_lead_idle, lead_read && !busy_q, clk_i, rst_ni)
+  `BRC_COVER(c_lead_last_read, lead_read && issue_read, clk_i, rst_ni)
+  `BRC_COVER(c_lead_flush, lead_read && issue && !issue_read, clk_i, rst_ni)
+  `BRC_COVER(c_lead_one_row, lead_read && rel_last_row == '0, clk_i, rst_ni)
+  `BRC_COVER(c_lead_late, rel_accept && rel_i.geom.fill != '0 && !lead_readable, clk_i, rst_ni)
 
   // Writes follow row order and never touch a word still held for output
   `BRC_ASSERT(a_wr_slot_range, store_wr_valid_i |-> int'(store_wr_i.slot) < OBUF_SLOTS, clk_i,
@@ -455,6 +506,7 @@ module brc_obuf
   end
 
   `BRC_ASSERT(a_read_written, issue_read |-> written_q[rd_index][rd_row_q], clk_i, rst_ni)
+  `BRC_ASSERT(a_lead_written, lead_read |-> written_q[rel_index][0], clk_i, rst_ni)
 `endif
 
 endmodule : brc_obuf

@@ -6,11 +6,49 @@ module tb_brc_obuf;
   localparam int SLOTS = 64;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int NONE = -1;
+  localparam int DRAIN_BATCH = 50;
+  localparam int DRAIN_RUN = 20;
+  localparam int DRAIN_MIXED_BATCHES = 4;
+  localparam int DRAIN_PRIME_CYCLES = 8;
+  localparam int DRAIN_STALL_LIMIT = 1000;
 
-  // Code shapes, covering every fill value and every parity length modulo four
-  localparam int SHAPES = 14;
-  localparam int SHAPE_N[SHAPES] = '{458, 200, 512, 61, 255, 457, 4, 5, 6, 261, 103, 206, 305, 101};
-  localparam int SHAPE_K[SHAPES] = '{410, 152, 464, 13, 207, 409, 2, 3, 4, 213, 60, 163, 258, 64};
+  // Code shapes, covering every fill value, every parity length modulo four and a one-row word
+  localparam int SHAPES = 15;
+  localparam int SHAPE_458_410 = 0;
+  localparam int SHAPE_N[SHAPES] = '{
+      458,
+      200,
+      512,
+      61,
+      255,
+      457,
+      4,
+      5,
+      6,
+      261,
+      103,
+      206,
+      305,
+      101,
+      7
+  };
+  localparam int SHAPE_K[SHAPES] = '{
+      410,
+      152,
+      464,
+      13,
+      207,
+      409,
+      2,
+      3,
+      4,
+      213,
+      60,
+      163,
+      258,
+      64,
+      3
+  };
 
   // Word held in a slot
   typedef struct {
@@ -58,7 +96,12 @@ module tb_brc_obuf;
   int unsigned                         word_gap_pct;
   bit                                  cut_through_ok;
   bit                                  hold_releases;
+  bit                                  release_oldest;
   int unsigned                         words_to_make;
+
+  // Shapes and output modes of the next words, random when empty
+  int                                  plan_shape        [    $];
+  bit                                  plan_parity       [    $];
 
   // Slots and words
   bit                                  slot_busy         [SLOTS];
@@ -149,10 +192,15 @@ module tb_brc_obuf;
       if (!slot_busy[slot]) free_slots.push_back(slot);
     end
     if (free_slots.size() == 0) return;
-    word.id = words_made;
+    word.id   = words_made;
     word.slot = free_slots[$urandom_range(free_slots.size()-1)];
-    word.geom = make_geom($urandom_range(SHAPES - 1));
-    word.out_parity = 1'($urandom_range(2) == 0);
+    if (plan_shape.size() > 0) begin
+      word.geom = make_geom(plan_shape.pop_front());
+      word.out_parity = plan_parity.pop_front();
+    end else begin
+      word.geom = make_geom($urandom_range(SHAPES - 1));
+      word.out_parity = 1'($urandom_range(2) == 0);
+    end
     word.side = brc_out_side_t'($bits(brc_out_side_t)'({$urandom, $urandom}));
     for (int r = 0; r < int'(word.geom.rows); r++) begin
       word.row[r] = brc_store_row_t'(STORE_ROW_W'({$urandom, $urandom}));
@@ -222,7 +270,7 @@ module tb_brc_obuf;
         end
       end
       if (candidates.size() == 0) return;
-      pick   = candidates[$urandom_range(candidates.size()-1)];
+      pick   = release_oldest ? candidates[0] : candidates[$urandom_range(candidates.size()-1)];
       rel_id = unreleased[pick];
       unreleased.delete(pick);
     end
@@ -448,36 +496,104 @@ module tb_brc_obuf;
     rst_n = 1'b1;
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("words=%d", words_per_phase)) words_per_phase = 300;
-    void'($urandom(seed));
-    $display("tb_brc_obuf: seed %0d, %0d words a phase", seed, words_per_phase);
+  // Store a batch with the port closed, then drain it with tready high and count the cycles
+  // without a beat from the first open cycle to the last beat
+  task automatic drain_batch(string name, int shapes[$], bit parities[$]);
+    int unsigned batch_words;
+    int unsigned first_beat;
+    int unsigned cycles;
+    int unsigned idle;
+    batch_words    = shapes.size();
+    plan_shape     = shapes;
+    plan_parity    = parities;
 
-    errors = 0;
-    cycle = 0;
-    words_made = 0;
-    words_done = 0;
-    beats_checked = 0;
-    cut_through_words = 0;
-    words_to_make = 0;
+    // Write every word with releases held
+    hold_releases  = 1'b1;
+    cut_through_ok = 1'b0;
+    release_oldest = 1'b1;
+    release_pct    = 100;
+    write_gap_pct  = 0;
+    word_gap_pct   = 0;
+    ready_pct      = 0;
+    words_to_make  = batch_words;
+    while (words_to_make > 0 || writing || write_q.size() > 0) step();
+
+    // Let the first word fill the output queue
     hold_releases = 1'b0;
-    measure = 1'b0;
-    max_tail = 0;
-    max_start = 0;
-    bubbles = 0;
-    max_word_gap = 0;
-    last_beat_cycle = NONE;
-    store_wr_valid = 1'b0;
-    store_wr = '0;
-    rel_valid = 1'b0;
-    rel = '0;
-    m_tready = 1'b0;
+    repeat (DRAIN_PRIME_CYCLES) step();
 
-    // Reset from random state before the first edge
-    rst_n = 1'b0;
-    apply_reset(3);
+    // Drain
+    ready_pct  = 100;
+    first_beat = beats_checked;
+    cycles     = 0;
+    idle       = 0;
+    while (words.size() > 0 && idle <= DRAIN_STALL_LIMIT) begin
+      step();
+      cycles++;
+      if (!beat_taken) idle++;
+    end
+    $display(
+        "tb_brc_obuf: drain %s: %0d words, %0d beats in %0d cycles, %0d idle, %0.2f cycles a word",
+        name, batch_words, beats_checked - first_beat, cycles, idle,
+        real'(cycles) / real'(batch_words));
+    if (idle > 0 || words.size() > 0) begin
+      $display("ERROR drain %s: %0d idle cycles, %0d words left", name, idle, words.size());
+      errors++;
+    end
+  endtask
 
+  // Drain runs of one shape, then every ordered pair of shapes in each mode, then mixed modes
+  task automatic run_drain();
+    int shapes[$];
+    bit parities[$];
+    string mode_name[2];
+    mode_name[0] = "data-only";
+    mode_name[1] = "OUT_PARITY";
+
+    for (int mode = 0; mode < 2; mode++) begin
+      shapes.delete();
+      parities.delete();
+      for (int word = 0; word < DRAIN_RUN; word++) begin
+        shapes.push_back(SHAPE_458_410);
+        parities.push_back(1'(mode));
+      end
+      drain_batch({"(458, 410) ", mode_name[mode]}, shapes, parities);
+    end
+
+    for (int mode = 0; mode < 2; mode++) begin
+      int batch;
+      shapes.delete();
+      parities.delete();
+      batch = 0;
+      for (int first = 0; first < SHAPES; first++) begin
+        for (int second = 0; second < SHAPES; second++) begin
+          shapes.push_back(first);
+          shapes.push_back(second);
+          parities.push_back(1'(mode));
+          parities.push_back(1'(mode));
+          if (shapes.size() >= DRAIN_BATCH || (first == SHAPES - 1 && second == SHAPES - 1)) begin
+            drain_batch($sformatf("%s pairs %0d", mode_name[mode], batch), shapes, parities);
+            shapes.delete();
+            parities.delete();
+            batch++;
+          end
+        end
+      end
+    end
+
+    for (int batch = 0; batch < DRAIN_MIXED_BATCHES; batch++) begin
+      shapes.delete();
+      parities.delete();
+      for (int word = 0; word < DRAIN_BATCH; word++) begin
+        shapes.push_back($urandom_range(SHAPES - 1));
+        parities.push_back(1'($urandom_range(1)));
+      end
+      drain_batch($sformatf("mixed modes %0d", batch), shapes, parities);
+    end
+  endtask
+
+  // Random, cut-through, back-to-back and reset phases
+  task automatic run_phases();
     // Random traffic: cut-through, reordered releases, gaps and backpressure
     $display("tb_brc_obuf: random traffic");
     ready_pct = 70;
@@ -526,7 +642,7 @@ module tb_brc_obuf;
     $display(
         "tb_brc_obuf: %0d bubbles, %0d idle cycles at most between words, first beat %0d cycles after release",
         bubbles, max_word_gap, max_start);
-    if (bubbles > 0 || max_word_gap > 2) begin
+    if (bubbles > 0 || max_word_gap > 0) begin
       $display("ERROR stored words do not stream back to back");
       errors++;
     end
@@ -556,6 +672,10 @@ module tb_brc_obuf;
     sample_outputs();
     run_words(words_per_phase / 2);
 
+  endtask
+
+  // Report the run and stop
+  task automatic finish_run();
     $display("tb_brc_obuf: %0d words made, %0d output, %0d cut through, %0d beats", words_made,
              words_done, cut_through_words, beats_checked);
     if (errors == 0 && words_done > 0) begin
@@ -565,6 +685,46 @@ module tb_brc_obuf;
       $fatal(1);
     end
     $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("words=%d", words_per_phase)) words_per_phase = 300;
+    void'($urandom(seed));
+    $display("tb_brc_obuf: seed %0d, %0d words a phase", seed, words_per_phase);
+
+    errors = 0;
+    cycle = 0;
+    words_made = 0;
+    words_done = 0;
+    beats_checked = 0;
+    cut_through_words = 0;
+    words_to_make = 0;
+    hold_releases = 1'b0;
+    release_oldest = 1'b0;
+    measure = 1'b0;
+    max_tail = 0;
+    max_start = 0;
+    bubbles = 0;
+    max_word_gap = 0;
+    last_beat_cycle = NONE;
+    store_wr_valid = 1'b0;
+    store_wr = '0;
+    rel_valid = 1'b0;
+    rel = '0;
+    m_tready = 1'b0;
+
+    // Reset from random state before the first edge
+    rst_n = 1'b0;
+    apply_reset(3);
+
+    if ($test$plusargs("drain")) begin
+      $display("tb_brc_obuf: stored words drained with tready high");
+      run_drain();
+    end else begin
+      run_phases();
+    end
+    finish_run();
   end
 
 endmodule : tb_brc_obuf

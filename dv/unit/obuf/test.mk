@@ -7,3 +7,8 @@ TESTS += obuf_seed9
 obuf_seed9_TB   := dv/unit/obuf/tb.f
 obuf_seed9_TOP  := tb_brc_obuf
 obuf_seed9_ARGS := +seed=9 +words=200
+
+TESTS += obuf_drain
+obuf_drain_TB   := dv/unit/obuf/tb.f
+obuf_drain_TOP  := tb_brc_obuf
+obuf_drain_ARGS := +seed=3 +drain
