@@ -10,8 +10,9 @@ module brc_ingest
     parameter bit COMBINE_EN = 1'b1
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input time_t time_i,
 
     // Input stream
     input  logic                   s_tvalid_i,
@@ -33,6 +34,7 @@ module brc_ingest
     // Word end
     output logic         word_end_o,
     output brc_job_tag_t word_end_job_o,
+    output time_t        word_end_time_o,
 
     // Hard decoder
     output brc_geom_t      hdd_start_geom_o,
@@ -48,10 +50,12 @@ module brc_ingest
   localparam int CARRY_LANES = LANES - 1;
   localparam int WINDOW_W = $clog2(LANES + CARRY_LANES);
 
-  // Input beat as held in the skid buffer
+  // Input beat as held in the skid buffer, with the profile snapshot and the port time
   typedef struct packed {
     logic                 last;
     brc_dec_tuser_t       user;
+    brc_profile_t         profile;
+    time_t                stamp;
     sym_llr_t [LANES-1:0] llr;
   } in_beat_t;
 
@@ -68,9 +72,14 @@ module brc_ingest
     logic                 sop;
     logic                 eop;
     brc_word_err_t        err;
+    time_t                stamp;
     logic [LANES-1:0]     force_erase;
     sym_llr_t [LANES-1:0] llr;
   } row_t;
+
+  // Port-side word tracking
+  logic                               port_in_word_q;
+  logic            [      PROF_W-1:0] port_profile_id;
 
   // Skid buffer
   in_beat_t                           skid_in;
@@ -97,6 +106,7 @@ module brc_ingest
   logic            [    ROWCNT_W-1:0] word_rows;
   logic            [      FILL_W-1:0] word_fill_q;
   logic                               word_force_q;
+  time_t                              end_stamp_q;
   logic                               idle;
   logic                               head_valid;
   logic                               take;
@@ -111,7 +121,6 @@ module brc_ingest
   brc_word_err_t                      row_err;
 
   // New word
-  logic            [      PROF_W-1:0] head_profile_id;
   brc_profile_t                       head_profile;
   brc_geom_t                          head_geom;
   brc_word_desc_t                     new_desc;
@@ -129,12 +138,29 @@ module brc_ingest
   brc_beat_t                          beat_q;
   brc_word_desc_t                     beat_desc_q;
   brc_word_err_t                      beat_err_q;
+  time_t                              beat_stamp_q;
 
-  // Buffer input beats behind a registered ready
-  assign skid_in.last = s_tlast_i;
-  assign skid_in.user = brc_dec_tuser_t'(s_tuser_i);
-  assign skid_in.llr  = s_tdata_i;
-  assign skid_push    = s_tvalid_i && ready_q;
+  // Track words at the port. Only a word open at the port holds back an APPLY, because beats
+  // already accepted carry their own snapshot.
+  assign skid_push = s_tvalid_i && ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_in_word_q <= 1'b0;
+    end else if (skid_push) begin
+      port_in_word_q <= !s_tlast_i;
+    end
+  end
+
+  assign boundary_o      = !port_in_word_q;
+
+  // Buffer input beats behind a registered ready, with the active profile of the cycle
+  assign skid_in.last    = s_tlast_i;
+  assign skid_in.user    = brc_dec_tuser_t'(s_tuser_i);
+  assign port_profile_id = skid_in.user.profile;
+  assign skid_in.profile = profiles_i[port_profile_id];
+  assign skid_in.stamp   = time_i;
+  assign skid_in.llr     = s_tdata_i;
 
   brc_fifo #(
       .WIDTH($bits(in_beat_t)),
@@ -170,13 +196,12 @@ module brc_ingest
     end
   end
 
-  assign s_tready_o      = ready_q;
-  assign head_valid      = !skid_empty;
+  assign s_tready_o   = ready_q;
+  assign head_valid   = !skid_empty;
 
-  // Look up the profile of a waiting first beat
-  assign head_profile_id = head_valid ? head.user.profile : '0;
-  assign head_profile    = profiles_i[head_profile_id];
-  assign head_geom       = geom_of(head_profile);
+  // Decode the snapshot of a waiting first beat
+  assign head_profile = head.profile;
+  assign head_geom    = geom_of(head_profile);
 
   always_comb begin
     new_desc            = '0;
@@ -197,7 +222,6 @@ module brc_ingest
   assign take        = idle && head_valid && slot_avail_i && advance;
   assign slot_take_o = take;
   assign slot_desc_o = new_desc;
-  assign boundary_o  = idle && !take;
 
   // Decode the row from the waiting beat's profile while idle, so the grants only gate enables
   assign idle        = state_q == ST_IDLE;
@@ -282,6 +306,7 @@ module brc_ingest
     row.sop         = row_sop;
     row.eop         = row_last;
     row.err         = row_last ? row_err : '0;
+    row.stamp       = accept ? head.stamp : end_stamp_q;
     row.force_erase = '0;
     row.llr         = '0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -317,9 +342,13 @@ module brc_ingest
     end
   end
 
+  // Keep the port time of the last accepted beat for the padded rows of a short word
   always_ff @(posedge clk_i) begin
     if (advance) begin
       carry_q <= carry_d;
+    end
+    if (accept) begin
+      end_stamp_q <= head.stamp;
     end
     if (emit) begin
       staged_row_q <= row;
@@ -358,6 +387,7 @@ module brc_ingest
       beat_q.force_erase <= staged_row_q.force_erase;
       beat_q.llr         <= staged_row_q.llr;
       beat_err_q         <= staged_row_q.err;
+      beat_stamp_q       <= staged_row_q.stamp;
       for (int lane = 0; lane < LANES; lane++) begin
         beat_q.hard[lane]   <= metric[lane].hard;
         beat_q.erased[lane] <= metric[lane].erased;
@@ -377,15 +407,7 @@ module brc_ingest
   assign beat_err_o       = beat_err_q;
   assign word_end_o       = beat_valid_o && beat_q.eop;
   assign word_end_job_o   = beat_desc_q.job;
-
-  // Reliability and weak bit are used by the hard decoder's own metrics only
-  logic unused_metric;
-  always_comb begin
-    unused_metric = skid_full;
-    for (int lane = 0; lane < LANES; lane++) begin
-      unused_metric ^= ^{metric[lane].reliability, metric[lane].weak_bit};
-    end
-  end
+  assign word_end_time_o  = beat_stamp_q;
 
   // Input handshake, held by the source
   `BRC_ASSERT_KNOWN(a_tvalid_known, s_tvalid_i, clk_i, rst_ni)
@@ -410,7 +432,11 @@ module brc_ingest
   `BRC_ASSERT(a_sop_granted, beat_valid_o && beat_o.sop |-> hdd_start_ready_i, clk_i, rst_ni)
   `BRC_COVER(c_sop_held, sop_held, clk_i, rst_ni)
   `BRC_ASSERT(a_take_idle, slot_take_o |-> idle, clk_i, rst_ni)
-  `BRC_ASSERT(a_boundary, boundary_o |-> !slot_take_o && idle, clk_i, rst_ni)
+
+  // A drained unit is between words at the port
+  `BRC_ASSERT(a_boundary, idle && skid_empty |-> boundary_o, clk_i, rst_ni)
+  `BRC_COVER(c_boundary_first_waiting, boundary_o && idle && head_valid && !take, clk_i, rst_ni)
+  `BRC_COVER(c_boundary_first_push, boundary_o && skid_push && !s_tlast_i, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Output framing

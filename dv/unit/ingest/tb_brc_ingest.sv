@@ -5,7 +5,9 @@ module tb_brc_ingest;
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int MAX_BEATS = ROWS_MAX + 4;
-  localparam int HISTORY = 1 << 22;
+
+  // Time starts close to the wrap of its counter
+  localparam time_t TIME_START = time_t'(-3000);
 
   // Length of a word on the wire compared with its profile
   typedef enum int {
@@ -27,8 +29,7 @@ module tb_brc_ingest;
     int unsigned    id;
     brc_word_desc_t desc;
     int unsigned    rows;
-    int unsigned    take_cycle;
-    int unsigned    take_held;
+    len_mode_e      length;
     brc_beat_t      row[ROWS_MAX];
     brc_word_err_t  err;
   } expect_t;
@@ -60,6 +61,8 @@ module tb_brc_ingest;
   brc_beat_t                        beat;
   brc_word_desc_t                   beat_desc;
   brc_word_err_t                    beat_err;
+  time_t                            time_now;
+  time_t                            word_end_time;
 
   // Run state
   int unsigned                      seed;
@@ -75,6 +78,8 @@ module tb_brc_ingest;
   int unsigned                      profile_changes;
   int unsigned                      length_words;
   int unsigned                      disabled_words;
+  int unsigned                      stamps_checked   [len_mode_e];
+  int unsigned                      applies_on_first;
 
   // Traffic knobs
   int unsigned                      gap_pct;
@@ -86,25 +91,44 @@ module tb_brc_ingest;
   bit                               sending;
   bit                               offer_now;
   int unsigned                      words_to_send;
+  int                               next_profile;
+  int                               next_beats;
+  bit                               slots_held;
 
   // Source state
-  word_t                            sent_q          [      $];
+  word_t                            sent_q           [         $];
   word_t                            current;
   bit                               have_word;
   int unsigned                      beat_index;
   bit                               accepted;
 
-  // Checker state
-  expect_t                          expect_q        [      $];
-  int unsigned                      out_row;
-  bit                               boundary_seen   [HISTORY];
+  // Port model: open word, its snapshot and the time of its last beat
+  bit                               port_in_word;
+  bit                               port_ended;
+  int unsigned                      port_beat;
+  int unsigned                      port_rows;
+  brc_profile_t                     snap_q           [         $];
+  time_t                            stamp_q          [         $];
+
+  // APPLY model: the profile changes after a cycle with boundary high
   bit                               change_pending;
+  bit                               apply_pending;
+  int unsigned                      apply_profile;
+  brc_profile_t                     apply_value;
+  bit                               apply_fired;
+  bit                               apply_on_first;
+
+  // Checker state
+  expect_t                          expect_q         [         $];
+  int unsigned                      out_row;
+  brc_profile_t                     taken_profile    [int unsigned];
 
   brc_ingest #(
       .COMBINE_EN(1'b0)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .time_i           (time_now),
       .s_tvalid_i       (s_tvalid),
       .s_tready_o       (s_tready),
       .s_tdata_i        (s_tdata),
@@ -118,6 +142,7 @@ module tb_brc_ingest;
       .slot_desc_o      (slot_desc),
       .word_end_o       (word_end),
       .word_end_job_o   (word_end_job),
+      .word_end_time_o  (word_end_time),
       .hdd_start_geom_o (hdd_start_geom),
       .hdd_start_ready_i(hdd_start_ready),
       .beat_valid_o     (beat_valid),
@@ -130,6 +155,12 @@ module tb_brc_ingest;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Free-running time, as the register block counts it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_now <= TIME_START;
+    else time_now <= time_now + 1'b1;
   end
 
   // Watchdog
@@ -264,14 +295,16 @@ module tb_brc_ingest;
     int unsigned pid;
     int wire_rows;
     int unsigned pick;
-    pid = $urandom_range(PROFILES - 1);
+    pid = (next_profile >= 0) ? next_profile : $urandom_range(PROFILES - 1);
     wire_rows = (int'(profiles[pid].n) + LANES - 1) / LANES;
     word.id = words_made;
     word.user.stream = STREAM_W'($urandom);
     word.user.profile = PROF_W'(pid);
     word.user.tag = TAG_W'($urandom);
     pick = $urandom_range(99);
-    if (pick < short_pct && wire_rows > 1) begin
+    if (next_beats > 0) begin
+      word.beats = next_beats;
+    end else if (pick < short_pct && wire_rows > 1) begin
       word.beats = $urandom_range(wire_rows - 1, 1);
     end else if (pick < short_pct + long_pct) begin
       word.beats = wire_rows + $urandom_range(3, 1);
@@ -294,8 +327,13 @@ module tb_brc_ingest;
       change_pending = 1'b0;
       profile_changes++;
     end
+    if (apply_fired) begin
+      profiles[apply_profile] = apply_value;
+      apply_fired = 1'b0;
+      profile_changes++;
+    end
 
-    slot_avail = $urandom_range(99) < grant_pct;
+    slot_avail = !slots_held && ($urandom_range(99) < grant_pct);
     hdd_start_ready = $urandom_range(99) < grant_pct;
     slot_tag = brc_job_tag_t'($urandom);
 
@@ -330,40 +368,39 @@ module tb_brc_ingest;
     end
   endtask
 
-  // Check a granted first beat against the source and the profiles
+  // Check a granted first beat against the source and the snapshot taken at the port
   task automatic check_take();
     word_t word;
     brc_word_desc_t desc;
     expect_t expected;
+    brc_profile_t snapshot;
     if (!slot_avail) begin
       $display("ERROR cycle %0d: slot taken without a free slot", cycle);
       errors++;
     end
-    if (boundary) begin
-      $display("ERROR cycle %0d: boundary high while a first beat is taken", cycle);
-      errors++;
-    end
-    if (sent_q.size() == 0) begin
-      $display("ERROR cycle %0d: slot taken with no word sent", cycle);
+    if (sent_q.size() == 0 || snap_q.size() == 0) begin
+      $display("ERROR cycle %0d: slot taken with no first beat accepted", cycle);
       errors++;
       return;
     end
-    word            = sent_q.pop_front();
-    desc.job        = slot_tag;
-    desc.stream     = word.user.stream;
-    desc.tag        = word.user.tag;
-    desc.profile_id = word.user.profile;
-    desc.profile    = profiles[word.user.profile];
-    desc.geom       = expected_geom(profiles[word.user.profile]);
-    desc.combined   = 1'b0;
+    word                   = sent_q.pop_front();
+    snapshot               = snap_q.pop_front();
+    desc.job               = slot_tag;
+    desc.stream            = word.user.stream;
+    desc.tag               = word.user.tag;
+    desc.profile_id        = word.user.profile;
+    desc.profile           = snapshot;
+    desc.geom              = expected_geom(snapshot);
+    desc.combined          = 1'b0;
+    taken_profile[word.id] = slot_desc.profile;
     if (slot_desc !== desc) begin
       $display("ERROR cycle %0d: word %0d descriptor %h, expected %h", cycle, word.id, slot_desc,
                desc);
       errors++;
     end
     build_expect(word, desc, expected);
-    expected.take_cycle = cycle;
-    expected.take_held  = held_cycles;
+    expected.length = (word.beats == expected.rows) ? LEN_EXACT :
+        (word.beats < expected.rows) ? LEN_SHORT : LEN_LONG;
     expect_q.push_back(expected);
     takes++;
     if (expected.err.length_err) length_words++;
@@ -407,19 +444,21 @@ module tb_brc_ingest;
                  expected.err);
         errors++;
       end
-      // The unit may leave the word two cycles before its last row appears, plus any cycles
-      // in which a first row waited for the start grant
-      for (
-          int unsigned c = expected.take_cycle;
-          c + 2 + (held_cycles - expected.take_held) <= cycle;
-          c++
-      ) begin
-        if (boundary_seen[c%HISTORY]) begin
-          $display("ERROR cycle %0d: boundary high at cycle %0d inside word %0d", cycle, c,
-                   expected.id);
+
+      // Compare the time of the last beat at the port
+      if (stamp_q.size() == 0) begin
+        $display("ERROR cycle %0d: word %0d ends before its last beat was accepted", cycle,
+                 expected.id);
+        errors++;
+      end else begin
+        time_t stamp;
+        stamp = stamp_q.pop_front();
+        if (word_end_time !== stamp) begin
+          $display("ERROR cycle %0d: word %0d end time %0d, expected %0d", cycle, expected.id,
+                   word_end_time, stamp);
           errors++;
-          break;
         end
+        stamps_checked[expected.length]++;
       end
       void'(expect_q.pop_front());
       out_row = 0;
@@ -431,13 +470,42 @@ module tb_brc_ingest;
     end
   endtask
 
+  // Follow words at the port: snapshot on the first beat, time on the last
+  task automatic track_port();
+    if (boundary !== !port_in_word) begin
+      $display("ERROR cycle %0d: boundary %b with a word %s at the port", cycle, boundary,
+               port_in_word ? "open" : "closed");
+      errors++;
+    end
+    if (apply_pending && boundary) begin
+      apply_pending  = 1'b0;
+      apply_fired    = 1'b1;
+      apply_on_first = accepted && !port_in_word;
+    end
+    if (!accepted) return;
+    if (!port_in_word) begin
+      brc_dec_tuser_t user;
+      user = brc_dec_tuser_t'(s_tuser);
+      snap_q.push_back(profiles[user.profile]);
+      port_rows  = (int'(profiles[user.profile].n) + LANES - 1) / LANES;
+      port_beat  = 0;
+      port_ended = 1'b0;
+    end
+    if (!port_ended && (s_tlast || port_beat == port_rows - 1)) begin
+      stamp_q.push_back(time_now);
+      port_ended = 1'b1;
+    end
+    port_beat++;
+    port_in_word = !s_tlast;
+  endtask
+
   // Sample outputs just before the clock edge
   task automatic sample_outputs();
     if (u_dut.sop_held) held_cycles++;
     accepted = s_tvalid && s_tready;
     if (s_tvalid && !s_tready) stalls++;
-    boundary_seen[cycle%HISTORY] = boundary;
     if (slot_take) check_take();
+    track_port();
     if (beat_valid) check_row();
     else if (word_end) begin
       $display("ERROR cycle %0d: word end without a row", cycle);
@@ -491,9 +559,13 @@ module tb_brc_ingest;
     end
     sent_q.delete();
     expect_q.delete();
+    snap_q.delete();
+    stamp_q.delete();
+    port_in_word = 1'b0;
+    apply_pending = 1'b0;
     have_word = 1'b0;
-    accepted  = 1'b0;
-    out_row   = 0;
+    accepted = 1'b0;
+    out_row = 0;
     @(negedge clk);
     rst_n = 1'b1;
     offer_now = 1'b1;
@@ -501,6 +573,147 @@ module tb_brc_ingest;
     offer_now = 1'b0;
     #4;
     sample_outputs();
+  endtask
+
+  // Run cycles until a condition holds, with a limit
+  task automatic step_until(input string what, ref bit condition, input int unsigned limit);
+    int unsigned count;
+    count = 0;
+    while (!condition && count < limit) begin
+      step();
+      count++;
+    end
+    if (!condition) begin
+      $display("ERROR cycle %0d: %s did not happen in %0d cycles", cycle, what, limit);
+      errors++;
+    end
+  endtask
+
+  // Compare the profile a word was granted with
+  task automatic expect_granted(input int unsigned id, input brc_profile_t want, input string what);
+    if (!taken_profile.exists(id)) begin
+      $display("ERROR: word %0d (%s) was never granted", id, what);
+      errors++;
+    end else if (taken_profile[id] !== want) begin
+      $display("ERROR: word %0d (%s) granted with n %0d, expected n %0d", id, what,
+               taken_profile[id].n, want.n);
+      errors++;
+    end else begin
+      $display("tb_brc_ingest: word %0d (%s) keeps n %0d", id, what, want.n);
+    end
+  endtask
+
+  // APPLY while a first beat waits in the skid buffer with no free slot
+  task automatic test_apply_in_skid();
+    brc_profile_t old_profile;
+    brc_profile_t new_profile;
+    int unsigned first_id;
+    bit waiting;
+    $display("tb_brc_ingest: APPLY while a first beat waits for a slot");
+    gap_pct = 0;
+    grant_pct = 100;
+    change_pct = 0;
+    short_pct = 0;
+    long_pct = 0;
+
+    // One-beat word: the port is between words while its beat waits
+    profiles[2] = make_profile(6, 1'b1);
+    old_profile = profiles[2];
+    new_profile = make_profile(7, 1'b1);
+    slots_held = 1'b1;
+    next_profile = 2;
+    first_id = words_made;
+    words_to_send = 1;
+    sending = 1'b1;
+    waiting = 1'b0;
+    for (int i = 0; i < 50 && !waiting; i++) begin
+      step();
+      waiting = u_dut.head_valid && u_dut.idle && boundary;
+    end
+    if (!waiting) begin
+      $display("ERROR cycle %0d: first beat never waited in the skid buffer", cycle);
+      errors++;
+    end
+    apply_profile = 2;
+    apply_value   = new_profile;
+    apply_pending = 1'b1;
+    repeat (2) step();
+    if (apply_pending || profiles[2] !== new_profile) begin
+      $display("ERROR cycle %0d: APPLY did not take effect at the port boundary", cycle);
+      errors++;
+    end
+    repeat (10) step();
+    slots_held = 1'b0;
+    run_words(1);
+    expect_granted(first_id, old_profile, "one beat, waited in skid");
+    expect_granted(first_id + 1, new_profile, "next word");
+
+    // Long word: APPLY waits for its last beat at the port
+    profiles[0] = make_profile(0, 1'b1);
+    old_profile = profiles[0];
+    new_profile = make_profile(1, 1'b1);
+    slots_held = 1'b1;
+    next_profile = 0;
+    first_id = words_made;
+    words_to_send = 1;
+    sending = 1'b1;
+    repeat (10) step();
+    if (!(u_dut.head_valid && u_dut.idle) || boundary) begin
+      $display("ERROR cycle %0d: long word not waiting with its first beat, boundary %b", cycle,
+               boundary);
+      errors++;
+    end
+    apply_profile = 0;
+    apply_value   = new_profile;
+    apply_pending = 1'b1;
+    repeat (20) step();
+    if (!apply_pending) begin
+      $display("ERROR cycle %0d: APPLY took effect inside an open word", cycle);
+      errors++;
+    end
+    slots_held = 1'b0;
+    step_until("APPLY after the long word", apply_fired, 1000);
+    run_words(1);
+    expect_granted(first_id, old_profile, "long word, waited in skid");
+    expect_granted(first_id + 1, new_profile, "word after the long word");
+    next_profile = -1;
+  endtask
+
+  // APPLY in the cycle that accepts a first beat: that word keeps the old profile
+  task automatic test_apply_on_first();
+    brc_profile_t old_profile;
+    brc_profile_t new_profile;
+    int unsigned  first_id;
+    $display("tb_brc_ingest: APPLY in the cycle of a first beat");
+    gap_pct = 0;
+    grant_pct = 100;
+    change_pct = 0;
+    profiles[1] = make_profile(3, 1'b1);
+    old_profile = profiles[1];
+    new_profile = make_profile(4, 1'b1);
+    next_profile = 1;
+    first_id = words_made;
+
+    // Pend APPLY inside a word that is followed back to back by the next one
+    words_to_send = 3;
+    sending = 1'b1;
+    while (!port_in_word) step();
+    apply_profile  = 1;
+    apply_value    = new_profile;
+    apply_pending  = 1'b1;
+    apply_on_first = 1'b0;
+    step_until("APPLY at the next first beat", apply_fired, 1000);
+    if (!apply_on_first) begin
+      $display("ERROR cycle %0d: APPLY did not meet the first beat of the next word", cycle);
+      errors++;
+    end else begin
+      applies_on_first++;
+    end
+    run_words(words_to_send);
+    expect_granted(first_id, old_profile, "word open at the APPLY");
+    expect_granted(first_id + 1, old_profile, "first beat in the APPLY cycle");
+    expect_granted(first_id + 2, new_profile, "word after the APPLY");
+    next_profile = -1;
   endtask
 
   initial begin
@@ -519,6 +732,20 @@ module tb_brc_ingest;
     length_words = 0;
     disabled_words = 0;
     change_pending = 1'b0;
+    apply_pending = 1'b0;
+    apply_fired = 1'b0;
+    apply_on_first = 1'b0;
+    port_in_word = 1'b0;
+    port_ended = 1'b0;
+    port_beat = 0;
+    port_rows = 0;
+    next_profile = -1;
+    next_beats = 0;
+    slots_held = 1'b0;
+    stamps_checked[LEN_EXACT] = 0;
+    stamps_checked[LEN_SHORT] = 0;
+    stamps_checked[LEN_LONG] = 0;
+    applies_on_first = 0;
     have_word = 1'b0;
     accepted = 1'b0;
     sending = 1'b0;
@@ -581,6 +808,10 @@ module tb_brc_ingest;
       errors++;
     end
 
+    // APPLY against waiting and newly accepted first beats
+    test_apply_in_skid();
+    test_apply_on_first();
+
     // Reset in mid-word, then offer a beat in the first cycle after it
     $display("tb_brc_ingest: reset under traffic");
     gap_pct = 10;
@@ -603,6 +834,13 @@ module tb_brc_ingest;
              words_checked, rows_checked);
     $display("tb_brc_ingest: %0d length errors, %0d disabled, %0d profile writes", length_words,
              disabled_words, profile_changes);
+    $display("tb_brc_ingest: end times checked for %0d full, %0d short and %0d long words",
+             stamps_checked[LEN_EXACT], stamps_checked[LEN_SHORT], stamps_checked[LEN_LONG]);
+    if (stamps_checked[LEN_EXACT] == 0 || stamps_checked[LEN_SHORT] == 0
+        || stamps_checked[LEN_LONG] == 0) begin
+      $display("ERROR end times not checked for every word length");
+      errors++;
+    end
     if (errors == 0 && words_checked > 0) begin
       $display("PASS");
     end else begin
