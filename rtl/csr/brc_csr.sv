@@ -23,6 +23,7 @@ module brc_csr
     output logic                              pready_o,
     output logic                              pslverr_o,
     output brc_profile_t   [    PROFILES-1:0] profiles_o,
+    output time_t                             time_o,
     input  logic                              dec_boundary_i,
     input  logic                              enc_boundary_i,
     input  logic                              record_valid_i,
@@ -31,7 +32,8 @@ module brc_csr
     output logic                              irq_o
 );
 
-  localparam int WORD_ADDR_W = APB_ADDR_W - 2;
+  localparam int BYTE_SEL_W = 2;
+  localparam int WORD_ADDR_W = APB_ADDR_W - BYTE_SEL_W;
   localparam int REC_DEPTH = 16;
   localparam int REC_COUNT_W = $clog2(REC_DEPTH + 1);
   localparam int DROP_W = 16;
@@ -59,7 +61,8 @@ module brc_csr
   localparam logic [WORD_ADDR_W-1:0] ADDR_COUNTER0 = WORD_ADDR_W'(12'h200 >> 2);
 
   // Profile block decode: 0x100 shadow, 0x180 active
-  localparam logic [3:0] PROF_BLOCK_TOP = 4'b0001;
+  localparam int PROF_BLOCK_W = 4;
+  localparam logic [PROF_BLOCK_W-1:0] PROF_BLOCK = 4'b0001;
   localparam int PROF_REG_W = 3;
   localparam logic [PROF_REG_W-1:0] PREG_CODE = 3'd0;
   localparam logic [PROF_REG_W-1:0] PREG_SOFT = 3'd1;
@@ -89,12 +92,22 @@ module brc_csr
   localparam int REC_DROP_LSB = 16;
   localparam int STATUS_PENDING = 0;
   localparam int STATUS_REFUSED = 1;
+  localparam int CTRL_APPLY = 0;
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE =
       APB_DATA_W'(P[3:0])
       | (APB_DATA_W'(OBUF_SLOTS[6:0]) << BUILD_SLOTS_LSB)
       | (APB_DATA_W'(SOFT_EN) << BUILD_SOFT_EN)
       | (APB_DATA_W'(COMBINE_EN) << BUILD_COMBINE_EN);
+
+  // Byte address of a profile register
+  typedef struct packed {
+    logic [PROF_BLOCK_W-1:0] block;
+    logic                    active;
+    logic [PROF_W-1:0]       profile;
+    logic [PROF_REG_W-1:0]   index;
+    logic [BYTE_SEL_W-1:0]   byte_sel;
+  } prof_addr_t;
 
   // Clear the bits the build cannot use
   function automatic brc_profile_t build_mask(input brc_profile_t profile);
@@ -164,10 +177,11 @@ module brc_csr
 
   // APB phases
   logic                             ready_q;
-  logic                             setup;
+  logic                             sample;
   logic                             access;
   logic                             wr_en;
   logic         [  WORD_ADDR_W-1:0] word_addr;
+  prof_addr_t                       prof_addr;
   logic                             addr_is_prof;
   logic                             addr_is_active;
   logic         [       PROF_W-1:0] addr_prof;
@@ -216,17 +230,16 @@ module brc_csr
   logic         [      COUNT_W-1:0] count_q         [COUNTERS];
 
   // Decode the address
-  assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i && ready_q;
-  assign word_addr = paddr_i[APB_ADDR_W-1:2];
-  assign addr_is_prof = (paddr_i[APB_ADDR_W-1:APB_ADDR_W-4] == PROF_BLOCK_TOP) &&
-      (paddr_i[4:2] <= PREG_FLAGS);
-  assign addr_is_active = paddr_i[7];
-  assign addr_prof = paddr_i[6:5];
-  assign addr_preg = paddr_i[4:2];
+  assign word_addr = paddr_i[APB_ADDR_W-1:BYTE_SEL_W];
+  assign prof_addr = prof_addr_t'(paddr_i);
+  assign addr_is_prof = (prof_addr.block == PROF_BLOCK) && (prof_addr.index <= PREG_FLAGS);
+  assign addr_is_active = prof_addr.active;
+  assign addr_prof = prof_addr.profile;
+  assign addr_preg = prof_addr.index;
   assign addr_is_counter = (word_addr >= ADDR_COUNTER0) &&
       (word_addr < ADDR_COUNTER0 + WORD_ADDR_W'(COUNTERS));
-  assign addr_counter = paddr_i[2+:COUNTER_IDX_W];
+  assign addr_counter = word_addr[COUNTER_IDX_W-1:0];
 
   always_comb begin
     mapped = addr_is_prof || addr_is_counter;
@@ -253,7 +266,7 @@ module brc_csr
       case (word_addr)
         ADDR_ID: rdata = ID_VALUE;
         ADDR_BUILD: rdata = BUILD_VALUE;
-        ADDR_CTRL: rdata[0] = apply_pending_q;
+        ADDR_CTRL: rdata[CTRL_APPLY] = apply_pending_q;
         ADDR_STATUS: begin
           rdata[STATUS_PENDING] = apply_pending_q;
           rdata[STATUS_REFUSED] = refused_q;
@@ -273,7 +286,10 @@ module brc_csr
     end
   end
 
-  // Capture the response in the setup phase
+  // Capture the response in the setup phase and in every wait state. Wait states occur only in
+  // the first cycle out of reset, so an access whose setup phase fell in reset reads fresh data.
+  assign sample = psel_i && !access;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q   <= 1'b0;
@@ -281,7 +297,7 @@ module brc_csr
       pslverr_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
-      if (setup) begin
+      if (sample) begin
         prdata_q  <= pwrite_i ? '0 : rdata;
         pslverr_q <= !mapped;
       end
@@ -293,17 +309,20 @@ module brc_csr
   assign pslverr_o = pslverr_q;
 
   // Apply shadows at a word boundary of both inputs
-  assign apply_write = wr_en && (word_addr == ADDR_CTRL) && pwdata_i[0];
+  assign apply_write = wr_en && (word_addr == ADDR_CTRL) && pwdata_i[CTRL_APPLY];
   assign apply_fire = apply_pending_q && dec_boundary_i && enc_boundary_i;
 
   always_comb begin
     shadow_d = shadow_q;
     active_d = active_q;
     refused  = '0;
+
+    // Keep the old fields of an illegal shadow, disabled, so no illegal n or k leaves the block
     if (apply_fire) begin
       for (int p = 0; p < PROFILES; p++) begin
-        active_d[p] = build_mask(shadow_q[p]);
-        if (shadow_q[p].enable && !profile_legal(shadow_q[p])) begin
+        if (profile_legal(shadow_q[p])) begin
+          active_d[p] = build_mask(shadow_q[p]);
+        end else begin
           active_d[p].enable = 1'b0;
           refused[p] = 1'b1;
         end
@@ -408,7 +427,8 @@ module brc_csr
     end
   end
 
-  assign irq_o = irq_q;
+  assign irq_o  = irq_q;
+  assign time_o = time_q;
 
   // Count final outcomes
   always_comb begin
@@ -456,17 +476,21 @@ module brc_csr
 
   // Inputs with no use
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
+  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
 
   // APB protocol
   `BRC_ASSERT(a_apb_enable_in_select, penable_i |-> psel_i, clk_i, rst_ni)
-  `BRC_ASSERT(a_apb_setup_to_access, setup |=> psel_i && penable_i, clk_i, rst_ni)
-  `BRC_ASSERT(a_apb_access_stable, setup |=> $stable(paddr_i) && $stable(pwrite_i) && $stable
-                                   (pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
+  `BRC_ASSERT(a_apb_setup_to_access, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_apb_access_stable, psel_i && !(penable_i && pready_o) |=> $stable(paddr_i)
+                                   && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i),
+              clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_apb_select_known, psel_i, clk_i, rst_ni)
   `BRC_ASSERT(a_apb_addr_known, psel_i |-> !$isunknown(paddr_i) && !$isunknown(pwrite_i), clk_i,
               rst_ni)
-  `BRC_ASSERT(a_no_wait_states, psel_i && penable_i |-> pready_o, clk_i, rst_ni)
+  `BRC_ASSERT(a_wait_after_reset_only, ready_q |=> ready_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_access_waits, psel_i && penable_i && !pready_o |=> psel_i && penable_i, clk_i,
+              rst_ni)
+  `BRC_COVER(c_wait_state, psel_i && penable_i && !pready_o, clk_i, rst_ni)
 
   // Register invariants
   `BRC_ASSERT(a_apply_needs_pending, apply_fire |-> apply_pending_q, clk_i, rst_ni)
@@ -481,7 +505,7 @@ module brc_csr
   `BRC_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile_check
-    `BRC_ASSERT(a_active_legal, active_q[p].enable |-> profile_legal(active_q[p]), clk_i, rst_ni)
+    `BRC_ASSERT(a_active_legal, profile_legal(active_q[p]), clk_i, rst_ni)
   end
 
   `BRC_COVER(c_apply_fire, apply_fire, clk_i, rst_ni)

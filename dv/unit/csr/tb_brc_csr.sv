@@ -10,6 +10,12 @@ module tb_brc_csr;
   localparam int COUNTERS = 12;
   localparam int DROP_MAX = 65535;
 
+  // pready rises after the third edge once rst_n rises, so a setup phase in the first cycle
+  // sees two wait states
+  localparam int RESET_WAITS = 2;
+  localparam int WAIT_LIMIT = 16;
+  localparam int ILLEGAL_SHAPES = 4;
+
   // Register offsets
   localparam logic [11:0] ID = 12'h000;
   localparam logic [11:0] BUILD = 12'h004;
@@ -67,6 +73,7 @@ module tb_brc_csr;
 
   logic                              clk;
   logic                              rst_n;
+  logic                              dut_rst_n;
   logic                              psel;
   logic                              penable;
   logic                              pwrite;
@@ -84,6 +91,7 @@ module tb_brc_csr;
   brc_record_t                       record;
   brc_final_evt_t                    final_evt;
   logic                              irq;
+  time_t                             time_now;
 
   int unsigned                       errors;
   int unsigned                       checks;
@@ -91,6 +99,15 @@ module tb_brc_csr;
   int unsigned                       seed;
   logic           [            31:0] value;
   logic                              err;
+  int unsigned                       waits;
+  bit                                waits_allowed;
+
+  // Release the block from reset as the top level does
+  brc_rst_sync u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(dut_rst_n)
+  );
 
   brc_csr #(
       .P         (8),
@@ -99,7 +116,7 @@ module tb_brc_csr;
       .COMBINE_EN(1'b1)
   ) u_dut (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_ni        (dut_rst_n),
       .psel_i        (psel),
       .penable_i     (penable),
       .pwrite_i      (pwrite),
@@ -111,6 +128,7 @@ module tb_brc_csr;
       .pready_o      (pready),
       .pslverr_o     (pslverr),
       .profiles_o    (profiles),
+      .time_o        (time_now),
       .dec_boundary_i(dec_boundary),
       .enc_boundary_i(enc_boundary),
       .record_valid_i(record_valid),
@@ -134,9 +152,9 @@ module tb_brc_csr;
     end
   end
 
-  // Outputs stay quiet in reset
+  // Outputs stay quiet while the block is in reset
   always @(negedge clk) begin
-    if (!rst_n && (pready || irq)) begin
+    if (!dut_rst_n && (pready || irq)) begin
       $display("ERROR pready or irq high in reset");
       errors++;
     end
@@ -163,13 +181,23 @@ module tb_brc_csr;
     pprot   <= 3'($urandom_range(0, 7));
   endtask
 
-  // Run the access phase and collect the response
+  // Run the access phase, wait for pready and collect the response
   task automatic apb_access(output logic [31:0] data, output logic error);
     @(negedge clk);
     penable <= 1'b1;
+    waits = 0;
     #1;
+    while (!pready && waits < WAIT_LIMIT) begin
+      @(negedge clk);
+      waits++;
+      #1;
+    end
+    if (waits > 0 && !waits_allowed) begin
+      $display("ERROR %0d wait states at 0x%03h", waits, paddr);
+      errors++;
+    end
     if (!pready) begin
-      $display("ERROR wait state at 0x%03h", paddr);
+      $display("ERROR no pready at 0x%03h", paddr);
       errors++;
     end
     data  = prdata;
@@ -288,11 +316,13 @@ module tb_brc_csr;
     expect_reg(REC_DATA2, words[95:64]);
   endtask
 
+  // Reset, then wait until pready can rise
   task automatic do_reset();
     @(negedge clk);
     rst_n <= 1'b0;
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
+    repeat (RESET_WAITS + 1) @(negedge clk);
   endtask
 
   // Reset values of every register
@@ -327,13 +357,20 @@ module tb_brc_csr;
     check("TIME advance", time_b - time_a, 32'd3);
     check("TIME width", time_b & 32'hFF00_0000, 32'h0);
 
+    // TIME reads the count that the block exports
+    @(negedge clk);
+    apb_setup(TIME, 1'b0, 32'h0, 4'h0);
+    time_a = 32'(time_now);
+    apb_access(time_b, err);
+    check("TIME equals time_o", time_b, time_a);
+
     check("profile 0 out", 32'(profiles[0] == PROFILE_RESET0), 32'h1);
     for (int p = 1; p < PROFILES; p++) begin
       check($sformatf("profile %0d out", p), 32'(profiles[p] == PROFILE_RESET_OFF), 32'h1);
     end
   endtask
 
-  // Access in the first cycle after reset
+  // Write, then read, each with its setup phase in the first cycle after a reset
   task automatic first_cycle_write();
     logic [31:0] data;
     logic        error;
@@ -341,11 +378,100 @@ module tb_brc_csr;
     rst_n <= 1'b0;
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
+    waits_allowed = 1'b1;
     apb_setup(IRQ_ENABLE, 1'b1, 32'h0000_00A5, 4'hF);
     apb_access(data, error);
     check("first-cycle write error", 32'(error), 32'h0);
+    check("first-cycle write wait states", waits, RESET_WAITS);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    apb_setup(prof_addr(PROF_SHADOW, 0, PREG_CODE), 1'b0, 32'h0, 4'h0);
+    apb_access(data, error);
+    check("first-cycle read error", 32'(error), 32'h0);
+    check("first-cycle read wait states", waits, RESET_WAITS);
+    check("first-cycle read data", data, PROF_RESET[PREG_CODE]);
+    waits_allowed = 1'b0;
+    expect_reg(IRQ_ENABLE, 32'h0);
+    apb_write(IRQ_ENABLE, 32'h0000_00A5);
     expect_reg(IRQ_ENABLE, 32'h0000_00A5);
     apb_write(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Reset asserted in the access phase, with the transfer dropped or held through the reset
+  task automatic reset_in_access();
+    logic [31:0] data;
+    logic        error;
+    $display("test: reset in the access phase");
+
+    // Dropped write has no effect
+    apb_write(IRQ_ENABLE, 32'h0000_0011);
+    @(negedge clk);
+    apb_setup(IRQ_ENABLE, 1'b1, 32'h0000_00C3, 4'hF);
+    @(negedge clk);
+    penable <= 1'b1;
+    #1;
+    rst_n <= 1'b0;
+    #1;
+    check("pready in reset", 32'(pready), 32'h0);
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (RESET_WAITS + 1) @(negedge clk);
+    expect_reg(IRQ_ENABLE, 32'h0);
+
+    // Held write completes after the reset and takes effect
+    @(negedge clk);
+    apb_setup(IRQ_ENABLE, 1'b1, 32'h0000_005A, 4'hF);
+    @(negedge clk);
+    penable <= 1'b1;
+    #1;
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    waits_allowed = 1'b1;
+    waits = 0;
+    #1;
+    while (!pready && waits < WAIT_LIMIT) begin
+      @(negedge clk);
+      waits++;
+      #1;
+    end
+    check("held write wait states", waits, RESET_WAITS + 1);
+    check("held write error", 32'(pslverr), 32'h0);
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    waits_allowed = 1'b0;
+    expect_reg(IRQ_ENABLE, 32'h0000_005A);
+
+    // Held read returns the value after the reset
+    @(negedge clk);
+    apb_setup(IRQ_ENABLE, 1'b0, 32'h0, 4'h0);
+    @(negedge clk);
+    penable <= 1'b1;
+    #1;
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    waits = 0;
+    #1;
+    while (!pready && waits < WAIT_LIMIT) begin
+      @(negedge clk);
+      waits++;
+      #1;
+    end
+    data  = prdata;
+    error = pslverr;
+    check("held read wait states", waits, RESET_WAITS + 1);
+    check("held read error", 32'(error), 32'h0);
+    check("held read data", data, 32'h0);
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
   endtask
 
   task automatic test_access_types();
@@ -484,7 +610,7 @@ module tb_brc_csr;
     apb_write(IRQ_STATUS, 32'h80);
     expect_reg(IRQ_STATUS, 32'h0);
 
-    // Illegal enabled profile is applied disabled and flagged
+    // Illegal profiles, enabled or not, keep their reset fields with ENABLE clear
     write_profile(2, 10'd600, 10'd560, 4'd4, 4'b0011);
     write_profile(3, 10'd100, 10'd30, 4'd4, 4'b0000);
     apb_write(CTRL, 32'h1);
@@ -492,15 +618,20 @@ module tb_brc_csr;
     enc_boundary <= 1'b1;
     @(negedge clk);
     expect_reg(STATUS, 32'h2);
-    expect_active_matches_shadow(2, 4'b0010);
-    expect_active_matches_shadow(3, 4'b0000);
+    for (int p = 2; p < PROFILES; p++) begin
+      for (int r = 0; r < PREGS; r++) begin
+        expect_reg(prof_addr(PROF_ACTIVE, p, r), PROF_RESET[r]);
+      end
+    end
 
     // A later legal APPLY clears the refusal
     write_profile(2, 10'd204, 10'd188, 4'd6, 4'b0111);
+    write_profile(3, 10'd100, 10'd60, 4'd4, 4'b0000);
     apb_write(CTRL, 32'h1);
     @(negedge clk);
     expect_reg(STATUS, 32'h0);
     expect_active_matches_shadow(2, 4'b0111);
+    expect_active_matches_shadow(3, 4'b0000);
 
     // Shadow write and APPLY in the same cycle copy the old shadow
     dec_boundary <= 1'b0;
@@ -547,6 +678,64 @@ module tb_brc_csr;
     apb_write(IRQ_STATUS, 32'hFF);
     apb_read(IRQ_STATUS, data);
     check("IRQ after APPLY test", data, 32'h0);
+  endtask
+
+  // Apply the shadows now and return
+  task automatic apply_now();
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_reg(CTRL, 32'h0);
+  endtask
+
+  // Each illegal code shape, enabled and disabled, leaves the active profile as it was
+  task automatic test_illegal_profiles();
+    int unsigned shape_n[ILLEGAL_SHAPES] = '{600, 0, 8, 8};
+    int unsigned shape_k[ILLEGAL_SHAPES] = '{500, 0, 8, 0};
+    logic [31:0] previous[PREGS];
+    logic [31:0] data;
+    $display("test: illegal profiles are refused");
+    write_profile(1, 10'd255, 10'd223, 4'd5, 4'b0011);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    for (int shape = 0; shape < ILLEGAL_SHAPES; shape++) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        $display("test: (%0d, %0d) with ENABLE %0d", shape_n[shape], shape_k[shape], enable);
+
+        // Start from a legal enabled profile
+        write_profile(1, 10'd255, 10'd223, 4'd5, 4'b0011);
+        apply_now();
+        for (int r = 0; r < PREGS; r++) apb_read(prof_addr(PROF_ACTIVE, 1, r), previous[r]);
+        check("legal start flags", previous[PREG_FLAGS], 32'h3);
+        apb_write(IRQ_STATUS, 32'hFF);
+
+        // Refuse the illegal shape
+        apb_write(prof_addr(PROF_SHADOW, 1, PREG_CODE), {
+                  6'h0, 10'(shape_k[shape]), 6'h0, 10'(shape_n[shape])});
+        apb_write(prof_addr(PROF_SHADOW, 1, PREG_FLAGS), {28'h0, 3'b001, 1'(enable)});
+        apply_now();
+        expect_reg(STATUS, 32'h2);
+        expect_reg(IRQ_STATUS, 32'h80);
+        for (int r = 0; r < PREGS; r++) begin
+          expect_reg(prof_addr(PROF_ACTIVE, 1, r), (r == PREG_FLAGS) ? 32'h2 : previous[r]);
+        end
+        check("refused n out", 32'(profiles[1].n), 32'd255);
+        check("refused k out", 32'(profiles[1].k), 32'd223);
+        check("refused enable out", 32'(profiles[1].enable), 32'h0);
+        check("refused profile legal", 32'(profile_legal(profiles[1])), 32'h1);
+        apb_read(prof_addr(PROF_SHADOW, 1, PREG_CODE), data);
+        check("refused shadow kept", data, {6'h0, 10'(shape_k[shape]), 6'h0, 10'(shape_n[shape])});
+      end
+    end
+
+    // Restore profile 1
+    for (int r = 0; r < PREGS; r++) apb_write(prof_addr(PROF_SHADOW, 1, r), PROF_RESET[r]);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    apb_write(IRQ_STATUS, 32'hFF);
   endtask
 
   task automatic test_counters();
@@ -762,6 +951,7 @@ module tb_brc_csr;
     enc_boundary <= 1'b0;
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
+    repeat (RESET_WAITS + 1) @(negedge clk);
     check_reset_values();
     expect_reg(IRQ_ENABLE, 32'h0);
   endtask
@@ -769,37 +959,41 @@ module tb_brc_csr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors       = 0;
-    checks       = 0;
-    cycle        = 0;
-    rst_n        = 1'b0;
-    psel         = 1'b0;
-    penable      = 1'b0;
-    pwrite       = 1'b0;
-    paddr        = '0;
-    pwdata       = '0;
-    pstrb        = '0;
-    pprot        = '0;
-    dec_boundary = 1'b0;
-    enc_boundary = 1'b0;
-    record_valid = 1'b0;
-    record       = '0;
-    final_evt    = '0;
+    errors        = 0;
+    checks        = 0;
+    waits         = 0;
+    waits_allowed = 1'b0;
+    cycle         = 0;
+    rst_n         = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    dec_boundary  = 1'b0;
+    enc_boundary  = 1'b0;
+    record_valid  = 1'b0;
+    record        = '0;
+    final_evt     = '0;
 
     $display("test: reset values");
     do_reset();
     check_reset_values();
-    $display("test: write in the first cycle after reset");
+    $display("test: write and read in the first cycle after reset");
     first_cycle_write();
     check_reset_values();
     test_access_types();
     test_apply();
+    test_illegal_profiles();
     test_counters();
     test_records();
     test_irq();
     test_reset_mid_traffic();
-    $display("test: write in the first cycle after the second reset");
+    $display("test: write and read in the first cycle after the second reset");
     first_cycle_write();
+    reset_in_access();
 
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
