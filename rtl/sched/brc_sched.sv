@@ -9,8 +9,9 @@ module brc_sched
     parameter bit SOFT_EN    = 1'b1,
     parameter int RESERVE    = 4
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input time_t time_i,
 
     // Slot allocation
     output logic           slot_avail_o,
@@ -21,6 +22,7 @@ module brc_sched
     // Word end
     input logic         word_end_i,
     input brc_job_tag_t word_end_job_i,
+    input time_t        word_end_time_i,
 
     // Hard verdict
     input logic         verdict_valid_i,
@@ -66,18 +68,15 @@ module brc_sched
     return out_parity ? rows : beats_t'(k_padded >> 2);
   endfunction
 
-  // -------------------------------------------------------------------------
-  // Time base
-
-  time_t now_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
+  // Word data kept from the allocation
+  typedef struct packed {
+    stream_t               stream;
+    logic [TAG_W-1:0]      tag;
+    brc_geom_t             geom;
+    logic                  out_parity;
+    logic                  combined;
+    logic [DEADLINE_W-1:0] deadline;
+  } take_t;
 
   // -------------------------------------------------------------------------
   // Job table
@@ -131,18 +130,44 @@ module brc_sched
   logic           [SLOT_CNT_W-1:0] free_count_q;
   logic           [SLOT_CNT_W-1:0] used_count_q;
 
-  slot_t                           take_slot;
+  slot_t                           offer_slot;
+  logic                            take_q;
+  slot_t                           take_slot_q;
+  take_t                           take_data_q;
   stream_t                         take_stream;
   slot_t                           done_slot;
   slot_t                           end_slot;
 
-  assign take_slot    = free_mem_q[free_rd_q];
-  assign take_stream  = slot_desc_i.stream;
   assign done_slot    = out_done_slot_i[SLOT_W-1:0];
-  assign end_slot = word_end_job_i.id[SLOT_W-1:0];
+  assign end_slot     = word_end_job_i.id[SLOT_W-1:0];
 
-  assign slot_avail_o = (free_count_q != '0);
-  assign slot_tag_o   = '{gen: gen_q[take_slot], id: JOB_W'(take_slot)};
+  // Offer the entry behind a slot taken in the last cycle, which is popped only now
+  assign offer_slot   = free_mem_q[free_rd_q+slot_t'(take_q)];
+  assign slot_avail_o = (free_count_q > SLOT_CNT_W'(take_q));
+  assign slot_tag_o   = '{gen: gen_q[offer_slot], id: JOB_W'(offer_slot)};
+
+  // Register the allocation, so the input's start grant never reaches the job table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= slot_take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_take_i) begin
+      take_slot_q            <= offer_slot;
+      take_data_q.stream     <= slot_desc_i.stream;
+      take_data_q.tag        <= slot_desc_i.tag;
+      take_data_q.geom       <= slot_desc_i.geom;
+      take_data_q.out_parity <= slot_desc_i.profile.out_parity;
+      take_data_q.combined   <= slot_desc_i.combined;
+      take_data_q.deadline   <= slot_desc_i.profile.deadline;
+    end
+  end
+
+  assign take_stream = take_data_q.stream;
 
   // Pop on allocation, push on the last output beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,13 +184,13 @@ module brc_sched
         free_mem_q[free_wr_q] <= done_slot;
         free_wr_q             <= free_wr_q + 1'b1;
       end
-      if (slot_take_i) begin
+      if (take_q) begin
         free_rd_q <= free_rd_q + 1'b1;
       end
-      if (slot_take_i && !out_done_i) begin
+      if (take_q && !out_done_i) begin
         free_count_q <= free_count_q - 1'b1;
         used_count_q <= used_count_q + 1'b1;
-      end else if (out_done_i && !slot_take_i) begin
+      end else if (out_done_i && !take_q) begin
         free_count_q <= free_count_q + 1'b1;
         used_count_q <= used_count_q - 1'b1;
       end
@@ -251,7 +276,7 @@ module brc_sched
   always_ff @(posedge clk_i) begin
     if (word_end_i) begin
       e1_slot_q <= end_slot;
-      e1_time_q <= now_q;
+      e1_time_q <= word_end_time_i;
     end
     if (e1_valid_q) begin
       e2_slot_q     <= e1_slot_q;
@@ -286,7 +311,7 @@ module brc_sched
   brc_sched_order u_order (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .now_i        (now_q),
+      .now_i        (time_i),
       .key_valid_i  (e2_valid_q),
       .key_job_i    (JOB_W'(e2_slot_q)),
       .key_stream_i (e2_stream_q),
@@ -364,7 +389,7 @@ module brc_sched
       logic add;
       logic [SLOT_CNT_W-1:0] kept;
       remove       = rel_fire && (rel_stream == stream_t'(s));
-      add          = slot_take_i && (take_stream == stream_t'(s));
+      add          = take_q && (take_stream == stream_t'(s));
       kept         = count_q[s] - SLOT_CNT_W'(remove);
       head_d[s]    = head_q[s];
       tail_d[s]    = tail_q[s];
@@ -378,9 +403,9 @@ module brc_sched
         pending_d[s] = pending_d[s] + pend_t'(e2_beats_q);
       end
       if (add) begin
-        tail_d[s] = take_slot;
+        tail_d[s] = take_slot_q;
         if (kept == '0) begin
-          head_d[s] = take_slot;
+          head_d[s] = take_slot_q;
         end else begin
           list_append = 1'b1;
         end
@@ -417,10 +442,10 @@ module brc_sched
     failed_d   = failed_q;
 
     // Allocate
-    if (slot_take_i) begin
-      state_d[take_slot] = JOB_HARD;
+    if (take_q) begin
+      state_d[take_slot_q] = JOB_HARD;
       if (list_append) begin
-        next_d[tail_q[take_stream]] = take_slot;
+        next_d[tail_q[take_stream]] = take_slot_q;
       end
     end
 
@@ -489,19 +514,19 @@ module brc_sched
 
   // Capture word data
   always_ff @(posedge clk_i) begin
-    if (slot_take_i) begin
-      stream_q[take_slot] <= slot_desc_i.stream;
-      tag_q[take_slot] <= slot_desc_i.tag;
-      geom_q[take_slot] <= slot_desc_i.geom;
-      out_parity_q[take_slot] <= slot_desc_i.profile.out_parity;
-      combined_q[take_slot] <= slot_desc_i.combined;
-      beats_q[take_slot] <= out_beats(
-          slot_desc_i.geom.k, slot_desc_i.geom.rows, slot_desc_i.profile.out_parity
+    if (take_q) begin
+      stream_q[take_slot_q] <= take_data_q.stream;
+      tag_q[take_slot_q] <= take_data_q.tag;
+      geom_q[take_slot_q] <= take_data_q.geom;
+      out_parity_q[take_slot_q] <= take_data_q.out_parity;
+      combined_q[take_slot_q] <= take_data_q.combined;
+      beats_q[take_slot_q] <= out_beats(
+          take_data_q.geom.k, take_data_q.geom.rows, take_data_q.out_parity
       );
-      deadline_q[take_slot] <= slot_desc_i.profile.deadline;
+      deadline_q[take_slot_q] <= take_data_q.deadline;
     end
     if (word_end_i) begin
-      end_time_q[end_slot] <= now_q;
+      end_time_q[end_slot] <= word_end_time_i;
     end
     if (verdict_valid_i) begin
       outcome_q[verdict_slot]   <= verdict_outcome;
@@ -523,8 +548,8 @@ module brc_sched
   time_t          done_age;
   brc_record_t    record_d;
 
-  // Register the freed slot. Its table entry can be rewritten by an allocation at the
-  // next edge at the earliest, which is the edge that captures the record.
+  // Register the freed slot. An allocation rewrites its table entry two edges later at the
+  // earliest, after the edge that captures the record.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q  <= 1'b0;
@@ -539,9 +564,9 @@ module brc_sched
     end
   end
 
-  // Age at the last beat, one cycle back: now - end - 1 is now + ~end
+  // Age at the slot free, one cycle back: now - end - 1 is now + ~end
   always_comb begin
-    done_age           = now_q + ~end_time_q[done_slot_q];
+    done_age           = time_i + ~end_time_q[done_slot_q];
     record_d           = '0;
     record_d.stream    = stream_q[done_slot_q];
     record_d.tag       = tag_q[done_slot_q];
@@ -607,9 +632,9 @@ module brc_sched
       rel_held_q <= 1'b0;
       rel_prev_q <= '0;
     end else begin
-      if (slot_take_i) begin
+      if (take_q) begin
         alloc_seq_q[take_stream] <= alloc_seq_q[take_stream] + 1'b1;
-        slot_seq_q[take_slot]    <= alloc_seq_q[take_stream];
+        slot_seq_q[take_slot_q]  <= alloc_seq_q[take_stream];
       end
       if (rel_fire) begin
         release_seq_q[rel_stream] <= release_seq_q[rel_stream] + 1'b1;
@@ -630,10 +655,12 @@ module brc_sched
   // Allocation
   `BRC_ASSERT(a_take_avail, !slot_take_i || slot_avail_o, clk_i, rst_ni)
   `BRC_ASSERT(a_take_tag, !slot_take_i || (slot_desc_i.job == slot_tag_o), clk_i, rst_ni)
-  `BRC_ASSERT(a_take_free, !slot_take_i || (state_q[take_slot] == JOB_FREE), clk_i, rst_ni)
-  `BRC_ASSERT(a_take_not_done, !(slot_take_i && out_done_i && (take_slot == done_slot)), clk_i,
+  `BRC_ASSERT(a_take_free, !take_q || (state_q[take_slot_q] == JOB_FREE), clk_i, rst_ni)
+  `BRC_ASSERT(a_take_not_done, !(take_q && out_done_i && (take_slot_q == done_slot)), clk_i, rst_ni)
+  `BRC_ASSERT(a_offer_free, !slot_avail_o || (state_q[offer_slot] == JOB_FREE), clk_i, rst_ni)
+  `BRC_ASSERT(a_offer_not_taken, !(slot_avail_o && take_q) || (offer_slot != take_slot_q), clk_i,
               rst_ni)
-  `BRC_ASSERT(a_no_self_link, !list_append || (tail_q[take_stream] != take_slot), clk_i, rst_ni)
+  `BRC_ASSERT(a_no_self_link, !list_append || (tail_q[take_stream] != take_slot_q), clk_i, rst_ni)
   `BRC_ASSERT(a_slot_sum, (free_count_q + used_count_q) == SLOTS_ALL, clk_i, rst_ni)
   `BRC_ASSERT(a_slot_busy, busy_slots == used_count_q, clk_i, rst_ni)
   `BRC_ASSERT(a_free_push, !out_done_i || (free_count_q != SLOTS_ALL), clk_i, rst_ni)
@@ -663,9 +690,10 @@ module brc_sched
               rst_ni)
   `BRC_ASSERT(a_done_not_rel, !(out_done_i && rel_fire && (rel_slot == done_slot)), clk_i, rst_ni)
 
-  `BRC_COVER(c_reserve_low, reserve_low && slot_take_i, clk_i, rst_ni)
-  `BRC_COVER(c_take_on_release,
-             slot_take_i && rel_fire && (take_stream == rel_stream) && last_word, clk_i, rst_ni)
+  `BRC_COVER(c_reserve_low, reserve_low && take_q, clk_i, rst_ni)
+  `BRC_COVER(c_take_on_release, take_q && rel_fire && (take_stream == rel_stream) && last_word,
+             clk_i, rst_ni)
+  `BRC_COVER(c_take_back_to_back, take_q && slot_take_i, clk_i, rst_ni)
   `BRC_COVER(c_rel_backpressure, rel_valid_o && !rel_ready_i, clk_i, rst_ni)
   `BRC_COVER(c_all_busy, !slot_avail_o, clk_i, rst_ni)
 

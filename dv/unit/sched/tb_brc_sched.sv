@@ -8,6 +8,9 @@ module tb_brc_sched;
   localparam int WATCHDOG_CYCLES = 1500000;
   localparam int LATENCY_LIMIT = (1 << LATENCY_W) - 1;
 
+  // Largest gap between a word's last input beat and its last row, as after an early tlast
+  localparam int LAG_MAX = 130;
+
   // A word's key joins the output order on the fifth edge after its end
   localparam int KEY_DELAY = 5;
 
@@ -30,6 +33,8 @@ module tb_brc_sched;
     brc_geom_t   geom;
     longint      take_edge;
     longint      end_edge;
+    time_t       end_stamp;
+    time_t       done_time;
     longint      verdict_edge;
     longint      release_edge;
     longint      done_edge;
@@ -68,6 +73,8 @@ module tb_brc_sched;
   brc_word_desc_t             slot_desc;
   logic                       word_end;
   brc_job_tag_t               word_end_job;
+  time_t                      word_end_time;
+  time_t                      time_now;
   logic                       verdict_valid;
   brc_verdict_t               verdict;
   logic                       rel_valid;
@@ -96,12 +103,14 @@ module tb_brc_sched;
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .time_i         (time_now),
       .slot_avail_o   (slot_avail),
       .slot_tag_o     (slot_tag),
       .slot_take_i    (slot_take),
       .slot_desc_i    (slot_desc),
       .word_end_i     (word_end),
       .word_end_job_i (word_end_job),
+      .word_end_time_i(word_end_time),
       .verdict_valid_i(verdict_valid),
       .verdict_i      (verdict),
       .rel_valid_o    (rel_valid),
@@ -178,6 +187,12 @@ module tb_brc_sched;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Free-running time, as the register block counts it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_now <= '0;
+    else time_now <= time_now + 1'b1;
   end
 
   always @(posedge clk) begin
@@ -344,7 +359,7 @@ module tb_brc_sched;
       end
       update.apply  = words[word].end_edge + KEY_DELAY;
       update.stream = stream;
-      update.key    = words[word].end_edge + words[word].deadline_cfg - backlog;
+      update.key    = longint'(words[word].end_stamp) + words[word].deadline_cfg - backlog;
       update.fresh  = (stream_words[stream][0] == word);
       key_updates.push_back(update);
     end
@@ -409,8 +424,9 @@ module tb_brc_sched;
       fail("word end for a slot not in input");
       return;
     end
-    words[word].ended    = 1'b1;
-    words[word].end_edge = edge_count;
+    words[word].ended     = 1'b1;
+    words[word].end_edge  = edge_count;
+    words[word].end_stamp = word_end_time;
     key_pending.push_back(word);
   endtask
 
@@ -451,8 +467,11 @@ module tb_brc_sched;
     expected.path = '{combined: words[word].combined, soft_dec: 1'b0};
     expected.err_count = ERRCNT_W'(words[word].err_count);
     expected.erasures = ERASCNT_W'(words[word].erasures);
-    expected.latency   = LATENCY_W'((words[word].done_edge - words[word].end_edge > LATENCY_LIMIT)
-                                    ? LATENCY_LIMIT : words[word].done_edge - words[word].end_edge);
+    begin
+      time_t age;
+      age = words[word].done_time - words[word].end_stamp;
+      expected.latency = LATENCY_W'((age > time_t'(LATENCY_LIMIT)) ? LATENCY_LIMIT : age);
+    end
     if (words[word].ok) begin
       expected.outcome = (words[word].err_count == 0) ? OUTCOME_CLEAN : OUTCOME_CORRECTED;
       expected.reason  = REASON_NONE;
@@ -492,6 +511,7 @@ module tb_brc_sched;
     end
     words[word].done      = 1'b1;
     words[word].done_edge = edge_count;
+    words[word].done_time = time_now;
     slot_word[slot]       = -1;
     expected_gen[slot]    = (expected_gen[slot] + 1) % (1 << GEN_W);
     done_word_1           = word;
@@ -517,7 +537,7 @@ module tb_brc_sched;
   // Input model: words back to back on random streams
 
   task automatic ingest_word(int stream, int profile_index, int length, bit combined,
-                             output brc_job_tag_t job, input int deadline = 0);
+                             output brc_job_tag_t job, input int deadline = 0, input int lag = 0);
     brc_profile_t profile;
     profile = profiles[profile_index];
     if (deadline != 0) begin
@@ -537,10 +557,30 @@ module tb_brc_sched;
     job = slot_tag;
     take_req <= 1'b0;
     repeat (length - 1) @(posedge clk);
-    word_end     <= 1'b1;
-    word_end_job <= job;
-    @(posedge clk);
+    end_word(job, lag);
+  endtask
+
+  // End a word whose last input beat came lag cycles before this one
+  task automatic end_word(brc_job_tag_t job, int lag);
+    end_word_hold(job, lag);
     word_end <= 1'b0;
+  endtask
+
+  // Drive one word end for one cycle and leave it high for the next one
+  task automatic end_word_hold(brc_job_tag_t job, int lag);
+    word_end      <= 1'b1;
+    word_end_job  <= job;
+    word_end_time <= time_now + 1'b1 - time_t'((lag > int'(time_now)) ? 0 : lag);
+    @(posedge clk);
+  endtask
+
+  // End words every other cycle, the closest the output order takes them, and judge them
+  task automatic end_words(brc_job_tag_t jobs[$]);
+    foreach (jobs[i]) begin
+      end_word(jobs[i], $urandom_range(LAG_MAX));
+      queue_verdict(jobs[i], KEY_DELAY + 1);
+      @(posedge clk);
+    end
   endtask
 
   // Queue a verdict in input order
@@ -575,7 +615,8 @@ module tb_brc_sched;
       int           length;
       profile_index = $urandom_range(PROF_COUNT - 1);
       length        = 2 + $urandom_range(int'(geom_of(profiles[profile_index]).rows) - 1);
-      ingest_word($urandom_range(STREAMS - 1), profile_index, length, 1'($urandom_range(1)), job);
+      ingest_word($urandom_range(STREAMS - 1), profile_index, length, 1'($urandom_range(1)), job, 0,
+                  $urandom_range(LAG_MAX));
       queue_verdict(job, KEY_DELAY + 1 + $urandom_range(verdict_delay_max));
       if ($urandom_range(3) == 0) begin
         repeat ($urandom_range(20)) @(posedge clk);
@@ -761,10 +802,7 @@ module tb_brc_sched;
     end
 
     // Finish C and drain everything in order
-    word_end     <= 1'b1;
-    word_end_job <= job_c;
-    @(posedge clk);
-    word_end <= 1'b0;
+    end_word(job_c, 0);
     wait_edges(KEY_DELAY);
     drive_verdict(job_c, 1'b1, REASON_NONE, 0);
     foreach (filler[i]) begin
@@ -933,6 +971,55 @@ module tb_brc_sched;
     end
   endtask
 
+  // Take a slot in every cycle until the store is full, then keep taking as slots free
+  task automatic test_take_burst();
+    brc_job_tag_t taken[$];
+    int           run;
+    $display("directed: allocation in consecutive cycles");
+    manual_ready = 1'b1;
+    rel_ready         <= 1'b0;
+    take_desc         <= '0;
+    take_desc.profile <= profiles[PROF_SHORT_PAR];
+    take_desc.geom    <= geom_of(profiles[PROF_SHORT_PAR]);
+    take_req          <= 1'b1;
+    run = 0;
+    do begin
+      @(posedge clk);
+      if (slot_take) begin
+        taken.push_back(slot_tag);
+        run++;
+      end
+      take_desc.stream <= STREAM_W'($urandom_range(STREAMS - 1));
+      take_desc.tag    <= TAG_W'($urandom);
+    end while (slot_take);
+    take_req <= 1'b0;
+    $display("directed: %0d allocations in consecutive cycles", run);
+    if ((run != SLOTS) || slot_avail) begin
+      fail($sformatf("%0d allocations in a row before the store was full, expected %0d", run, SLOTS
+           ));
+    end
+
+    // End the words with early and late last beats, and judge them
+    end_words(taken);
+    taken.delete();
+
+    // Take again while the output frees slots every other cycle
+    output_fixed  = 1;
+    manual_ready  = 1'b0;
+    ready_percent = 100;
+    take_req <= 1'b1;
+    while (taken.size() < SLOTS) begin
+      @(posedge clk);
+      if (slot_take) begin
+        taken.push_back(slot_tag);
+      end
+      take_desc.stream <= STREAM_W'($urandom_range(STREAMS - 1));
+      take_desc.tag    <= TAG_W'($urandom);
+    end
+    take_req <= 1'b0;
+    end_words(taken);
+  endtask
+
   // -------------------------------------------------------------------------
   // Main
 
@@ -1018,6 +1105,7 @@ module tb_brc_sched;
     take_desc       = '0;
     word_end        = 1'b0;
     word_end_job    = '0;
+    word_end_time   = '0;
     verdict_valid   = 1'b0;
     verdict         = '0;
     rel_ready       = 1'b0;
@@ -1044,6 +1132,9 @@ module tb_brc_sched;
       end
       "tie": begin
         test_tie();
+      end
+      "take_burst": begin
+        test_take_burst();
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

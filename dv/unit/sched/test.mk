@@ -27,3 +27,8 @@ TESTS += sched_full_store
 sched_full_store_TB   := dv/unit/sched/tb.f
 sched_full_store_TOP  := tb_brc_sched
 sched_full_store_ARGS := +seed=3 +words=2000 +ready=3 +fail=30
+
+TESTS += sched_take_burst
+sched_take_burst_TB   := dv/unit/sched/tb.f
+sched_take_burst_TOP  := tb_brc_sched
+sched_take_burst_ARGS := +seed=4 +test=take_burst
