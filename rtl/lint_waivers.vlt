@@ -3,6 +3,9 @@
 // The assertion macros disable on the asynchronous reset, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 
+// The last stage of the reset synchronizer is both a stage of its own chain and the released reset
+lint_off -rule SYNCASYNCNET -file "*rtl/common/brc_rst_sync.sv" -match "*'*u_rst_sync.sync_q'*"
+
 // Padding bits above WIDTH in the last column of macros are never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/brc_ram_1r1w.sv" -match "*rd_data_pad*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/brc_ram_1rw.sv" -match "*rdata_pad*"
@@ -19,3 +22,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/brc_top.sv" -match "*'m_enc_tready_i
 
 // Pass-2 fan-out feeds the soft path and combining, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/brc_top.sv" -match "*'p2_*"
+
+// Ingest forms ready from the skid count, and the full flag feeds only the overflow assertion
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingest/brc_ingest.sv" -match "*'skid_full'*"
+
+// The beat to the hard decoder carries hard decisions and erasures, and the hard decoder forms
+// reliability and the weak bit again from the LLRs it keeps
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingest/brc_ingest.sv" -match "*'metric'*"

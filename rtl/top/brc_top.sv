@@ -56,6 +56,16 @@ module brc_top
     output logic irq_o
 );
 
+  // Reset and time
+  logic                          rst_n;
+  time_t                         time_now;
+
+  // Handshakes before the reset gate
+  logic                          dec_in_ready;
+  logic                          dec_out_valid;
+  logic                          apb_ready;
+  logic                          irq;
+
   // Active profiles
   brc_profile_t   [PROFILES-1:0] profiles;
   logic                          dec_boundary;
@@ -69,6 +79,7 @@ module brc_top
   // Word end
   logic                          word_end;
   brc_job_tag_t                  word_end_job;
+  time_t                         word_end_time;
 
   // Ingest to hard decoder
   brc_geom_t                     hdd_start_geom;
@@ -98,13 +109,21 @@ module brc_top
   brc_record_t                   record;
   brc_final_evt_t                final_evt;
 
+  // Release every unit from reset on a clock edge
+  brc_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   brc_ingest #(
       .COMBINE_EN(COMBINE_EN)
   ) u_ingest (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
+      .time_i           (time_now),
       .s_tvalid_i       (s_dec_tvalid_i),
-      .s_tready_o       (s_dec_tready_o),
+      .s_tready_o       (dec_in_ready),
       .s_tdata_i        (s_dec_tdata_i),
       .s_tuser_i        (s_dec_tuser_i),
       .s_tlast_i        (s_dec_tlast_i),
@@ -116,6 +135,7 @@ module brc_top
       .slot_desc_o      (slot_desc),
       .word_end_o       (word_end),
       .word_end_job_o   (word_end_job),
+      .word_end_time_o  (word_end_time),
       .hdd_start_geom_o (hdd_start_geom),
       .hdd_start_ready_i(hdd_start_ready),
       .beat_valid_o     (beat_valid),
@@ -128,7 +148,7 @@ module brc_top
       .KEEP_LLR(SOFT_EN || COMBINE_EN)
   ) u_hdd (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .start_geom_i    (hdd_start_geom),
       .start_ready_o   (hdd_start_ready),
       .beat_valid_i    (beat_valid),
@@ -148,13 +168,15 @@ module brc_top
       .SOFT_EN   (SOFT_EN)
   ) u_sched (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
+      .time_i         (time_now),
       .slot_avail_o   (slot_avail),
       .slot_tag_o     (slot_tag),
       .slot_take_i    (slot_take),
       .slot_desc_i    (slot_desc),
       .word_end_i     (word_end),
       .word_end_job_i (word_end_job),
+      .word_end_time_i(word_end_time),
       .verdict_valid_i(verdict_valid),
       .verdict_i      (verdict),
       .rel_valid_o    (rel_valid),
@@ -171,7 +193,7 @@ module brc_top
       .OBUF_SLOTS(OBUF_SLOTS)
   ) u_obuf (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .store_wr_valid_i(store_wr_valid),
       .store_wr_i      (store_wr),
       .rel_valid_i     (rel_valid),
@@ -179,7 +201,7 @@ module brc_top
       .rel_i           (rel),
       .out_done_o      (out_done),
       .out_done_slot_o (out_done_slot),
-      .m_tvalid_o      (m_dec_tvalid_o),
+      .m_tvalid_o      (dec_out_valid),
       .m_tready_i      (m_dec_tready_i),
       .m_tdata_o       (m_dec_tdata_o),
       .m_tuser_o       (m_dec_tuser_o),
@@ -193,7 +215,7 @@ module brc_top
       .COMBINE_EN(COMBINE_EN)
   ) u_csr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .psel_i        (psel_i),
       .penable_i     (penable_i),
       .pwrite_i      (pwrite_i),
@@ -202,16 +224,24 @@ module brc_top
       .pstrb_i       (pstrb_i),
       .pprot_i       (pprot_i),
       .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
+      .pready_o      (apb_ready),
       .pslverr_o     (pslverr_o),
       .profiles_o    (profiles),
+      .time_o        (time_now),
       .dec_boundary_i(dec_boundary),
       .enc_boundary_i(1'b1),
       .record_valid_i(record_valid),
       .record_i      (record),
       .final_evt_i   (final_evt),
-      .irq_o         (irq_o)
+      .irq_o         (irq)
   );
+
+  // Gate the handshakes with the synchronized reset. A unit whose reset saw no edge in
+  // simulation holds its start-up state until the first clock, and the gate keeps its port shut.
+  assign s_dec_tready_o = dec_in_ready && rst_n;
+  assign m_dec_tvalid_o = dec_out_valid && rst_n;
+  assign pready_o       = apb_ready && rst_n;
+  assign irq_o          = irq && rst_n;
 
   // Encoder ports stay idle until the encoder is instantiated
   assign s_enc_tready_o = 1'b0;
@@ -223,6 +253,10 @@ module brc_top
   // Check output handshake
   `BRC_ASSERT(a_dec_out_hold, m_dec_tvalid_o && !m_dec_tready_i |=> m_dec_tvalid_o && $stable
                               (m_dec_tdata_o) && $stable(m_dec_tuser_o) && $stable(m_dec_tlast_o),
-              clk_i, rst_ni)
+              clk_i, rst_n)
+
+  // Ports stay closed until the units leave reset
+  `BRC_ASSERT(a_closed_in_reset, !rst_n |-> !s_dec_tready_o && !m_dec_tvalid_o && !pready_o, clk_i,
+              rst_ni)
 
 endmodule : brc_top
