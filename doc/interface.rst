@@ -167,9 +167,11 @@ Bits    Field    Meaning
 22:7    tag      Job tag, returned on the output and in records
 ======  =======  ========================================================
 
-The word uses the active profile of the cycle in which its first beat is
-accepted (its snapshot). It keeps that snapshot through every unit, so a later
-APPLY does not change a word already accepted.
+A word uses the active profile of the cycle in which its first beat is
+accepted at the port (its snapshot). It keeps that snapshot through every unit,
+so an APPLY that takes effect in that cycle or later does not change it, even
+while the beat still waits inside the block for a store slot or for the hard
+decoder.
 
 ``s_dec_tready_o`` can be low between words and inside a word. It is low while
 the block waits for a free store slot, while it spaces a word behind a longer
@@ -427,8 +429,9 @@ Deadlines and expiry
 Deadline
 ~~~~~~~~
 
-A word's deadline timestamp D is the cycle of its last input beat plus its
-profile's DEADLINE. The block guarantees that the word's last output beat leaves
+A word's deadline timestamp D is the cycle in which the decoder input accepts
+the word's last beat, plus its profile's DEADLINE. The last beat is the tlast
+beat, or the beat holding the n-th symbol when tlast comes later. The block guarantees that the word's last output beat leaves
 no later than D when ``m_dec_tready_i`` is held high, provided that DEADLINE is
 at least the hard-path latency plus EXPIRE_GUARD, and that streams are mixed as
 described under `Store and slot reserve`_. Timestamps use the 24-bit TIME
@@ -443,8 +446,9 @@ joined the stream since it was last empty, and an urgency
 
    U_s = min over those words w of (D_w − A_s at the time w joined).
 
-A word joins its stream when its last input beat is accepted, and both values
-are reset when the stream holds no word. U_s is conservative, because
+A word joins its stream a few cycles after its last input beat is accepted,
+once the input unit has passed on its last row, and both values are reset when
+the stream holds no word. U_s is conservative, because
 words that have left are never subtracted from A_s. It lets a word with a short
 deadline queued behind words with longer deadlines pull its stream forward.
 
@@ -520,9 +524,9 @@ Completion records
 
 A record is pushed into a 16-deep FIFO for every word that does not leave with a
 passing hard verdict, that is, every word that is soft corrected or
-uncorrectable. It is pushed when the word's store slot is freed, which is
-the cycle after its last output beat or, in data-only mode, after pass 2 has
-written the word's last parity row if that comes later. If the FIFO is full at
+uncorrectable. It is pushed two cycles after the word's store slot is freed.
+The slot is freed in the cycle after its last output beat or, in data-only
+mode, after pass 2 has written the word's last parity row if that comes later. If the FIFO is full at
 the start of the cycle, the record is dropped, REC_STATUS counts the loss and
 IRQ_REC_DROP is set. The datapath never waits for the FIFO.
 
@@ -543,7 +547,8 @@ Bits        Field          Meaning
 54:45       tv_index       Chosen test-vector index, zero unless soft corrected
 56:55       retain_slot    Retained slot, valid when retained is set
 57          retained       The word's LLRs were retained
-73:58       latency        Last input beat to slot free, saturating at 65,535
+73:58       latency        Cycles from the last input beat, as for D, to the
+                           slot free, saturating at 65,535
 ==========  =============  ===================================================
 
 Record bit 32·w + b is bit b of REC_DATAw. Bits 31:10 of REC_DATA2 read 0.
@@ -616,16 +621,17 @@ Access rules
 ~~~~~~~~~~~~
 
 The registers are 32 bits wide on APB4 with byte addresses. ``paddr_i[1:0]``
-is ignored. Every access completes with zero wait states: ``pready_o`` is high
-in the access phase. The following rules apply to every register.
+is ignored. Every access completes with zero wait states, except just after a
+reset as described under `Reset`_. The following rules apply to every register.
 
 * An access to an unmapped address completes with ``pslverr_o`` high, read
   data 0, and no effect.
 * ``pstrb_i`` is ignored, except that a write with all strobes low has no effect.
 * ``pprot_i`` is ignored.
 * Writes to RO registers are ignored without error. WO registers read 0.
-* Read data is sampled at the end of the setup phase. A register that changes on
-  its own (TIME, counters, records, IRQ_STATUS) is read as it was then.
+* Read data is sampled at the end of the setup phase, or of the last wait state
+  when there are wait states. A register that changes on its own (TIME,
+  counters, records, IRQ_STATUS) is read as it was then.
 * A write takes effect at the end of the access phase.
 
 Unused bits read 0.
@@ -681,7 +687,7 @@ STATUS           0       APPLY pending
 STATUS           1       The last APPLY refused a profile
 IRQ_STATUS       7:0     Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
 IRQ_ENABLE       7:0     Enable per source
-TIME             23:0    Free-running cycle count, wraps
+TIME             23:0    Free-running cycle count, wraps; the time base of D
 REC_STATUS       7:0     Records in the FIFO, 0 to 16
 REC_STATUS       31:16   Records dropped since reset, saturating at 65,535
 REC_DATA0..2     31:0    Head record, zero when the FIFO is empty
@@ -738,15 +744,24 @@ Profiles and APPLY
 You program a profile by writing its shadow registers and then writing CTRL
 with bit 0 set. The APPLY stays pending until the first cycle in which the
 decoder input and the encoder input are both between words, and in that cycle
-all four shadows are copied to the active set. The new set is seen by the first
-word whose first beat is accepted in a later cycle. A word or message that is
-open when APPLY is written keeps its profile, and the APPLY waits for its last
-beat. The earliest cycle an APPLY can take effect is the cycle after its write.
+all four shadows are copied to the active set. An input is between words when
+the last beat it accepted had tlast, or when it has accepted no beat since
+reset. Beats waiting inside the block do not count, because each word carries
+its own snapshot.
 
-An enabled shadow profile that breaks the profile limits (``profile_legal`` of
-``brc_pkg``) is copied with ENABLE cleared, and STATUS bit 1 is set. Every APPLY
-updates STATUS bit 1, and a profile with ENABLE clear is never refused.
-IRQ_APPLIED is set when an APPLY takes effect. Writing 0 to CTRL, or 1 while an
+The new set is seen by the first word whose first beat is accepted in a later
+cycle. A first beat accepted in the cycle in which the APPLY takes effect uses
+the old set. A word or message that is open when APPLY is written keeps its
+profile, and the APPLY waits for its last beat. An input is between words in
+every cycle that accepts a first beat, so back-to-back traffic delays an APPLY
+by at most one word. The earliest cycle an APPLY can take effect is the cycle
+after its write.
+
+A shadow profile that breaks the profile limits (``profile_legal`` of
+``brc_pkg``) is refused, whether its ENABLE is set or not. Its active copy keeps
+the fields it had, its ENABLE is cleared, and STATUS bit 1 is set. The reset
+values are legal, so the active set is always legal. Every APPLY updates STATUS
+bit 1. IRQ_APPLIED is set when an APPLY takes effect. Writing 0 to CTRL, or 1 while an
 APPLY is pending, has no effect. A 1 written in the very cycle in which a
 pending APPLY takes effect makes a new APPLY pending, so shadows written just
 before it are copied at the next boundary.
@@ -805,11 +820,29 @@ every register, counter, profile, combine slot and the TIME counter to its reset
 value. A reset in the middle of traffic therefore loses the words in flight, and
 the sources must restart with a first beat.
 
-Every port can be used from the first cycle after ``rst_ni`` rises. An APB
-transfer whose setup phase is in that cycle completes normally.
-``s_dec_tready_o`` and ``s_enc_tready_o`` may stay low until their units are
-ready (the encoder builds its generators first), and a beat offered in that
-cycle is held by the source until it is accepted.
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset at the second rising edge of ``clk_i``
+after ``rst_ni`` rises. No port accepts a transfer before then. Counting that
+rising edge of ``rst_ni`` as edge 0, the ports open as follows:
+
+====================  ===========================================================
+Port                  First accepts
+====================  ===========================================================
+APB                   ``pready_o`` is high from edge 3
+``s_dec_tready_o``    High from edge 3 at the earliest
+``s_enc_tready_o``    After edge 3, once the encoder has built its generators
+``m_dec_tvalid_o``    Low until a word has passed through the decoder
+====================  ===========================================================
+
+You can start a transfer in the first cycle after ``rst_ni`` rises. An APB
+transfer whose setup phase is in that cycle completes at edge 4 with two wait
+states, and a read returns the register as it is in the last wait state. A beat
+offered on an input stream is held by the source until it is accepted.
+
+An APB transfer that is open when ``rst_ni`` falls does not complete during the
+reset, because ``pready_o`` is low. A requester that drops it loses the transfer
+without effect. A requester that holds it completes it after the reset like a
+transfer started in the first cycle, with the reset values as the old contents.
 
 Requests that meet
 ------------------
@@ -820,6 +853,7 @@ Case in one cycle                                Outcome
 APB write to a shadow and APPLY taking effect    The old shadow value is copied; the written value
                                                  waits for the next APPLY
 APPLY written while a word or message is open    Pending until both inputs are between words
+APPLY taking effect and a first beat accepted    The word uses the old set
 APPLY written as a pending one takes effect      The pending APPLY uses the old shadows; a new
                                                  APPLY becomes pending
 Record push and REC_POP                          Both happen; a push into a FIFO full at the start
@@ -852,12 +886,12 @@ Admission test and dispatch                        Formulas under `Deadlines and
 Stream order with a short deadline behind long     Per-stream urgency U_s drives release and expiry
 Soft latency with d = 25                           Formula under `Soft latency`_
 Erase threshold 0                                  No symbol is erased
-Refusal of a disabled illegal profile              Not refused, STATUS bit 1 unaffected by it
+Refusal of an illegal profile                      Refused whatever its ENABLE, old fields kept
 Encoder generator build                            After APPLY takes effect, with ``s_enc_tready_o``
                                                    low; no shadow values leave the register block
 Encoder length errors and disabled profiles        Padded or truncated; disabled messages dropped
 Retention of length and profile words              Never retained
 Combine length mismatch                            Slot returns to BUSY, word decoded alone
-Read-data timing                                   Sampled at the end of the setup phase
+Read-data timing                                   End of the setup phase or of the last wait state
 ``paddr_i[1:0]`` and writes to RO registers        Ignored, no error
 =================================================  ===================================================
