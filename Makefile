@@ -262,10 +262,11 @@ coverage:
 	  --annotated $(COV_DIR)/annotated --build-root $(COV_DIR) --out $(COV_DIR)/coverage.txt
 
 # ---------------------------------------------------------------------------
-# Later flows
+# Formal proofs
 
-formal:
-	@echo "$@: not set up yet"; exit 1
+include dv/formal/formal.mk
+
+formal: formal-sched
 
 # ---------------------------------------------------------------------------
 # Formatting
