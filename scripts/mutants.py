@@ -206,7 +206,9 @@ def expand_file_list(list_path, seen=None):
 
 
 def pick_test(file_name, tests):
-    covering = sorted(name for name, test in tests.items() if file_name in expand_file_list(test["tb"]))
+    covering = sorted(
+        name for name, test in tests.items() if test["tb"] and file_name in expand_file_list(test["tb"])
+    )
     unit_tests = [name for name in covering if tests[name]["tb"].startswith("dv/unit/")]
     return (unit_tests or covering or [""])[0]
 
