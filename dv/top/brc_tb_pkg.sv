@@ -46,6 +46,33 @@ package brc_tb_pkg;
   localparam int COUNTERS = 12;
 
   localparam int HARD_LATENCY_MAX = 256;
+  localparam int REC_DEPTH = 16;
+  localparam int REC_PUSH_AFTER_FREE = 2;
+  localparam int RESET_APB_DONE_EDGE = 4;
+
+  // Sample kinds of the covergroup
+  localparam int COV_WORD = 0;
+  localparam int COV_RECORDS = 1;
+  localparam int COV_IRQ = 2;
+  localparam int COV_URGENCY = 3;
+  localparam int COV_RACE = 4;
+
+  // Stream urgency cases at a word's join
+  localparam int URG_JOIN_EMPTY = 0;
+  localparam int URG_SHORT_BEHIND_LONG = 1;
+  localparam int URG_LONG_BEHIND_SHORT = 2;
+  localparam int URG_EQUAL = 3;
+  localparam int URG_JOIN_AT_LEAVE = 4;
+  localparam int URG_JOIN_AT_FREE = 5;
+  localparam int URG_CASES = 6;
+
+  // Same-cycle cases of the specification
+  localparam int RACE_POP_PUSH_EMPTY = 0;
+  localparam int RACE_POP_PUSH = 1;
+  localparam int RACE_POP_PUSH_FULL = 2;
+  localparam int RACE_W1C_SET = 3;
+  localparam int RACE_CLEAR_INCREMENT = 4;
+  localparam int RACES = 5;
 
   typedef enum int {
     SHAPE_NORMAL,
@@ -242,6 +269,11 @@ package brc_tb_pkg;
     int fill;
     int backpressure;
     int shape;
+    int kind;
+    int dropped;
+    int irq_source;
+    int urgency;
+    int race;
 
     // Plain tallies, printed at the end because not every simulator reports covergroups
     int hit_err[25];
@@ -253,26 +285,55 @@ package brc_tb_pkg;
     int hit_fill[4];
     int hit_backpressure;
     int hit_shape[3];
+    int hit_dropped[2];
+    int hit_irq[IRQ_W];
+    int hit_urgency[URG_CASES];
+    int hit_race[RACES];
 
     covergroup cg;
-      cp_err: coverpoint err_count {bins count[] = {[0 : 24]};}
-      cp_erasures: coverpoint erasures {
+      cp_err: coverpoint err_count iff (kind == COV_WORD) {bins count[] = {[0 : 24]};}
+      cp_erasures: coverpoint erasures iff (kind == COV_WORD) {
         bins none = {0};
         bins some = {[1 : 46]};
         bins e47 = {47};
         bins e48 = {48};
         bins over = {[49 : 512]};
       }
-      cp_outcome: coverpoint outcome {
+      cp_outcome: coverpoint outcome iff (kind == COV_WORD) {
         bins clean = {0}; bins corrected = {1}; bins uncorrectable = {2};
       }
-      cp_reason: coverpoint reason {bins reason[] = {[0 : 7]};}
+      cp_reason: coverpoint reason iff (kind == COV_WORD) {bins reason[] = {[0 : 7]};}
       x_outcome_reason: cross cp_outcome, cp_reason;
-      cp_profile: coverpoint profile {bins profile[] = {[0 : 3]};}
-      cp_fill: coverpoint fill {bins fill[] = {[0 : 3]};}
-      cp_backpressure: coverpoint backpressure {bins seen = {1};}
-      cp_shape: coverpoint shape {
+      cp_profile: coverpoint profile iff (kind == COV_WORD) {bins profile[] = {[0 : 3]};}
+      cp_fill: coverpoint fill iff (kind == COV_WORD) {bins fill[] = {[0 : 3]};}
+      cp_backpressure: coverpoint backpressure iff (kind == COV_WORD) {bins seen = {1};}
+      cp_shape: coverpoint shape iff (kind == COV_WORD) {
         bins normal = {0}; bins early_last = {1}; bins missing_last = {2};
+      }
+      cp_dropped: coverpoint dropped iff (kind == COV_RECORDS) {
+        bins held_only = {0}; bins dropped = {1};
+      }
+      cp_irq: coverpoint irq_source iff (kind == COV_IRQ) {
+        bins rec_avail = {IRQ_REC_AVAIL};
+        bins rec_drop = {IRQ_REC_DROP};
+        bins length = {IRQ_LENGTH};
+        bins uncorrectable = {IRQ_UNCORRECTABLE};
+        bins applied = {IRQ_APPLIED};
+      }
+      cp_urgency: coverpoint urgency iff (kind == COV_URGENCY) {
+        bins join_empty = {URG_JOIN_EMPTY};
+        bins short_behind_long = {URG_SHORT_BEHIND_LONG};
+        bins long_behind_short = {URG_LONG_BEHIND_SHORT};
+        bins equal = {URG_EQUAL};
+        bins join_at_leave = {URG_JOIN_AT_LEAVE};
+        bins join_at_free = {URG_JOIN_AT_FREE};
+      }
+      cp_race: coverpoint race iff (kind == COV_RACE) {
+        bins pop_push_empty = {RACE_POP_PUSH_EMPTY};
+        bins pop_push = {RACE_POP_PUSH};
+        bins pop_push_full = {RACE_POP_PUSH_FULL};
+        bins w1c_set = {RACE_W1C_SET};
+        bins clear_increment = {RACE_CLEAR_INCREMENT};
       }
     endgroup
 
@@ -283,6 +344,11 @@ package brc_tb_pkg;
       foreach (hit_profile[i]) hit_profile[i] = 0;
       foreach (hit_fill[i]) hit_fill[i] = 0;
       foreach (hit_shape[i]) hit_shape[i] = 0;
+      foreach (hit_dropped[i]) hit_dropped[i] = 0;
+      foreach (hit_irq[i]) hit_irq[i] = 0;
+      foreach (hit_urgency[i]) hit_urgency[i] = 0;
+      foreach (hit_race[i]) hit_race[i] = 0;
+      kind = COV_WORD;
       hit_era_exact48 = 0;
       hit_era_over = 0;
       hit_era_some = 0;
@@ -290,6 +356,7 @@ package brc_tb_pkg;
     endfunction
 
     function void sample_word(brc_word w, bit saw_backpressure);
+      kind = COV_WORD;
       err_count = w.exp_err_count;
       erasures = w.exp_rho;
       outcome = int'(w.exp_outcome);
@@ -309,6 +376,34 @@ package brc_tb_pkg;
       hit_fill[fill]++;
       if (saw_backpressure) hit_backpressure++;
       hit_shape[shape]++;
+    endfunction
+
+    function void sample_records(bit saw_drop);
+      kind = COV_RECORDS;
+      dropped = saw_drop;
+      cg.sample();
+      hit_dropped[saw_drop]++;
+    endfunction
+
+    function void sample_irq(int source);
+      kind = COV_IRQ;
+      irq_source = source;
+      cg.sample();
+      hit_irq[source]++;
+    endfunction
+
+    function void sample_urgency(int urgency_case);
+      kind = COV_URGENCY;
+      urgency = urgency_case;
+      cg.sample();
+      hit_urgency[urgency_case]++;
+    endfunction
+
+    function void sample_race(int race_case);
+      kind = COV_RACE;
+      race = race_case;
+      cg.sample();
+      hit_race[race_case]++;
     endfunction
 
     function void report();
@@ -340,6 +435,20 @@ package brc_tb_pkg;
       $display(
           "cover: output backpressure seen %0d, shapes normal %0d early tlast %0d missing tlast %0d",
           hit_backpressure, hit_shape[0], hit_shape[1], hit_shape[2]);
+      $display("cover: records held only %0d, dropped %0d", hit_dropped[0], hit_dropped[1]);
+      $display(
+          "cover: irq sources rec_avail %0d rec_drop %0d length %0d uncorrectable %0d applied %0d",
+          hit_irq[IRQ_REC_AVAIL], hit_irq[IRQ_REC_DROP], hit_irq[IRQ_LENGTH],
+          hit_irq[IRQ_UNCORRECTABLE], hit_irq[IRQ_APPLIED]);
+      $display(
+          "cover: urgency join empty %0d, short behind long %0d, long behind short %0d, equal %0d, at leave %0d, at free %0d",
+          hit_urgency[URG_JOIN_EMPTY], hit_urgency[URG_SHORT_BEHIND_LONG],
+          hit_urgency[URG_LONG_BEHIND_SHORT], hit_urgency[URG_EQUAL],
+          hit_urgency[URG_JOIN_AT_LEAVE], hit_urgency[URG_JOIN_AT_FREE]);
+      $display(
+          "cover: same cycle pop and push (empty %0d, partial %0d, full %0d), W1C and set %0d, clear and increment %0d",
+          hit_race[RACE_POP_PUSH_EMPTY], hit_race[RACE_POP_PUSH], hit_race[RACE_POP_PUSH_FULL],
+          hit_race[RACE_W1C_SET], hit_race[RACE_CLEAR_INCREMENT]);
     endfunction
   endclass
 
@@ -1100,12 +1209,14 @@ package brc_tb_pkg;
     brc_scoreboard sb;
     int timeout;
     logic [APB_DATA_W/8-1:0] strobe;
+    longint last_access;
 
     function new(virtual brc_apb_if vif, brc_scoreboard sb);
       this.vif = vif;
-      this.sb  = sb;
-      timeout  = 200;
-      strobe   = '1;
+      this.sb = sb;
+      timeout = 200;
+      strobe = '1;
+      last_access = -1;
     endfunction
 
     function void idle();
@@ -1143,6 +1254,7 @@ package brc_tb_pkg;
       end
       rdata = int'(vif.prdata);
       error = vif.pslverr;
+      last_access = tb_cycle;
       @(negedge vif.clk);
       idle();
     endtask

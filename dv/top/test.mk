@@ -36,3 +36,8 @@ top_hard_b2b_hardnc_TOP := tb_brc_top
 top_hard_b2b_hardnc_ARGS := +test=hard_b2b +seed=1
 top_hard_b2b_hardnc_C := dv/model/brc_model.c
 top_hard_b2b_hardnc_BUILD := hardnc
+
+# Deadlines, records, interrupts and counters
+TOP_EVENT_TESTS := deadline5 deadline5_ready70 records irq counters mixed_deadline \
+                   same_cycle_release
+$(foreach t,$(TOP_EVENT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
