@@ -393,7 +393,13 @@ module brc_ingest
         beat_q.erased[lane] <= metric[lane].erased;
       end
     end
-    if (staged_valid_q && staged_row_q.sop && advance) begin
+  end
+
+  // Reset the held descriptor so the start rule never sees an unknown geometry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_desc_q <= '0;
+    end else if (staged_valid_q && staged_row_q.sop && advance) begin
       beat_desc_q <= staged_desc_q;
     end
   end
