@@ -65,8 +65,9 @@ Findings
      - high
      - OUT_PARITY is a diagnostic mode whose figures need at least 10% idle
        input.
-     - Deadline run in data-only mode, and an OUT_PARITY run at reduced input
-       rate checking zero syndromes (not yet written)
+     - Deadline run in data-only mode (top_deadline5), and an OUT_PARITY run
+       at reduced input rate checking zero syndromes (top_hard_parity). The
+       soft backlog part waits for the soft path.
    * - DR-6
      - With 32 streams back to back, a released soft result and its two held
        words put about 530 cycles of latency on another stream's hard word.
@@ -74,8 +75,9 @@ Findings
      - None in the datapath, because one four-symbol port cannot carry both.
        The 256-cycle figure applies with no released backlog ahead, and
        deadlines bound every word.
-     - Hard-latency test with back-to-back words (not yet written), and the 5%
-       deadline run with its latency histogram (not yet written)
+     - Hard-latency test with back-to-back words (top_hard_b2b), and the 5%
+       deadline run with its latency histogram (top_deadline5). A backlog
+       after a soft job waits for the soft path.
    * - DR-7
      - With DEADLINE 8,500 and a failure every 2,300 cycles, the engine starts
        jobs that cannot finish, each of them expires, and almost nothing is
@@ -92,8 +94,9 @@ Findings
      - high
      - 1R1W word-buffer ring holding more than three maximum words, ingest
        spacing that counts ring occupancy, and a 1R1W store.
-     - Back-to-back ring tests at (200, 152), (458, 410) and mixed lengths with
-       RAM port assertions (not yet written)
+     - Back-to-back ring tests with RAM port assertions (hdd_b2b, hdd_b2b_200,
+       hdd_b2b_512, hdd_b2b_runs, hdd_mixed, hdd_long_short, hdd_gaps) and
+       top_hard_mix
    * - DR-9
      - Counting the root counter's latency as occupancy misses the 29-cycle pace
        above n = 468, and degree 25 is reported in the reference, so 5,075 is
@@ -131,15 +134,16 @@ Findings
        takes the slot just freed, and the list links the word to itself.
      - medium
      - A slot freed in a cycle is not reallocated in that cycle.
-     - Same-cycle release and enqueue test, and the formal exactly-once proof
-       (not yet written)
+     - Same-cycle release and enqueue tests (sched_take_on_release,
+       top_same_cycle_release) and the formal exactly-once proof (make formal,
+       task safety)
    * - DR-14
      - The guard covers one word of the job's own length ahead, but a longer
        word of another profile can be ahead in the stream.
      - medium
      - The guard covers one maximum-length word ahead.
-     - Mixed-profile stream with a short code expiring behind a long one
-       (not yet written)
+     - Mixed-profile streams on the hard path (top_mixed_deadline). Expiry
+       behind a long word waits for the soft path (not yet written)
    * - DR-15
      - The re-encoder needs about 8,300 multiplications in 1,000 cycles and the
        corrector about 5,900 in 600. The reference's seven-multiplier
@@ -170,8 +174,8 @@ same way.
        corrected.
      - high
      - The hard verdict also requires 2·(deg Λ − ρ) + ρ ≤ n − k.
-     - Hard decoder directed test at ρ = 47 with one error, expecting the
-       received word as uncorrectable (not yet written)
+     - Directed ρ = 47 with one error in hdd_core_rand, top_verdict_hole and
+       model_selftest, expecting the received word as uncorrectable
    * - SR-2
      - A word with a short deadline queues behind words of the same stream
        with longer deadlines. The output choice and the forced expiry look
@@ -181,8 +185,9 @@ same way.
        minus the output time of that word and all words ahead of it, as a
        running minimum reset when the stream empties. Output choice and expiry
        use it.
-     - Mixed-profile stream with a short deadline behind two long words held
-       by a soft job (not yet written)
+     - sched_effective_deadline and top_mixed_deadline on the hard path. The
+       case with words held by a soft job waits for the soft path (not yet
+       written)
    * - SR-3
      - A retained slot's word is still in the soft path when firmware frees
        and re-arms it, or a late soft completion of an older job frees a slot

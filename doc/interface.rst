@@ -318,6 +318,31 @@ stream waiting for the output ahead of the word, which is the case for
 back-to-back hard-path traffic. At (458, 410) it is at most 256 cycles, in both
 output modes.
 
+Hard decoder timing
+~~~~~~~~~~~~~~~~~~~
+
+The hard decoder's stages run at fixed offsets from the cycle in which a word's
+last row enters it (its eop row, a few cycles after the port accepts the
+word's last beat). With P = n − k, R = ⌈n/4⌉ and
+C = ⌈R/2⌉:
+
+==========================  ===================================================
+Stage                       Timing from the eop row
+==========================  ===================================================
+Syndromes                   Complete at +1
+Berlekamp-Massey            Loads at +1 and holds the stage for P cycles
+Chien search and Forney     Loads at +P+1, holds the stage for max(C, 4) cycles
+Verdict                     +L, with L = P + C + 6
+Pass 2                      Writes store row r at +L+1+r, the last at +L+R
+==========================  ===================================================
+
+A word's first beat waits at the input only where one of its stages, its rows
+in the 512-row word buffer or its pass 2 would overlap those of the word before
+it. Back-to-back words of one code therefore start every max(⌈n/4⌉, n − k, 4)
+cycles, so they flow without a stall when ⌈n/4⌉ ≥ n − k and n > 12. A shorter
+code that follows a longer one waits until its pass 2 can start after the
+longer word's pass 2 ends.
+
 Soft path
 ---------
 
