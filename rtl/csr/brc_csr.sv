@@ -227,7 +227,8 @@ module brc_csr
   // Counters
   logic         [     COUNTERS-1:0] count_inc;
   logic         [     COUNTERS-1:0] count_clear;
-  logic         [      COUNT_W-1:0] count_q         [COUNTERS];
+  logic         [      COUNT_W-1:0] count_q         [        COUNTERS];
+  logic         [      COUNT_W-1:0] count_view      [2**COUNTER_IDX_W];
 
   // Decode the address
   assign access = psel_i && penable_i && ready_q;
@@ -254,6 +255,13 @@ module brc_csr
   // Write strobes of all zero do nothing
   assign wr_en = access && pwrite_i && mapped && (pstrb_i != '0);
 
+  // Pad the counter array to a power of two for the read index
+  always_comb begin
+    for (int i = 0; i < 2 ** COUNTER_IDX_W; i++) begin
+      count_view[i] = (i < COUNTERS) ? count_q[i] : '0;
+    end
+  end
+
   // Select read data
   always_comb begin
     rdata = '0;
@@ -261,7 +269,7 @@ module brc_csr
       rdata = addr_is_active ? profile_read(active_q[addr_prof], addr_preg) :
           profile_read(shadow_q[addr_prof], addr_preg);
     end else if (addr_is_counter) begin
-      rdata = count_q[addr_counter];
+      rdata = count_view[addr_counter];
     end else begin
       case (word_addr)
         ADDR_ID: rdata = ID_VALUE;
