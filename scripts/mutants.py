@@ -362,6 +362,7 @@ def run_test(tree, test, timeout, jobs):
             "make",
             "--no-print-directory",
             "test",
+            "BUILD_DIR=build",
             f"TESTS_ONLY={test}",
             f"TEST_TIMEOUT={timeout}",
             f"JOBS={jobs}",
@@ -400,7 +401,11 @@ def run_row(row, work_root, timeout, jobs):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone", "line no longer matches the table"
+        # Follow the line when edits above it have moved it, if it is still unique
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone", "line no longer matches the table"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
