@@ -795,7 +795,9 @@ Counters
 ~~~~~~~~
 
 Each final word counts once by outcome and reason, and a combined word also
-counts in COMBINED.
+counts in COMBINED. A word is counted two cycles after its store slot is
+freed, in the cycle its completion record is pushed, so a counter read right
+after a word's last output beat may not include that word yet.
 
 ==  ================  ==================================================
 i   Counter           Counts words that are final with

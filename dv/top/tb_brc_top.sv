@@ -295,6 +295,9 @@ module tb_brc_top;
 
   task automatic check_counters();
     int value;
+
+    // Let the last words' slots be freed, which is when they are counted
+    wait_cycles(64);
     for (int i = 0; i < COUNTERS; i++) begin
       apb.read(REG_COUNTER + 4 * i, value);
       if (value != sb.tally[i])
