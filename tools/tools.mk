@@ -97,6 +97,21 @@ sim-alt:
 	if ! grep -qE '^PASS\b' $$log; then echo "sim-alt: $(TEST) FAIL no PASS line (log in $$log)"; exit 1; fi; \
 	echo "sim-alt: $(TEST) PASS"
 
+# Every simulation test in the second simulator, one after another
+SIM_ALT_TESTS = $(filter-out $(PYTESTS),$(TESTS))
+
+sim-alt-all:
+	@passed=0; failed=0; \
+	for t in $(SIM_ALT_TESTS); do \
+	  if $(MAKE) --no-print-directory sim-alt TEST=$$t > /dev/null 2>&1; then \
+	    printf '%-30s PASS\n' $$t; passed=$$((passed + 1)); \
+	  else \
+	    printf '%-30s FAIL (log in $(SIM_ALT_DIR)/%s.log)\n' $$t $$t; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	if [ $$failed -gt 0 ] || [ $$passed -eq 0 ]; then exit 1; fi
+
 # Versions of the tools that the flow calls
 tool-versions:
 	@for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY); do \
