@@ -24,19 +24,20 @@ hardnc_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=0
 # Full-size synthesis and reduced layout
 SYNTH_PARAMS := -GP=8 -GOBUF_SLOTS=64
 SYNTH_SDC := syn/$(TOP).sdc
-PNR_PARAMS := -GP=2
+PNR_PARAMS := -GP=2 -GOBUF_SLOTS=8
 
 VERILATOR ?= verilator
 SLANG ?= slang
 
 .PHONY: help lint test test-run cov-run list-tests sim-alt elab synth pnr coverage formal \
-        mutants mutants-ci format clean tool-versions FORCE
+        mutants mutants-ci format clean tool-versions sim-alt-all FORCE
 
 help:
 	@echo "Targets:"
 	@echo "  lint         Verilator -Wall and slang on every build"
 	@echo "  test         all tests (TESTS_ONLY=name runs one)"
 	@echo "  sim-alt      one test in the second simulator (TEST=name)"
+	@echo "  sim-alt-all  every simulation test in the second simulator"
 	@echo "  elab         design rule check of every build in synthesis"
 	@echo "  synth        full-size synthesis with area and slack reports"
 	@echo "  mutants      mutant table run (see scripts/mutants.py)"
