@@ -443,16 +443,26 @@ def run(args):
 
     # Check that each test passes on the unchanged design
     baseline = {}
+    known_tests = []
     for test in sorted({row["test"] for row in rows}):
         if test not in tests:
             baseline[test] = "unknown test"
             print(f"mutants: baseline {test}: unknown test")
-            continue
+        else:
+            known_tests.append(test)
+
+    def run_baseline(test):
         tree = work_root / f"baseline_{test}"
         prepare_tree(tree)
-        outcome, elapsed = run_test(tree, test, args.timeout, args.jobs)
-        baseline[test] = outcome
-        print(f"mutants: baseline {test}: {outcome} ({elapsed:.0f} s)")
+        return run_test(tree, test, args.timeout, args.jobs)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
+        futures = {pool.submit(run_baseline, test): test for test in known_tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            outcome, elapsed = future.result()
+            baseline[test] = outcome
+            print(f"mutants: baseline {test}: {outcome} ({elapsed:.0f} s)")
 
     results = {}
     runnable = [row for row in rows if baseline.get(row["test"]) == "PASS"]
