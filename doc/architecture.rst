@@ -67,7 +67,7 @@ from the word's last input beat unless noted.
 Item                                          Budget          Target
 ============================================  ==============  ==============
 Input word time                               115 cycles      no stall
-Hard path, last input to last output beat     about 222       ≤ 256
+Hard path, last input to last output beat     223 [#m]_       ≤ 256
 Selection done                                245
 Re-encoding                                   ≤ 1,000
 Interpolation and selection (d = 25)          ≤ 5,244
@@ -76,6 +76,9 @@ Soft path, last input to last output beat     ≤ 7,799         ≤ 8,500
 Interval between soft jobs                    5,100 to 5,227  ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
 ============================================  ==============  ==============
+
+.. [#m] Measured by ``make test`` (top_hard_b2b). The other budgets are design
+   figures; the units of the soft path are not built yet.
 
 The interval of 5,100 cycles holds when the backward-forward iterations stay
 at degree 24, as reported in Hardware Complexities of Algebraic Soft-decision
