@@ -404,7 +404,8 @@ module brc_obuf
   assign m_tvalid_o = !out_empty;
   assign m_tdata_o  = head.data;
   assign m_tuser_o  = head.user;
-  assign m_tlast_o  = head.last;
+  // Qualify tlast so that it is known while the queue is empty after reset
+  assign m_tlast_o  = !out_empty && head.last;
   assign pop        = m_tvalid_o && m_tready_i;
 
   // Free the slot once its last beat has left and pass 2 has written its last row
