@@ -3,7 +3,8 @@
 # Settings come from the environment, set by tools.mk: SYNTH_TOP, SYNTH_FILE_LIST,
 # SYNTH_PARAMS (name=value words), SYNTH_SDC, SYNTH_LIBS (standard cells first,
 # macros last, since the first Liberty file sets the time unit), SYNTH_DONT_USE
-# SYNTH_RESETS (reset inputs) and SYNTH_OUT_DIR.
+# SYNTH_RESETS (reset inputs) and SYNTH_OUT_DIR. SYNTH_STAGES_DIR, where set, receives
+# the inner stages that guide the equivalence checker.
 
 proc require_env {name} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -21,6 +22,7 @@ set out_dir [require_env SYNTH_OUT_DIR]
 set params [expr {[info exists ::env(SYNTH_PARAMS)] ? $::env(SYNTH_PARAMS) : ""}]
 set dont_use [expr {[info exists ::env(SYNTH_DONT_USE)] ? $::env(SYNTH_DONT_USE) : ""}]
 set resets [expr {[info exists ::env(SYNTH_RESETS)] ? $::env(SYNTH_RESETS) : ""}]
+set stages_dir [expr {[info exists ::env(SYNTH_STAGES_DIR)] ? $::env(SYNTH_STAGES_DIR) : ""}]
 
 file mkdir $out_dir
 
@@ -80,7 +82,12 @@ read_sdc $sdc
 
 # Build and write
 puts "synth: synthesizing"
-synthesize
+if {$stages_dir ne ""} {
+  file mkdir $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # Reports

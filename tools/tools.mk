@@ -124,32 +124,194 @@ tool-versions:
 	@$(LAYPNR) -version 2>/dev/null || echo "$(LAYPNR): not found"
 	@$(EQCHECK) --version 2>/dev/null || echo "$(EQCHECK): not found"
 
-# Reduced-size layout: synthesis, then the stock flow with laypnr as its OpenROAD
+# Reduced-size layout: synthesis, the stock flow with laypnr as its OpenROAD,
+# sign-off figures, equivalence of the routed netlist, a gate-level test and a
+# reset from unknown state. Each step stops the target when it fails.
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_EXE ?= $(shell command -v $(LAYPNR))
+PNR_FLOW_DIR = $(PNR_DIR)/flow
+PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/$(TOP)/base
+PNR_NETLIST = $(PNR_DIR)/synth/$(TOP).v
+PNR_EQ_DIR = $(PNR_DIR)/eq
+PNR_GLS_DIR = $(PNR_DIR)/gls
+PNR_TEST ?= hard_b2b
+PNR_RESET_TB = dv/gate/tb_reset_x.sv
+PNR_TIMEOUT ?= 3600
+
+# Parameters of the layout build, for the netlist header and the testbench
+PNR_GLS_PARAMS = $(full_PARAMS) $(PNR_PARAMS)
+empty :=
+space := $(empty) $(empty)
+comma := ,
+PNR_PARAM_DECLS = $(subst ~, ,$(subst $(space),$(comma)$(space),$(strip \
+  $(foreach p,$(patsubst -G%,%,$(PNR_GLS_PARAMS)),parameter~$(p)))))
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_FLOW_DIR) \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) BRC_MACROS="$$(cat $(PNR_DIR)/synth/macros.txt)"
+
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+.PHONY: pnr pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gls pnr-reset
 
 pnr:
+	@start=$$(date +%s); \
+	for step in pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gls pnr-reset; do \
+	  t0=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$step || { echo "pnr: $$step FAILED"; exit 1; }; \
+	  echo "pnr: $$step took $$(( $$(date +%s) - t0 )) s"; \
+	done; \
+	echo "pnr: all steps passed in $$(( $$(date +%s) - start )) s"
+
+# Check that the flow and the tools are there
+define pnr_check_setup
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
-	  echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; fi
-	@if [ -z "$(PNR_EXE)" ]; then echo "pnr: $(LAYPNR) not found"; exit 1; fi
-	$(call check_design_files,pnr)
-	@mkdir -p $(PNR_DIR)/synth
-	@echo "pnr: synthesis of $(TOP) $(PNR_PARAMS)"
+	  echo "$(1): FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; fi
+	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK) $(POPPY); do \
+	  command -v $$tool > /dev/null || { echo "$(1): $$tool not found"; exit 1; }; \
+	done
+endef
+
+# Synthesis of the reduced build, with the stages that guide the equivalence check
+pnr-synth:
+	$(call pnr_check_setup,pnr-synth)
+	$(call check_design_files,pnr-synth)
+	@rm -rf $(PNR_DIR)/synth $(PNR_EQ_DIR)/in/stages
+	@mkdir -p $(PNR_DIR)/synth $(PNR_EQ_DIR)/in
+	@echo "pnr-synth: $(TOP) $(PNR_PARAMS)"
 	@SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(RTL_F) SYNTH_SDC=$(SYNTH_SDC) \
 	  SYNTH_PARAMS="$(patsubst -G%,%,$(PNR_PARAMS))" \
 	  SYNTH_LIBS="$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)" \
 	  SYNTH_DONT_USE="$(ASAP7_DONT_USE)" SYNTH_RESETS=rst_ni SYNTH_THREADS=$(JOBS) \
-	  SYNTH_OUT_DIR=$(PNR_DIR)/synth \
+	  SYNTH_OUT_DIR=$(PNR_DIR)/synth SYNTH_STAGES_DIR=$(PNR_EQ_DIR)/in/stages \
 	  $(GATESYN) tools/synth.tcl > $(PNR_DIR)/synth/synth.log 2>&1 || \
-	  { tail -20 $(PNR_DIR)/synth/synth.log; echo "pnr: synthesis FAILED"; exit 1; }
+	  { tail -20 $(PNR_DIR)/synth/synth.log; echo "pnr-synth: FAILED"; exit 1; }
+	@grep -E '^Note: \[FLOW-040\]' $(PNR_DIR)/synth/synth.log || true
 	@cat $(PNR_DIR)/synth/summary.txt
-	@macros="$$(grep -ohE '^\s*fake(ram7|regfile)_[0-9x]+' $(PNR_DIR)/synth/$(TOP).v | sort -u | tr -d ' ' | tr '\n' ' ')"; \
-	echo "pnr: macros $${macros:-none}"; \
-	echo "pnr: layout (log in $(PNR_DIR)/flow.log)"; \
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v BRC_MACROS="$$macros" \
-	  > $(PNR_DIR)/flow.log 2>&1 || \
-	  { tail -30 $(PNR_DIR)/flow.log; echo "pnr: layout FAILED"; exit 1; }
-	@echo "pnr: sign-off checks (routing, DRC, corners) and the equivalence check are not set up yet"; exit 1
+	@grep -ohE '^\s*fake(ram7|regfile)_[0-9x]+' $(PNR_NETLIST) | tr -d ' ' | sort -u | tr '\n' ' ' \
+	  > $(PNR_DIR)/synth/macros.txt
+	@echo "pnr-synth: macros $$(cat $(PNR_DIR)/synth/macros.txt)"
+
+# Floorplan to detailed route and final report, from a clean work folder
+pnr-layout:
+	$(call pnr_check_setup,pnr-layout)
+	@[ -f $(PNR_NETLIST) ] || { echo "pnr-layout: no netlist, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_FLOW_DIR)
+	@echo "pnr-layout: OpenROAD-flow-scripts with $(PNR_EXE) (log in $(PNR_DIR)/flow.log)"
+	@$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log | \
+	  sed -unE 's/^Running [a-z_0-9]+\.tcl, stage (.*)/pnr-layout: stage \1/p' || \
+	  { grep -hE '^\[ERROR' $(PNR_DIR)/flow.log | tail -5; tail -5 $(PNR_DIR)/flow.log; \
+	    echo "pnr-layout: FAILED"; exit 1; }
+	@grep -hE 'IFP-0100|DRT-9910' $(PNR_FLOW_DIR)/logs/asap7/$(TOP)/base/*.log || true
+	@grep -hE 'DRT-0199' $(PNR_FLOW_DIR)/logs/asap7/$(TOP)/base/5_2_route.log | tail -1 || true
+	@[ -f $(PNR_RESULTS)/6_final.v ] || { echo "pnr-layout: no 6_final.v"; exit 1; }
+	@echo "pnr-layout: done"
+
+# Routing and timing at every corner, from the final layout
+pnr-signoff:
+	$(call pnr_check_setup,pnr-signoff)
+	@[ -f $(PNR_RESULTS)/6_final.odb ] || { echo "pnr-signoff: no final layout, run make pnr-layout"; exit 1; }
+	@rm -f $(PNR_DIR)/signoff.txt
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  BRC_SIGNOFF_FILE=$(CURDIR)/$(PNR_DIR)/signoff.txt > $(PNR_DIR)/signoff.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/signoff.log; echo "pnr-signoff: FAILED to run"; exit 1; }
+	@[ -f $(PNR_DIR)/signoff.txt ] || { tail -20 $(PNR_DIR)/signoff.log; echo "pnr-signoff: no figures"; exit 1; }
+	@cat $(PNR_DIR)/signoff.txt
+	@awk '{ got[$$1] = 1 } \
+	  $$1 == "unrouted_nets" && $$2 != 0 { print "pnr-signoff: " $$2 " nets unrouted"; bad = 1 } \
+	  $$1 == "drc_violations" && $$2 != 0 { print "pnr-signoff: " $$2 " router violations"; bad = 1 } \
+	  $$1 == "final_drc_violations" && $$2 != 0 { print "pnr-signoff: " $$2 " violations in the final layout"; bad = 1 } \
+	  $$1 ~ /_ws_ps_/ { seen++; if ($$2 + 0 < 0) { print "pnr-signoff: " $$1 " is negative"; bad = 1 } } \
+	  END { if (seen < 4 || !("unrouted_nets" in got) || !("drc_violations" in got) || !("final_drc_violations" in got)) { print "pnr-signoff: a figure is missing"; bad = 1 } exit bad }' \
+	  $(PNR_DIR)/signoff.txt || { echo "pnr-signoff: FAILED"; exit 1; }
+	@echo "pnr-signoff: clean"
+
+# The routed netlist against the RTL. eqcheck refuses links and inputs in its
+# working folder, so it runs in the real folder with the inputs one below.
+# The control rule is off because it finds no partner in the reference for the
+# reset synchronizer's output flop, which the reference holds with the first
+# stage as one two-bit register. There is one clock, and the synchronized reset
+# is covered by the layout's recovery and removal checks.
+pnr-eqcheck:
+	$(call pnr_check_setup,pnr-eqcheck)
+	@[ -f $(PNR_RESULTS)/6_final.v ] || { echo "pnr-eqcheck: no routed netlist, run make pnr-layout"; exit 1; }
+	@[ -d $(PNR_EQ_DIR)/in/stages ] || { echo "pnr-eqcheck: no synthesis stages, run make pnr-synth"; exit 1; }
+	@rm -f $(PNR_EQ_DIR)/in/ref.v* $(PNR_EQ_DIR)/in/net.v $(PNR_EQ_DIR)/report.json $(PNR_EQ_DIR)/eqcheck.log
+	@echo "pnr-eqcheck: writing the reference"
+	@$(GATESYN) ref --top $(TOP) $(PNR_PARAMS) $(foreach l,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
+	  $(foreach m,$(MACRO_NAMES),--blackbox $(m)) -f $(RTL_F) $(MACRO_MODELS) \
+	  --findings $(PNR_EQ_DIR)/ref.findings -o $(PNR_EQ_DIR)/in/ref.v > $(PNR_EQ_DIR)/ref.log 2>&1 || \
+	  { tail -20 $(PNR_EQ_DIR)/ref.log; echo "pnr-eqcheck: reference FAILED"; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files:"; \
+	  for lib in $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS); do echo "  - '$$lib'"; done; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "control_rule: off"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: $(PNR_TIMEOUT)"; \
+	  echo "threads: $(JOBS)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	} > $(PNR_EQ_DIR)/job.yaml
+	@echo "pnr-eqcheck: proving $(PNR_RESULTS)/6_final.v (log in $(PNR_EQ_DIR)/eqcheck.log)"
+	@cd $$(realpath $(PNR_EQ_DIR)) || { echo "pnr-eqcheck: no folder $(PNR_EQ_DIR)"; exit 1; }; \
+	rm -f exit_code; \
+	{ $(EQCHECK) --config job.yaml 2>&1; echo $$? > exit_code; } | tee run.log | \
+	  sed -unE 's/^eqcheck: (.*)/pnr-eqcheck: \1/p'; \
+	grep -h 'Verdict' run.log | tail -1 | sed -E 's/.*Verdict: /pnr-eqcheck: /'; \
+	rc=$$(cat exit_code 2>/dev/null || echo 5); \
+	case $$rc in \
+	  0) echo "pnr-eqcheck: equivalent" ;; \
+	  1) echo "pnr-eqcheck: FAILED, not equivalent"; exit 1 ;; \
+	  2) echo "pnr-eqcheck: FAILED, no answer within the budget"; exit 1 ;; \
+	  *) echo "pnr-eqcheck: FAILED to run (exit code $$rc)"; exit 1 ;; \
+	esac
+
+# Gate-level file list: packages, cell models, the netlist with the build's
+# parameters declared, so that testbenches can set them, and macro models
+define pnr_gls_files
+	@mkdir -p $(PNR_GLS_DIR)/cache
+	@[ -f $(PNR_NETLIST) ] || { echo "$(1): no netlist, run make pnr-synth"; exit 1; }
+	@sed '0,/^module $(TOP)(/s//module $(TOP) #($(PNR_PARAM_DECLS)) (/' $(PNR_NETLIST) > $(PNR_GLS_DIR)/$(TOP).v
+	@grep -q '^module $(TOP) #(' $(PNR_GLS_DIR)/$(TOP).v || { echo "$(1): netlist header not found"; exit 1; }
+	@{ grep -E '^\+incdir\+|_pkg\.sv$$' $(RTL_F); \
+	  for f in $(ASAP7_CELL_MODELS); do echo $$f; done; \
+	  echo $(PNR_GLS_DIR)/$(TOP).v; } > $(PNR_GLS_DIR)/netlist.f
+endef
+
+# One top-level test on the synthesized netlist, four-state from unknown values
+pnr-gls:
+	$(call pnr_check_setup,pnr-gls)
+	$(call pnr_gls_files,pnr-gls)
+	@{ cat $(PNR_GLS_DIR)/netlist.f; grep -vE '^\s*-f ' $(top_$(PNR_TEST)_TB); } > $(PNR_GLS_DIR)/test.f
+	@echo "pnr-gls: $(PNR_TEST) on $(PNR_NETLIST) (log in $(PNR_GLS_DIR)/$(PNR_TEST).log)"
+	@rc=0; timeout $(PNR_TIMEOUT) $(POPPY) sim -f $(PNR_GLS_DIR)/test.f $(top_$(PNR_TEST)_C) \
+	  --top $(top_$(PNR_TEST)_TOP) $(PNR_GLS_PARAMS) --seed 1 --timescale 1ns/1ps -nospecify \
+	  --cache $(PNR_GLS_DIR)/cache $(top_$(PNR_TEST)_ARGS) > $(PNR_GLS_DIR)/$(PNR_TEST).log 2>&1 || rc=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $(PNR_GLS_DIR)/$(PNR_TEST).log | head -5; \
+	if [ $$rc -ne 0 ]; then echo "pnr-gls: FAILED, exit code $$rc"; exit 1; fi; \
+	grep -qE '^PASS\b' $(PNR_GLS_DIR)/$(PNR_TEST).log || { echo "pnr-gls: FAILED, no PASS line"; exit 1; }; \
+	echo "pnr-gls: $(PNR_TEST) passed"
+
+# Reset of the synthesized netlist from unknown register values. tlast counts
+# as payload, known only beside tvalid, because it travels with tdata.
+pnr-reset:
+	$(call pnr_check_setup,pnr-reset)
+	$(call pnr_gls_files,pnr-reset)
+	@{ cat $(PNR_GLS_DIR)/netlist.f; echo $(MACRO_MODELS) | tr ' ' '\n'; echo $(PNR_RESET_TB); } > $(PNR_GLS_DIR)/reset.f
+	@echo "pnr-reset: $(PNR_NETLIST) from unknown state (log in $(PNR_GLS_DIR)/reset_x.log)"
+	@rc=0; timeout $(PNR_TIMEOUT) $(POPPY) sim -f $(PNR_GLS_DIR)/reset.f --top tb_reset_x --seed 1 \
+	  --timescale 1ns/1ps -nospecify --cache $(PNR_GLS_DIR)/cache > $(PNR_GLS_DIR)/reset_x.log 2>&1 || rc=$$?; \
+	grep -E '^(reset_x|PASS|ERROR)' $(PNR_GLS_DIR)/reset_x.log | tail -8; \
+	if [ $$rc -ne 0 ]; then echo "pnr-reset: FAILED, exit code $$rc"; exit 1; fi; \
+	grep -qE '^PASS\b' $(PNR_GLS_DIR)/reset_x.log || { echo "pnr-reset: FAILED, no PASS line"; exit 1; }; \
+	echo "pnr-reset: every control output known after reset"
