@@ -21,7 +21,7 @@ full_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1
 hard_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=1
 hardnc_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=0
 
-# Full-size synthesis and reduced layout
+# Full-size synthesis, and the reduced build that is laid out
 SYNTH_PARAMS := -GP=8 -GOBUF_SLOTS=64
 SYNTH_SDC := syn/$(TOP).sdc
 PNR_PARAMS := -GP=2 -GOBUF_SLOTS=8
@@ -43,7 +43,9 @@ help:
 	@echo "  mutants      mutant table run (see scripts/mutants.py)"
 	@echo "  mutants-ci   mutant rows of the units in dv/mutants_units.txt"
 	@echo "  coverage     line and branch coverage of rtl/ over all tests, and cover points"
-	@echo "  pnr, formal"
+	@echo "  pnr          layout of the reduced build (PNR_PARAMS) with sign-off checks, equivalence"
+	@echo "               of the routed netlist, a gate-level test and a reset from unknown state"
+	@echo "  formal       formal proofs"
 
 # ---------------------------------------------------------------------------
 # Lint

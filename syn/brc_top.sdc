@@ -20,5 +20,6 @@ set_input_delay -min $input_delay_min -clock clk_i [all_inputs -no_clocks]
 set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
 set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
-# The reset net is unbuffered until placement, so only data pins are timed before it
+# rst_ni reaches only the two-flop reset synchronizer, which retimes its release.
+# The synchronized reset is timed by recovery and removal checks.
 set_false_path -from [get_ports $reset_port]

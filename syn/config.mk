@@ -15,7 +15,7 @@ export SDC_FILE = $(BRC_ROOT)/syn/brc_top.sdc
 BRC_MACROS ?=
 export ADDITIONAL_LEFS = $(foreach macro,$(BRC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BRC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow and fast corners
@@ -25,7 +25,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Room for the macros' pin columns, which are on their side edges
+export MACRO_ROWS_HALO_X = 6
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 20
+
+# Routing
+export PRE_GLOBAL_ROUTE_TCL = $(BRC_ROOT)/syn/macro_pin_guard.tcl
+export POST_DETAIL_ROUTE_TCL = $(BRC_ROOT)/syn/macro_pin_guard_off.tcl
