@@ -34,7 +34,7 @@ export PLACE_DENSITY = 0.60
 export MACRO_ROWS_HALO_X = 6
 
 # Timing repair
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 40
 
 # Routing
 export PRE_GLOBAL_ROUTE_TCL = $(BRC_ROOT)/syn/macro_pin_guard.tcl

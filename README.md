@@ -76,7 +76,7 @@ virtual environment under `build/` and runs the CI steps.
 | `make coverage` | line, branch and cover-point coverage over all tests |
 | `make mutants` | the mutant table in `dv/mutants.tsv` against its tests |
 | `make synth` | full-size synthesis for ASAP7 at 333 MHz (needs `FLOW_HOME`) |
-| `make pnr` | layout at reduced size, with P = 2 |
+| `make pnr` | layout of the reduced build (P = 2, OBUF_SLOTS = 8) with sign-off figures, equivalence of the routed netlist, a gate-level test and a reset from unknown state |
 | `make sim-alt TEST=name` | one test in the second simulator |
 | `make sim-alt-all` | every simulation test in the second simulator |
 
@@ -102,6 +102,10 @@ the specification's.
 | Mutants drawn so far (16 of 30, over the built units) | all killed | 16 killed | `make mutants-ci` |
 | Line and branch coverage of `rtl/` over all simulation tests | ≥ 90% | 99.4% of lines, 98.7% of branches; 73 of 95 covergroup bins | `make coverage` |
 | Every simulation test in the second simulator | all pass | 52 passed | `make sim-alt-all` |
+| Layout of the reduced build (P = 2, OBUF_SLOTS = 8), 283.6 µm square, 26 RAM macros | all nets routed, no DRC violation | 0 unrouted, 0 violations | `make pnr` |
+| Setup and hold worst slack after layout, slow (WC) and fast (BC) corners, 3.0 ns | no negative slack | WC setup +321 ps, hold +93 ps; BC setup +1,406 ps, hold +7 ps | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent (control rule off, see Known issues) | `make pnr` |
+| Gate-level `hard_b2b` on the synthesized netlist, and control outputs after a reset from unknown state | pass, all known | pass, all known | `make pnr` |
 
 ## Known issues
 
@@ -117,10 +121,15 @@ the specification's.
   never change.
 * The encoder (brc_enc) is not built. `s_enc_tready` stays low and `m_enc`
   never sends.
-* `make pnr` does not finish: detailed routing of the P = 2 build leaves
-  thousands of violations, and the sign-off and equivalence steps are not
-  written. The gate-level test and the start-from-unknown reset check of the
-  netlist are not run.
+* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8, about
+  145,000 cells after synthesis). The full-size design is synthesized and
+  timed by `make synth` but not laid out. The equivalence check of the routed
+  netlist runs with its clock-and-reset control rule off, because with the
+  rule on it finds no partner in the RTL for the reset synchronizer's output
+  flop and gives no answer, so glitches on clocks and resets are not looked
+  for. The gate-level test runs on the synthesized netlist without timing, not
+  on the routed one. Hold at the fast corner has only a few picoseconds to
+  spare, and hold repair adds about 20,000 buffers.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
 * Coverage is measured by `make coverage` but is not part of CI yet. Of the
