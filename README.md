@@ -95,7 +95,7 @@ the specification's.
 | Hard-path latency with OUT_PARITY, 10% idle input | ≤ 256 | 235 | `make test` (top_hard_parity) |
 | Deadline run, 2,000 words over 32 streams, 5.3% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
 | Brute-force Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +17 ps worst setup slack, 186,464 cells (22,932 registers), 48,307 µm² | `make synth` |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +10 ps worst setup slack, 187,057 cells (22,932 registers), 48,335 µm² | `make synth` |
 | Lint, three builds | clean | clean | `make lint` |
 | Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler exactly-once, stream order, release within 11 cycles (4 slots) | proved | proved by k-induction | `make formal` |
