@@ -18,6 +18,9 @@ TABLE_DEFAULT = ROOT / "dv" / "mutants.tsv"
 WAIVERS_DEFAULT = ROOT / "dv" / "mutants_waivers.txt"
 WORK_DEFAULT = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+
+# Lines a mutant's text may move by edits above it and still be found
+MOVE_WINDOW = 40
 MAX_WAIVERS = 2
 
 CONTROL_TOKENS = re.compile(
@@ -401,11 +404,13 @@ def run_row(row, work_root, timeout, jobs):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Follow the line when edits above it have moved it, if it is still unique
+        # Follow the line when edits above it have moved it: take the nearest copy of its
+        # text within a short window, and give up when two copies are equally near
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        near = sorted((abs(match - number), match) for match in matches if abs(match - number) <= MOVE_WINDOW)
+        if not near or (len(near) > 1 and near[0][0] == near[1][0]):
             return "line gone", "line no longer matches the table"
-        number = matches[0]
+        number = near[0][1]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
