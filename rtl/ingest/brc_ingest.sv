@@ -344,9 +344,7 @@ module brc_ingest
 
   // Keep the port time of the last accepted beat for the padded rows of a short word
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      carry_q <= carry_d;
-    end
+    carry_q <= carry_d;
     if (accept) begin
       end_stamp_q <= head.stamp;
     end
