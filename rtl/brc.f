@@ -2,6 +2,7 @@
 rtl/pkg/brc_pkg.sv
 rtl/pkg/brc_gf_pkg.sv
 rtl/pkg/brc_gf_rom_pkg.sv
+rtl/pkg/brc_soft_pkg.sv
 rtl/common/brc_rst_sync.sv
 rtl/common/brc_fifo.sv
 rtl/common/brc_ram_1rw.sv

@@ -1,0 +1,223 @@
+Soft-decision path design
+=========================
+
+The soft path takes a word that failed the hard verdict and decodes it with
+the low-complexity Chase (LCC) algorithm of Hardware Complexities of Algebraic
+Soft-decision Reed-Solomon Decoders and Comparisons, Sections II and IV.B. Its
+units run as a pipeline of jobs. While brc_interp works on one job, brc_reenc
+prepares the next one and brc_corr finishes the previous one. brc_sched owns
+every job, grants every handoff between the units and aborts the unit that
+holds a job when the job expires. The interface specification defines what is
+computed. This page defines how the units split the work and what passes
+between them.
+
+Job flow
+--------
+
+===========  ==============================================  =====================
+Job state    Held by                                         Leaves on
+===========  ==============================================  =====================
+QUEUED       brc_sel record (written while pass 2 streams)   reenc start
+REENC        brc_reenc                                       reenc done
+READY        brc_interp load buffer                          interp start
+INTERP       brc_interp engines, then brc_psel               psel decision
+CORR         brc_corr                                        corr result
+COMMIT       brc_corr, writing the store                     commit done
+===========  ==============================================  =====================
+
+brc_sched admits a word at its hard verdict and gives it a record entry (one
+of eight). brc_sel writes the job record into that entry. The entry stays
+allocated until the job is final. At most four jobs are QUEUED, REENC or READY
+together, one is INTERP in the engines, one more can hold a decided vector in
+brc_psel, one is CORR or COMMIT and one record can be in writing, so eight
+entries never run out.
+
+Every message between the soft units carries the job tag (slot and
+generation). brc_sched broadcasts an abort with the tag of an expired job.
+Every unit that holds that tag drops the job in the next cycle and is free for
+a new one. A unit drops any later message of an aborted job, so a stale result
+never reaches the store.
+
+Unit interfaces
+---------------
+
+All handshakes transfer in a cycle in which valid and ready are both high. A
+source holds its valid and data until the transfer. Types are those of
+``brc_soft_pkg``.
+
+Admission and selection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+==========================  ===========  =================================================
+Signal                      Direction    Meaning
+==========================  ===========  =================================================
+``verdict_valid``           hdd → sel    Hard verdict; a word with ``ok`` clear and reason
+                                         NONE is a candidate
+``p2_valid``, ``p2``        hdd → sel    Pass-2 rows of every word, lane 0 highest position
+``admit_valid``, ``admit``  sched → sel  One decision for every candidate, in verdict
+                                         order, 2 to 8 cycles after its verdict
+``rec_done_valid``,         sel → sched  The record of an admitted job is written
+``rec_done_job``
+``rec_rd_valid[2]``,        reenc, corr  Record row read, data one cycle later on
+``rec_rd[2]``               → sel        ``rec_rd_data[2]``; port 0 is brc_reenc's
+==========================  ===========  =================================================
+
+brc_sel takes every candidate's pass-2 rows while the decision is still open
+and keeps the record only if the word is admitted. It merges four candidates a
+cycle into a sorted array of 48 entries keyed by (bucket, arrival), where the
+bucket is 0 for an erased symbol and 1 + reliability otherwise. Positions
+arrive highest first, so a later arrival with the same bucket always ranks
+ahead. Fill symbols arrive first with the highest bucket and can never reach
+the first n − k entries. The first n − k entries of the array are R̄ in
+selection order. Row i of a record holds entry i of R̄ (position, hard
+symbol, second symbol, erased) and the syndrome S_(i+1) of the hard word.
+brc_sel writes the n − k rows one a cycle once the word has ended. The
+non-erased entries of R̄ in row order have ranks 0, 1, 2 and so on.
+
+Re-encoding
+~~~~~~~~~~~
+
+===================================  ==============  ==================================
+Signal                               Direction       Meaning
+===================================  ==============  ==================================
+``reenc_start_valid/ready``,         sched → reenc   Start a QUEUED job whose record is
+``reenc_start``                                      written and whose points have a
+                                                     free load buffer
+``pt_wr_valid``, ``pt_wr``           reenc → interp  One point a cycle, index 0 upward
+``reenc_done_valid``,                reenc → sched,  Every point written; the job is
+``reenc_done_job``                   interp          READY
+===================================  ==============  ==================================
+
+brc_reenc reads the n − k record rows and runs the erasure-decoder core with
+R̄ erased. The core returns, for every entry m of R̄, the value e_m that the
+codeword φ takes there and V'(α^(l_m)). Point j is the j-th non-erased entry of
+R̄ (so its rank is j when j < η_job), with
+
+   y_hard = (hard + e_m)·α^(l_m)·V'(α^(l_m)),
+   y_second = (second + e_m)·α^(l_m)·V'(α^(l_m)).
+
+The erasure-decoder core (brc_era_core) is shared by brc_reenc and brc_corr,
+which each instantiate one. It loads the n − k erased positions l_m, the
+word's value at each of them and the word's syndromes, folds in further sparse
+terms (position and value) if given, and then returns e_m and V'(α^(l_m)) for
+m = 0 … n − k − 1 and the coefficients of V(x) = Π (x − α^(l_m)). In check
+mode it folds the terms into the syndromes and reports whether they are all
+zero. It runs 16 multipliers a cycle and finishes a 48-parity job within 700
+cycles.
+
+Interpolation and selection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================================  ================  ===================================
+Signal                             Direction         Meaning
+=================================  ================  ===================================
+``interp_start_valid/ready``,      sched → interp,   Move the READY job into the engines;
+``interp_start``                   psel              ready within 25 cycles of the last
+                                                     iteration of the previous job
+``interp_done_valid``,             interp → sched    Every engine has ended its walk
+``interp_done_job``
+``snap_valid[g]/ready[g]``,        interp → psel     Minimal polynomial of one test
+``snap[g]``                                          vector of engine g
+``stop[g]``                        psel → interp     Engine g ends its walk
+``dec_valid/ready``, ``dec``       psel → sched,     Lowest passing test vector of the
+                                   corr              job, or no pass
+=================================  ================  ===================================
+
+A snapshot carries q0 and q1 of the minimal polynomial up to x^24, the degree
+of q1 (63 when q1 is zero), the test-vector index and a flag for the last index
+of the engine's range. brc_psel rejects a snapshot whose q1 degree is above
+⌊N/2⌋ at once, and counts the roots of the others over α^0 … α^(n−1) with
+18 lanes, one snapshot every ⌈n/18⌉ cycles. It raises ``stop[g]`` when engine
+g passes or a lower engine has passed. The decision is the lowest passing
+engine's first pass, once every lower engine has ended without a pass. It stays
+in that engine's second snapshot buffer until brc_sched hands it to brc_corr,
+and only that engine waits if it needs the buffer first.
+
+Correction and commit
+~~~~~~~~~~~~~~~~~~~~~
+
+=================================  ================  ===================================
+Signal                             Direction         Meaning
+=================================  ================  ===================================
+``corr_start_valid/ready``,        sched → corr      Start correction of a passing
+``corr_start``                                       decision; fires with ``dec``
+``corr_result_valid``,             corr → sched      Pre-commit checks done
+``corr_result``
+``commit_go``                      sched → corr      Start the commit (tag checked)
+``cm_rd``, ``cm_wr``               corr → obuf       Store read and write of the slot
+``commit_done_valid``,             corr → sched      Commit ended, with the read-back
+``commit_done``                                      syndrome verdict
+=================================  ================  ===================================
+
+brc_corr runs a serial Chien search over positions 0 … n − 1 of q1, q0, q1'
+and V, and forms e_j = α^(−j)·q0(α^j) / (q1'(α^j)·V(α^j)) at every root in R.
+It then runs its erasure-decoder core with those corrections as sparse terms
+and R̄ erased, counts the distance to the chosen test vector and checks the
+syndromes of the whole change set in check mode. Nothing is written unless
+both checks pass. The commit reads every row of the job's store slot, writes
+it back with the changes applied and the erasure flags cleared, and forms the
+syndromes of what it wrote. A nonzero read-back syndrome gives reason
+integrity, and the output then shows every lane erased.
+
+Backward-forward interpolation
+------------------------------
+
+Each engine holds two polynomials Q_0 = q0_0 + y·q1_0 and Q_1 = q0_1 + y·q1_1,
+with weighted degrees w_0 and w_1, where the weighted degree of
+q0 + y·q1 is max(deg q0, deg q1 − 1). The leading term of Q_0 lies in q0 and
+that of Q_1 in q1, and Q_1 counts as the lower of the two when w_0 = w_1. This
+order is the tie rule of the interface specification, and it makes the minimal
+polynomial unique up to a scale factor, so the engines and the model's
+from-scratch interpolation agree on it. Q_0 = 1 and Q_1 = y at the start, and
+w_0 + w_1 = N − 1 after N points.
+
+A forward step at a point (a, b) forms the discrepancies d_j = Q_j(a, b),
+takes as pivot the lower polynomial with a nonzero discrepancy, replaces the
+other one by d_p·Q_o + d_o·Q_p and the pivot by (x − a)·Q_p.
+
+The step from one test vector to the next replaces point (a, b) by (a, b')
+with b' ≠ b. From the old pair it needs, for each j, the backward
+discrepancy B_j = q1_j(a) and the derivative value D_j = q0_j'(a) + b'·q1_j'(a),
+where ' is the formal derivative in x. At least one B_j is nonzero. The
+backward pivot p is the lower polynomial among those with B_j ≠ 0, and o is the
+other one. Then
+
+* M = B_p·Q_o + B_o·Q_p is divisible by (x − a), and R = M / (x − a) has
+  weighted degree w_o − 1,
+* the forward discrepancies of the pair (R, Q_p) at (a, b') are
+  d_R = B_p·D_o + B_o·D_p and d_p = B_p·(b + b') ≠ 0,
+* the forward pivot is Q_p, unless d_R ≠ 0 and R is the lower of the two.
+
+With Q_p as forward pivot, Q_o becomes d_p·R + d_R·Q_p (weighted degree
+w_o − 1) and Q_p becomes (x − a)·Q_p (w_p + 1). With R as forward pivot, Q_p
+becomes d_R·Q_p + d_p·R (w_p) and Q_o becomes M (w_o). Each polynomial keeps
+the component of its leading term, so the indices never swap. Every output is
+a combination of Q_p, M, M / (x − a) and (x − a)·Q_p, which one pass over the
+coefficient pairs forms. The division runs from the lowest coefficient up,
+r_i = a^(−1)·(r_(i−1) + m_i), the same direction as the multiplication by
+(x − a). The pass also forms the values and derivatives that the next step
+needs at its own point, which is known in advance because the walk is fixed.
+It updates two coefficients of each of the four component polynomials a
+cycle over ⌈(N + 2)/2⌉ pairs and takes ⌈(N + 2)/2⌉ + 4 cycles with its
+four-stage pipeline, 29 cycles at N = 48.
+
+Walk
+~~~~
+
+Engine g takes indices t from g·G to (g + 1)·G − 1. Its first vector uses mask
+gray(g·G) and is interpolated forward over all N points, point by point in
+index order. Each following index t flips mask bit tz(t), so the point with
+rank tz(t) changes from y_hard to y_second or back. The flip sequence is the
+same in every engine. An engine with g ≥ 2^η_job stays idle.
+
+Timing
+~~~~~~
+
+With d = ⌈(N + 2)/2⌉ + 4 and G as above, a job occupies the engines for
+
+   I = N·d + (G − 1)·max(d, ⌈n/18⌉)
+
+cycles, 5,075 at (458, 410) with ρ = 0, η = 10 and P = 8. The last root count
+and the decision follow within ⌈n/18⌉ + 16 cycles, and the engines take the
+next job within 25 cycles of the last iteration, so jobs enter I + 25 = 5,100
+cycles apart at (458, 410).

@@ -1,0 +1,121 @@
+// Soft-path shared definitions
+
+package brc_soft_pkg;
+
+  import brc_pkg::*;
+
+  // Sizes
+  localparam int POS_W = 9;
+  localparam int PTS_MAX = PAR_MAX;
+  localparam int PTS_W = 6;
+  localparam int COEF_MAX = PAR_MAX + 2;
+  localparam int COEF_W = 6;
+  localparam int SNAP_COEF = PAR_MAX / 2 + 1;
+  localparam int DEG_W = 6;
+  localparam int REC_ENTRIES = 8;
+  localparam int REC_W = 3;
+  localparam int REC_ROWS = PAR_MAX;
+  localparam int REC_ROW_W = 6;
+  localparam int P_MAX = 8;
+  localparam int ENGINE_W = 3;
+  localparam int PSEL_LANES = 18;
+
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [REC_W-1:0] rec_idx_t;
+
+  // Soft job as it passes from stage to stage
+  typedef struct packed {
+    brc_job_tag_t     job;
+    rec_idx_t         rec;
+    logic [N_W-1:0]   n;
+    logic [PAR_W-1:0] parity;
+    logic [PAR_W-1:0] rho;
+    logic [PTS_W-1:0] points;
+    logic [ETA_W-1:0] eta_job;
+  } brc_soft_job_t;
+
+  // Admission decision for a word that failed the hard verdict; info.job names the word
+  typedef struct packed {
+    logic          admitted;
+    brc_soft_job_t info;
+  } brc_admit_t;
+
+  // One position of the unreliable set, in selection order
+  typedef struct packed {
+    pos_t pos;
+    sym_t hard;
+    sym_t second;
+    logic erased;
+  } brc_unrel_t;
+
+  // Job record row: unreliable entry i and syndrome S_(i+1)
+  typedef struct packed {
+    brc_unrel_t unrel;
+    sym_t       syndrome;
+  } brc_rec_row_t;
+
+  localparam int REC_ROW_BITS = $bits(brc_rec_row_t);
+
+  // Record read request
+  typedef struct packed {
+    rec_idx_t             entry;
+    logic [REC_ROW_W-1:0] row;
+  } brc_rec_rd_t;
+
+  // Interpolation point; y values already carry the coordinate transform
+  typedef struct packed {
+    logic [PTS_W-1:0] index;
+    pos_t             pos;
+    sym_t             y_hard;
+    sym_t             y_second;
+  } brc_point_t;
+
+  // Minimal polynomial of one test vector, low coefficients only
+  typedef struct packed {
+    brc_job_tag_t         job;
+    logic [TV_W-1:0]      index;
+    logic                 last;
+    logic [DEG_W-1:0]     q1_deg;
+    sym_t [SNAP_COEF-1:0] q0;
+    sym_t [SNAP_COEF-1:0] q1;
+  } brc_snap_t;
+
+  // Polynomial selection outcome of a job
+  typedef struct packed {
+    brc_job_tag_t         job;
+    logic                 pass;
+    logic [TV_W-1:0]      index;
+    logic [DEG_W-1:0]     q1_deg;
+    sym_t [SNAP_COEF-1:0] q0;
+    sym_t [SNAP_COEF-1:0] q1;
+  } brc_decision_t;
+
+  // Checked result of the corrector, before the commit
+  typedef struct packed {
+    brc_job_tag_t        job;
+    logic                ok;
+    logic [ERRCNT_W-1:0] err_count;
+    logic [TV_W-1:0]     tv_index;
+  } brc_corr_result_t;
+
+  // End of the commit pass
+  typedef struct packed {
+    brc_job_tag_t job;
+    logic         integrity_ok;
+  } brc_commit_done_t;
+
+  // Engine range: 2^(eta_job - log2 P) vectors an engine, or one when 2^eta_job < P
+  function automatic logic [TV_W:0] group_size(input logic [ETA_W-1:0] eta_job,
+                                               input logic [ENGINE_W-1:0] engines_log2);
+    if (eta_job > ETA_W'(engines_log2)) begin
+      return (TV_W + 1)'(1) << (eta_job - ETA_W'(engines_log2));
+    end
+    return (TV_W + 1)'(1);
+  endfunction
+
+  // Test-vector mask of an index
+  function automatic logic [TV_W-1:0] gray(input logic [TV_W-1:0] index);
+    return index ^ (index >> 1);
+  endfunction
+
+endpackage : brc_soft_pkg
