@@ -905,7 +905,7 @@ int brc_model_interp_vector(int n, int k, int eta, int thresh, const int *llr, i
 /* Soft-path latency bound, cycles from the last input beat to the last output beat */
 #define LAT_SELECT_EXTRA 24
 #define LAT_REENC 1000
-#define LAT_INTERP_STAGES 5
+#define LAT_INTERP_STAGES 4
 #define LAT_PSEL_LANES 18
 #define LAT_PSEL_DRAIN 16
 #define LAT_CORR_EXTRA 626
@@ -941,11 +941,8 @@ int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int ou
         group = 1;
     }
     root_pace = ceil_div(n, LAT_PSEL_LANES);
-    step = points / 2 + LAT_INTERP_STAGES + 1;
-    if (root_pace > step) {
-        step = root_pace;
-    }
-    interp = points * (points / 2 + LAT_INTERP_STAGES) + (group - 1) * step + root_pace +
+    step = ceil_div(points + 2, 2) + LAT_INTERP_STAGES;
+    interp = points * step + (group - 1) * (root_pace > step ? root_pace : step) + root_pace +
              LAT_PSEL_DRAIN;
 
     corr = n + ceil_div(n, 4) + LAT_CORR_EXTRA;
