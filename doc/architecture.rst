@@ -70,21 +70,22 @@ Input word time                               115 cycles      no stall
 Hard path, last input to last output beat     223 [#m]_       ≤ 256
 Selection done                                245
 Re-encoding                                   ≤ 1,000
-Interpolation and selection (d = 25)          ≤ 5,244
+Interpolation and selection                   ≤ 5,117
 Correction and commit                         ≤ 1,199
-Soft path, last input to last output beat     ≤ 7,799         ≤ 8,500
-Interval between soft jobs                    5,100 to 5,227  ≤ 5,100
+Soft path, last input to last output beat     ≤ 7,672         ≤ 8,500
+Interval between soft jobs                    ≤ 5,100         ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
 ============================================  ==============  ==============
 
 .. [#m] Measured by ``make test`` (top_hard_b2b). The other budgets are design
    figures; the units of the soft path are not built yet.
 
-The interval of 5,100 cycles holds when the backward-forward iterations stay
-at degree 24, as reported in Hardware Complexities of Algebraic Soft-decision
-Reed-Solomon Decoders and Comparisons, Section IV.B. At the degree of 25 that
-the reference also reports, it is 5,227 cycles, and the deadline formula
-assumes this worse case.
+The interpolation figure holds for every input. Each backward-forward
+iteration covers the N + 2 coefficients that the partner polynomial can reach
+and takes ⌈(N + 2)/2⌉ + 4 cycles (29 at N = 48), which gives the bound of
+5,075 cycles of Hardware Complexities of Algebraic Soft-decision Reed-Solomon
+Decoders and Comparisons, Section IV.B, and an interval of 5,100 cycles
+between jobs. The soft-path design describes the units and their handshakes.
 
 Builds
 ------

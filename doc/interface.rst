@@ -421,32 +421,33 @@ Soft latency
 With N = n − k − ρ, G as above and the engine idle when the word's hard
 verdict is known, the soft path takes at most T_soft cycles from the last input
 beat to the last output beat, with ``m_dec_tready_i`` high and no other
-released words ahead:
+released words ahead. Let d = ⌈(N + 2)/2⌉ + 4 be the length of one
+interpolation iteration.
 
 ========  ==================================================================  ==========
 Term      Bound                                                               (458, 410)
 ========  ==================================================================  ==========
 T_sel     (n − k) + ⌈n/8⌉ + ⌈n/4⌉ + 24                                        245
 T_reenc   1,000                                                               1,000
-T_int     N·(⌊N/2⌋ + 5) + (G − 1)·max(⌊N/2⌋ + 6, ⌈n/18⌉) + ⌈n/18⌉ + 16        5,244
+I         N·d + (G − 1)·max(d, ⌈n/18⌉)                                        5,075
+T_int     I + ⌈n/18⌉ + 16                                                     5,117
 T_corr    n + ⌈n/4⌉ + 626 (includes the commit)                               1,199
 T_out     ⌈k/4⌉ + 8, or ⌈n/4⌉ + 8 with OUT_PARITY                             111
-T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,799
+T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,672
 ========  ==================================================================  ==========
 
 The (458, 410) column uses ρ = 0, η = 10 and P = 8. The worst case is ρ = 0.
-T_int counts N forward iterations for the first vector at ⌊N/2⌋ + 5 cycles each,
-then G − 1 backward-forward iterations at a degree of d = ⌊N/2⌋ + 1 (25 at
-n − k = 48) or at the root counter's pace of ⌈n/18⌉ cycles, whichever is
-slower, then the last root count. A job that waits behind others also waits for
-each of them to leave the interpolators. brc_interp takes the next job at most
-25 cycles after its last iteration, while the last root count is still running.
-Jobs therefore enter at most I + 25 cycles apart, with I = T_int − ⌈n/18⌉ − 16.
-At (458, 410) that is 5,100 cycles with the degree of 24 reported in Hardware
-Complexities of Algebraic Soft-decision Reed-Solomon Decoders and Comparisons,
-Section IV.B, and 5,227 cycles with d = 25.
+I counts N forward iterations for the first vector and G − 1
+backward-forward iterations, each at d cycles or at the root counter's pace of
+⌈n/18⌉ cycles, whichever is slower. It holds for every input, because an
+iteration always covers the N + 2 coefficients that the two polynomials can
+reach. T_int adds the last root count and the decision. brc_interp takes the
+next job at most 25 cycles after its last iteration, while the last root count
+is still running, so jobs enter at most I + 25 cycles apart: 5,100 at
+(458, 410). A job that waits behind others also waits for each of them to
+leave the interpolators.
 
-You should set SOFT_BUDGET to at least T_int + T_corr (6,443 at (458, 410)).
+You should set SOFT_BUDGET to at least T_int + T_corr (6,316 at (458, 410)).
 
 Deadlines and expiry
 --------------------
@@ -466,16 +467,23 @@ Stream urgency
 ~~~~~~~~~~~~~~
 
 Let out(w) be the number of output beats of word w (⌈k/4⌉ or ⌈n/4⌉). For each
-stream s the scheduler keeps a running sum A_s of out(w) over the words that
-joined the stream since it was last empty, and an urgency
+stream s the scheduler keeps A_s, the sum of out(w) over the words that joined
+the stream since it was last empty, and L_s, the sum of out(w) over the words
+of that run that have left. Each word keeps its key
 
-   U_s = min over those words w of (D_w − A_s at the time w joined).
+   K_w = D_w − A_s, with A_s taken when w joins, including out(w),
+
+and the stream's urgency and guarded urgency are
+
+   U_s = L_s + min over the words w still in the stream of K_w,
+   Ug_s = L_s + min over the words w still in the stream of (K_w − EXPIRE_GUARD_w).
 
 A word joins its stream a few cycles after its last input beat is accepted,
-once the input unit has passed on its last row, and both values are reset when
-the stream holds no word. U_s is conservative, because
-words that have left are never subtracted from A_s. It lets a word with a short
-deadline queued behind words with longer deadlines pull its stream forward.
+once the input unit has passed on its last row. Both minima are recomputed
+within a few cycles when a word leaves, and A_s and L_s are reset when the
+stream holds no word, so a stream that never empties keeps its slack. U_s lets
+a word with a short deadline queued behind words with longer deadlines pull its
+stream forward.
 
 Expiry
 ~~~~~~
@@ -483,10 +491,10 @@ Expiry
 A pending soft job j of stream s (states QUEUED, REENC, READY, INTERP and
 CORR) expires when any of the following holds:
 
-* TIME reaches U_s − EXPIRE_GUARD_j, where EXPIRE_GUARD_j is the guard of j's
-  own profile,
+* TIME reaches Ug_s, so a word of the stream would otherwise miss its
+  deadline, whether it is j or a final word held behind j,
 * j is waiting (QUEUED, REENC or READY), brc_interp is free, and
-  TIME + SOFT_BUDGET_j > U_s − EXPIRE_GUARD_j, so the job could not finish,
+  TIME + SOFT_BUDGET_j > Ug_s, so the job could not finish,
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job (oldest last input beat).
 
@@ -501,15 +509,19 @@ EXPIRE_GUARD must cover the commit (⌈n/4⌉ + 16), one word of another stream 
 the output port (at most 136 cycles), and the eight cycles of abort. You should
 use at least ⌈n/4⌉ + 168.
 
-When brc_interp becomes free it takes the oldest ready job that can still
-finish (second rule above), and expires the ready jobs ahead of it that cannot.
-A failed word is admitted only if
+When brc_interp becomes free it takes the ready job if it can still finish
+(second rule above), and otherwise expires it. A failed word is admitted only
+if
 
-   S + Σ SOFT_BUDGET_q + SOFT_BUDGET_j ≤ U_s − EXPIRE_GUARD_j,
+   S + SOFT_BUDGET_j ≤ Ug_s,
 
-where S is TIME when brc_interp is free, or otherwise the start time of the job
-in brc_interp plus its SOFT_BUDGET, and the sum runs over the jobs waiting
-ahead (QUEUED, REENC and READY).
+where S is the estimated start of the job in brc_interp. With no job in
+brc_interp and none waiting, S = TIME + R + (n − k) + 1,024 (R = ⌈n/4⌉), the
+end of the job's own selection and re-encoding. Otherwise S is the larger of
+that and the start of the job in brc_interp plus the sum of the job intervals
+I + 25 of that job and of every job waiting ahead (QUEUED, REENC and READY).
+Each job ahead is charged only its time in the interpolators, because
+brc_corr overlaps the next job.
 
 Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
@@ -911,7 +923,7 @@ Clean outcome on the soft path                     Cannot occur, see `Outcomes, 
 Which records are written                          Every word without a passing hard verdict
 Admission test and dispatch                        Formulas under `Deadlines and expiry`_
 Stream order with a short deadline behind long     Per-stream urgency U_s drives release and expiry
-Soft latency with d = 25                           Formula under `Soft latency`_
+Soft latency                                       Formula under `Soft latency`_
 Erase threshold 0                                  No symbol is erased
 Refusal of an illegal profile                      Refused whatever its ENABLE, old fields kept
 Encoder generator build                            After APPLY takes effect, with ``s_enc_tready_o``
