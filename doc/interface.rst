@@ -648,8 +648,9 @@ A message that ends early is padded with zero symbols, and one that reaches k
 symbols without tlast ends there, its further beats up to tlast being dropped.
 A message for a profile with ENABLE clear is accepted and dropped, and nothing
 is sent for it. The encoder builds the generator of every enabled profile after
-reset and after every APPLY, and holds ``s_enc_tready_o`` low while it does so,
-for at most 1,024 cycles.
+reset and after every APPLY that changes the n, k or ENABLE of a profile, and
+holds ``s_enc_tready_o`` low while it does so, for at most 1,024 cycles. A
+message keeps the generator of its profile as it was at its first beat.
 
 Registers
 ---------

@@ -25,4 +25,7 @@ rtl/sched/brc_sched.sv
 rtl/obuf/brc_obuf_store.sv
 rtl/obuf/brc_obuf.sv
 rtl/csr/brc_csr.sv
+rtl/enc/brc_enc_gen.sv
+rtl/enc/brc_enc_step.sv
+rtl/enc/brc_enc.sv
 rtl/top/brc_top.sv
