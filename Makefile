@@ -269,7 +269,7 @@ coverage:
 
 include dv/formal/formal.mk
 
-formal: formal-sched
+formal: formal-sched formal-sel
 
 # ---------------------------------------------------------------------------
 # Formatting

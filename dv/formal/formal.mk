@@ -8,26 +8,36 @@ FORMAL_TIMEOUT ?= 900
 
 SCHED_SBY := dv/formal/sched/brc_sched.sby
 SCHED_TASKS := safety progress cover
+SEL_SBY := dv/formal/sel/brc_sel.sby
+SEL_TASKS := prove wide cover
 
-.PHONY: formal-sched
+.PHONY: formal-sched formal-sel
 
-# Run every task, then fail unless each one reports PASS
-formal-sched:
+# Run every task of one proof, then fail unless each one reports PASS.
+# Arguments: name, sby file, tasks.
+define FORMAL_RUN
 	@mkdir -p $(FORMAL_DIR)
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
-	@echo "formal: brc_sched tasks $(SCHED_TASKS) (log in $(FORMAL_DIR)/brc_sched.log)"
+	@echo "formal: $(1) tasks $(3) (log in $(FORMAL_DIR)/$(1).log)"
 	@start=$$(date +%s); rc=0; \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 2 --prefix $(FORMAL_DIR)/brc_sched $(SCHED_SBY) \
-	  $(SCHED_TASKS) > $(FORMAL_DIR)/brc_sched.log 2>&1 || rc=$$?; \
-	if [ $$rc -eq 124 ]; then echo "formal: brc_sched timed out after $(FORMAL_TIMEOUT) s"; fi; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 2 --prefix $(FORMAL_DIR)/$(1) $(2) \
+	  $(3) > $(FORMAL_DIR)/$(1).log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "formal: $(1) timed out after $(FORMAL_TIMEOUT) s"; fi; \
 	status=0; \
-	for task in $(SCHED_TASKS); do \
-	  result=$$(cut -d ' ' -f 1 $(FORMAL_DIR)/brc_sched_$$task/status 2>/dev/null || echo NONE); \
-	  echo "formal: brc_sched $$task $$result"; \
+	for task in $(3); do \
+	  result=$$(cut -d ' ' -f 1 $(FORMAL_DIR)/$(1)_$$task/status 2>/dev/null || echo NONE); \
+	  echo "formal: $(1) $$task $$result"; \
 	  if [ "$$result" != PASS ]; then status=1; fi; \
 	done; \
-	echo "formal: brc_sched done in $$(($$(date +%s) - start)) s"; \
+	echo "formal: $(1) done in $$(($$(date +%s) - start)) s"; \
 	if [ $$rc -ne 0 ] || [ $$status -ne 0 ]; then \
-	  grep -E 'failed assertion|Assert failed|ERROR' $(FORMAL_DIR)/brc_sched.log | head -20 || true; \
-	  echo "formal: brc_sched FAILED"; exit 1; \
+	  grep -E 'failed assertion|Assert failed|ERROR' $(FORMAL_DIR)/$(1).log | head -20 || true; \
+	  echo "formal: $(1) FAILED"; exit 1; \
 	fi
+endef
+
+formal-sched:
+	$(call FORMAL_RUN,brc_sched,$(SCHED_SBY),$(SCHED_TASKS))
+
+formal-sel:
+	$(call FORMAL_RUN,brc_sel,$(SEL_SBY),$(SEL_TASKS))

@@ -1,0 +1,71 @@
+TESTS += sel_basic
+sel_basic_TB   := dv/unit/sel/tb.f
+sel_basic_TOP  := tb_brc_sel
+sel_basic_C    := dv/model/brc_model.c
+sel_basic_ARGS := +seed=1 +words=150 +kind=0
+
+TESTS += sel_channel
+sel_channel_TB   := dv/unit/sel/tb.f
+sel_channel_TOP  := tb_brc_sel
+sel_channel_C    := dv/model/brc_model.c
+sel_channel_ARGS := +seed=2 +words=60 +kind=4 +idle_pct=20 +gap_pct=30
+
+TESTS += sel_b2b
+sel_b2b_TB   := dv/unit/sel/tb.f
+sel_b2b_TOP  := tb_brc_sel
+sel_b2b_C    := dv/model/brc_model.c
+sel_b2b_ARGS := +seed=3 +words=300 +cand_pct=80 +admit_pct=80 +read_pct=60
+
+TESTS += sel_ties
+sel_ties_TB   := dv/unit/sel/tb.f
+sel_ties_TOP  := tb_brc_sel
+sel_ties_C    := dv/model/brc_model.c
+sel_ties_ARGS := +seed=4 +words=80 +kind=1 +codes=458:410,64:48
+
+TESTS += sel_equal
+sel_equal_TB   := dv/unit/sel/tb.f
+sel_equal_TOP  := tb_brc_sel
+sel_equal_C    := dv/model/brc_model.c
+sel_equal_ARGS := +seed=5 +words=60 +kind=2 +codes=458:410,200:152,13:9
+
+TESTS += sel_erasures
+sel_erasures_TB   := dv/unit/sel/tb.f
+sel_erasures_TOP  := tb_brc_sel
+sel_erasures_C    := dv/model/brc_model.c
+sel_erasures_ARGS := +seed=6 +words=80 +kind=3 +codes=458:410,64:48,16:8
+
+TESTS += sel_512
+sel_512_TB   := dv/unit/sel/tb.f
+sel_512_TOP  := tb_brc_sel
+sel_512_C    := dv/model/brc_model.c
+sel_512_ARGS := +seed=7 +words=60 +codes=512:464 +idle_pct=10
+
+TESTS += sel_tiny
+sel_tiny_TB   := dv/unit/sel/tb.f
+sel_tiny_TOP  := tb_brc_sel
+sel_tiny_C    := dv/model/brc_model.c
+sel_tiny_ARGS := +seed=8 +words=300 +codes=4:2,13:9 +cand_pct=90 +admit_pct=80 +read_pct=60
+
+TESTS += sel_mixed
+sel_mixed_TB   := dv/unit/sel/tb.f
+sel_mixed_TOP  := tb_brc_sel
+sel_mixed_C    := dv/model/brc_model.c
+sel_mixed_ARGS := +seed=9 +words=1000 +codes=458:410,512:464,200:152,64:48,16:8,13:9,4:2 +cand_pct=60 +admit_pct=80 +abort_pct=10 +idle_pct=20 +gap_pct=20
+
+TESTS += sel_abort
+sel_abort_TB   := dv/unit/sel/tb.f
+sel_abort_TOP  := tb_brc_sel
+sel_abort_C    := dv/model/brc_model.c
+sel_abort_ARGS := +seed=10 +words=150 +codes=458:410,16:8,4:2 +abort_pct=50 +admit_pct=90
+
+TESTS += sel_reset
+sel_reset_TB   := dv/unit/sel/tb.f
+sel_reset_TOP  := tb_brc_sel
+sel_reset_C    := dv/model/brc_model.c
+sel_reset_ARGS := +seed=11 +words=120 +codes=458:410,64:48,13:9 +cand_pct=80 +abort_pct=10 +reset_at=3000
+
+TESTS += sel_overload
+sel_overload_TB   := dv/unit/sel/tb.f
+sel_overload_TOP  := tb_brc_sel
+sel_overload_C    := dv/model/brc_model.c
+sel_overload_ARGS := +seed=12 +words=200 +codes=458:410,64:48,16:8,4:2 +tight +abort_pct=10
