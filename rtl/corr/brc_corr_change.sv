@@ -107,21 +107,23 @@ module brc_corr_change
     end
   end
 
-  // Match every live entry against the row; positions are distinct, so at most one hit a lane
+  // Match every live entry against the row. Positions are distinct, so a lane has at most one
+  // hit. Decode the lane of each entry and OR the hits of a lane, because a write at a variable
+  // lane index builds all entries into one long chain.
   always_comb begin
-    lookup_d = '0;
-    for (int c = 0; c < CORR_MAX; c++) begin
-      logic [LANE_W-1:0] lane;
-      lane = LANE_W'(LANES - 1) - corr_pos_q[c][LANE_W-1:0];
-      if (CORR_W'(c) < count_q && corr_pos_q[c][POS_W-1:LANE_W] == lookup_addr_i) begin
-        lookup_d[lane] |= corr_value_q[c];
+    for (int l = 0; l < LANES; l++) begin
+      lookup_d[l] = '0;
+      for (int c = 0; c < CORR_MAX; c++) begin
+        if (CORR_W'(c) < count_q && corr_pos_q[c][POS_W-1:LANE_W] == lookup_addr_i
+            && corr_pos_q[c][LANE_W-1:0] == LANE_W'(LANES - 1 - l)) begin
+          lookup_d[l] = lookup_d[l] | corr_value_q[c];
+        end
       end
-    end
-    for (int m = 0; m < PAR_MAX; m++) begin
-      logic [LANE_W-1:0] lane;
-      lane = LANE_W'(LANES - 1) - rbar_pos_i[m][LANE_W-1:0];
-      if (PAR_W'(m) < rbar_count_i && rbar_pos_i[m][POS_W-1:LANE_W] == lookup_addr_i) begin
-        lookup_d[lane] |= rbar_value_q[m];
+      for (int m = 0; m < PAR_MAX; m++) begin
+        if (PAR_W'(m) < rbar_count_i && rbar_pos_i[m][POS_W-1:LANE_W] == lookup_addr_i
+            && rbar_pos_i[m][LANE_W-1:0] == LANE_W'(LANES - 1 - l)) begin
+          lookup_d[l] = lookup_d[l] | rbar_value_q[m];
+        end
       end
     end
   end

@@ -199,6 +199,7 @@ module brc_enc
   gf_t       [  PAR_MAX-1:0] rem_next;
   gf_t       [  PAR_MAX-1:0] par_q;
   gf_t       [  PAR_MAX-1:0] par_shifted;
+  gf_t       [    LANES-1:0] par_head;
   logic      [    PAR_W-1:0] par_left_q;
   logic      [    PAR_W-1:0] par_left_d;
   logic                      merge_q;
@@ -242,6 +243,13 @@ module brc_enc
   assign in_advance = in_valid_q && (!hold_valid_q || hold_write) && (!in_q.last || par_free_next);
   assign in_free = !in_valid_q || in_advance;
 
+  // Leading parity symbols, highest position first
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      par_head[lane] = par_q[PAR_MAX-1-lane];
+    end
+  end
+
   // Assemble the output beat
   always_comb begin
     out_beat = '0;
@@ -251,7 +259,7 @@ module brc_enc
           out_beat.sym[lane]        = hold_q.sym[lane];
           out_beat.lane_valid[lane] = 1'b1;
         end else if (hold_q.last && (PAR_W'(lane) - PAR_W'(hold_q.count) < par_left_q)) begin
-          out_beat.sym[lane]        = par_q[PAR_MAX-1-(lane-int'(hold_q.count))];
+          out_beat.sym[lane]        = par_head[2'(lane-int'(hold_q.count))];
           out_beat.lane_valid[lane] = 1'b1;
         end
       end
@@ -259,7 +267,7 @@ module brc_enc
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (PAR_W'(lane) < par_left_q) begin
-          out_beat.sym[lane]        = par_q[PAR_MAX-1-lane];
+          out_beat.sym[lane]        = par_head[lane];
           out_beat.lane_valid[lane] = 1'b1;
         end
       end
