@@ -70,10 +70,10 @@ Input word time                               115 cycles      no stall
 Hard path, last input to last output beat     223 [#m]_       ≤ 256
 Selection done                                245
 Re-encoding                                   ≤ 1,000
-Interpolation and selection                   ≤ 5,117
+Interpolation and selection                   ≤ 4,573
 Correction and commit                         ≤ 1,199
-Soft path, last input to last output beat     ≤ 7,672         ≤ 8,500
-Interval between soft jobs                    ≤ 5,100         ≤ 5,100
+Soft path, last input to last output beat     ≤ 7,128         ≤ 8,500
+Interval between soft jobs                    ≤ 4,556         ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
 ============================================  ==============  ==============
 
@@ -82,10 +82,12 @@ Failure rate the soft engine covers           about 1 in 44
 
 The interpolation figure holds for every input. Each backward-forward
 iteration covers the N + 2 coefficients that the partner polynomial can reach
-and takes ⌈(N + 2)/2⌉ + 4 cycles (29 at N = 48), which gives the bound of
-5,075 cycles of Hardware Complexities of Algebraic Soft-decision Reed-Solomon
-Decoders and Comparisons, Section IV.B, and an interval of 5,100 cycles
-between jobs. The soft-path design describes the units and their handshakes.
+and takes ⌈(N + 2)/2⌉ + 4 cycles (29 at N = 48), and the forward iterations of
+the first vector stop at the current degree. The engines are therefore busy at
+most 4,531 cycles a job at (458, 410), below the 5,075 cycles of Hardware
+Complexities of Algebraic Soft-decision Reed-Solomon Decoders and Comparisons,
+Section IV.B, and take a new job at most 4,556 cycles after the last. The
+soft-path design describes the units and their handshakes.
 
 Builds
 ------

@@ -62,17 +62,29 @@ Signal                      Direction    Meaning
 ``rec_rd[2]``               → sel        ``rec_rd_data[2]``; port 0 is brc_reenc's
 ==========================  ===========  =================================================
 
-brc_sel takes every candidate's pass-2 rows while the decision is still open
-and keeps the record only if the word is admitted. It merges four candidates a
-cycle into a sorted array of 48 entries keyed by (bucket, arrival), where the
-bucket is 0 for an erased symbol and 1 + reliability otherwise. Positions
-arrive highest first, so a later arrival with the same bucket always ranks
-ahead. Fill symbols arrive first with the highest bucket and can never reach
-the first n − k entries. The first n − k entries of the array are R̄ in
-selection order. Row i of a record holds entry i of R̄ (position, hard
-symbol, second symbol, erased) and the syndrome S_(i+1) of the hard word.
-brc_sel writes the n − k rows one a cycle once the word has ended. The
+brc_sel takes every candidate's pass-2 rows while the decision is still open.
+It merges four candidates a cycle into a sorted array of 48 entries keyed by
+(not erased, reliability) and arrival. Positions arrive highest first, so a
+later arrival with the same key always ranks ahead. This gives the order of the
+interface specification, erased positions first, each group by reliability
+and then by position. Fill symbols arrive first with the highest key and can
+never reach the first n − k entries. The first n − k entries of the array are
+R̄ in selection order. Row i of a record holds entry i of R̄ (position, hard
+symbol, second symbol, erased) and the syndrome S_(i+1) of the hard word. The
 non-erased entries of R̄ in row order have ranks 0, 1, 2 and so on.
+
+The record store has four banks (row i in bank i mod 4), each kept twice, once
+for each read port, so brc_sel writes four rows a cycle. It writes a record into
+a spare copy as soon as the word has ended, without waiting for the admission
+decision. An entry number names a copy through a small table, so an admitted
+record is renamed into its entry, and a refused or aborted one returns its
+copy to the spares. The record is complete ⌈(n − k)/4⌉ + 3 cycles after the
+last pass-2 row, or one cycle after the admission decision if that is later.
+brc_sel has one sorted array and one writer. A candidate whose first row comes
+while the previous array still waits for the writer is not selected and gets
+no record, so its job expires. Within the hard decoder's start spacing this
+needs a long-code candidate followed by two short-code candidates within about
+12 cycles.
 
 Re-encoding
 ~~~~~~~~~~~
@@ -96,14 +108,15 @@ R̄ (so its rank is j when j < η_job), with
    y_hard = (hard + e_m)·α^(l_m)·V'(α^(l_m)),
    y_second = (second + e_m)·α^(l_m)·V'(α^(l_m)).
 
-The erasure-decoder core (brc_era_core) is shared by brc_reenc and brc_corr,
-which each instantiate one. It loads the n − k erased positions l_m, the
+The erasure-decoder core (brc_era_core) is the same design in brc_reenc and
+brc_corr, which instantiate their own copies. It loads the n − k erased positions l_m, the
 word's value at each of them and the word's syndromes, folds in further sparse
 terms (position and value) if given, and then returns e_m and V'(α^(l_m)) for
 m = 0 … n − k − 1 and the coefficients of V(x) = Π (x − α^(l_m)). In check
 mode it folds the terms into the syndromes and reports whether they are all
-zero. It runs 16 multipliers a cycle and finishes a 48-parity job within 700
-cycles.
+zero. It runs 16 multipliers a cycle and finishes a 48-parity job 552 cycles
+after its last load. Extra terms are folded sixteen at a time, so the core
+paces them with a ready signal.
 
 Interpolation and selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -131,7 +144,11 @@ of the engine's range. brc_psel rejects a snapshot whose q1 degree is above
 g passes or a lower engine has passed. The decision is the lowest passing
 engine's first pass, once every lower engine has ended without a pass. It stays
 in that engine's second snapshot buffer until brc_sched hands it to brc_corr,
-and only that engine waits if it needs the buffer first.
+and only that engine waits if it needs the buffer first. brc_psel keeps the
+state of two jobs. A third job that the engines take while brc_psel still holds
+two (possible with short codes while brc_corr is busy) is parked: its engines
+see no snapshot ready and no stop until a decision is taken. An engine that is
+told to stop withdraws a snapshot that has not been transferred.
 
 Correction and commit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -153,7 +170,8 @@ brc_corr runs a serial Chien search over positions 0 … n − 1 of q1, q0, q1'
 and V, and forms e_j = α^(−j)·q0(α^j) / (q1'(α^j)·V(α^j)) at every root in R.
 It then runs its erasure-decoder core with those corrections as sparse terms
 and R̄ erased, counts the distance to the chosen test vector and checks the
-syndromes of the whole change set in check mode. Nothing is written unless
+syndromes of the whole change set in check mode, on a second copy of the core
+that folds each change as soon as it is known. Nothing is written unless
 both checks pass. The commit reads every row of the job's store slot, writes
 it back with the changes applied and the erasure flags cleared, and forms the
 syndromes of what it wrote. A nonzero read-back syndrome gives reason
@@ -213,11 +231,13 @@ same in every engine. An engine with g ≥ 2^η_job stays idle.
 Timing
 ~~~~~~
 
-With d = ⌈(N + 2)/2⌉ + 4 and G as above, a job occupies the engines for
+With d = ⌈(N + 2)/2⌉ + 4 and G as above, a job occupies the engines for at
+most
 
-   I = N·d + (G − 1)·max(d, ⌈n/18⌉)
+   I = ⌊(N + 2)²/4⌋ + 4·N + 31 + (G − 1)·max(d, ⌈n/18⌉)
 
-cycles, 5,075 at (458, 410) with ρ = 0, η = 10 and P = 8. The last root count
-and the decision follow within ⌈n/18⌉ + 16 cycles, and the engines take the
-next job within 25 cycles of the last iteration, so jobs enter I + 25 = 5,100
-cycles apart at (458, 410).
+cycles, 4,531 at (458, 410) with ρ = 0, η = 10 and P = 8. The first three
+terms cover the start of the job and the first vector's forward iterations,
+which stop at the current degree. The last root count and the decision follow
+within ⌈n/18⌉ + 16 cycles, and the engines take the next job within 25 cycles
+of the last iteration, so jobs enter at most I + 25 cycles apart.

@@ -595,10 +595,9 @@ static int soft_points(const soft_job *job, const int *tv, int *pos, int *px, in
  * a scale factor. With the other tie rule an odd point count often leaves a constant q1,
  * which passes selection for a vector that does not decode.
  */
-static void interpolate(int count, const int *px, const int *py, int *q0, int *q1)
+static int interpolate_pair(int count, const int *px, const int *py,
+                            int poly[2][2][POLY_LEN], int *wdeg)
 {
-    int poly[2][2][POLY_LEN];
-    int wdeg[2] = {0, -1};
     int disc[2];
     int pivot;
     int other;
@@ -608,9 +607,11 @@ static void interpolate(int count, const int *px, const int *py, int *q0, int *q
     int a;
     int shifted;
 
-    memset(poly, 0, sizeof(poly));
+    memset(poly, 0, sizeof(int) * 2 * 2 * POLY_LEN);
     poly[0][0][0] = 1;
     poly[1][1][0] = 1;
+    wdeg[0] = 0;
+    wdeg[1] = -1;
 
     for (t = 0; t < count; t++) {
         a = px[t];
@@ -651,7 +652,16 @@ static void interpolate(int count, const int *px, const int *py, int *q0, int *q
         wdeg[pivot]++;
     }
 
-    j = wdeg[1] <= wdeg[0] ? 1 : 0;
+    return wdeg[1] <= wdeg[0] ? 1 : 0;
+}
+
+static void interpolate(int count, const int *px, const int *py, int *q0, int *q1)
+{
+    int poly[2][2][POLY_LEN];
+    int wdeg[2];
+    int j;
+
+    j = interpolate_pair(count, px, py, poly, wdeg);
     memcpy(q0, poly[j][0], sizeof(int) * POLY_LEN);
     memcpy(q1, poly[j][1], sizeof(int) * POLY_LEN);
 }
@@ -902,10 +912,84 @@ int brc_model_interp_vector(int n, int k, int eta, int thresh, const int *llr, i
     return pass;
 }
 
+/* From-scratch interpolation of an arbitrary point list, for the interpolator testbench */
+int brc_model_interp_points(int count, const int *pos, const int *y, int *q0, int *q1,
+                            int *wdeg, int *q1_deg, int *x_deg)
+{
+    int poly[2][2][POLY_LEN];
+    int px[PAR_MAX];
+    int py[PAR_MAX];
+    int best;
+    int d0;
+    int d1;
+    int j;
+
+    gf_init();
+    for (j = 0; j < BRC_MODEL_COEF_LEN; j++) {
+        q0[j] = 0;
+        q1[j] = 0;
+    }
+    for (j = 0; j < 2; j++) {
+        wdeg[j] = 0;
+        q1_deg[j] = -1;
+        x_deg[j] = -1;
+    }
+    if (count < 0 || count > PAR_MAX) {
+        return -1;
+    }
+    for (j = 0; j < count; j++) {
+        if (pos[j] < 0 || pos[j] >= N_MAX) {
+            return -1;
+        }
+        px[j] = alpha_pow(pos[j]);
+        py[j] = y[j] & SYM_MASK;
+    }
+
+    best = interpolate_pair(count, px, py, poly, wdeg);
+    for (j = 0; j < 2; j++) {
+        d0 = poly_degree(poly[j][0], POLY_LEN);
+        d1 = poly_degree(poly[j][1], POLY_LEN);
+        q1_deg[j] = d1;
+        x_deg[j] = d0 > d1 ? d0 : d1;
+    }
+
+    /* Both polynomials stay below x^(N + 2), so the copy loses nothing */
+    normalize_pair(poly[best][0], poly[best][1]);
+    for (j = 0; j < BRC_MODEL_COEF_LEN; j++) {
+        q0[j] = poly[best][0][j];
+        q1[j] = poly[best][1][j];
+    }
+    return best;
+}
+
+int brc_model_accept_points(int n, int count, const int *q1, int *root_count)
+{
+    int poly[POLY_LEN];
+    int deg;
+    int j;
+
+    gf_init();
+    *root_count = 0;
+    if (n < 1 || n > N_MAX || count < 0 || count > PAR_MAX) {
+        return -1;
+    }
+    memset(poly, 0, sizeof(poly));
+    for (j = 0; j < BRC_MODEL_COEF_LEN; j++) {
+        poly[j] = q1[j] & SYM_MASK;
+    }
+    deg = poly_degree(poly, POLY_LEN);
+    if (deg < 0) {
+        return 0;
+    }
+    *root_count = count_roots(n, poly, n);
+    return deg <= count / 2 && *root_count == deg;
+}
+
 /* Soft-path latency bound, cycles from the last input beat to the last output beat */
 #define LAT_SELECT_EXTRA 24
 #define LAT_REENC 1000
 #define LAT_INTERP_STAGES 4
+#define LAT_INTERP_START 31
 #define LAT_PSEL_LANES 18
 #define LAT_PSEL_DRAIN 16
 #define LAT_CORR_EXTRA 626
@@ -942,8 +1026,8 @@ int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int ou
     }
     root_pace = ceil_div(n, LAT_PSEL_LANES);
     step = ceil_div(points + 2, 2) + LAT_INTERP_STAGES;
-    interp = points * step + (group - 1) * (root_pace > step ? root_pace : step) + root_pace +
-             LAT_PSEL_DRAIN;
+    interp = (points + 2) * (points + 2) / 4 + LAT_INTERP_STAGES * points + LAT_INTERP_START +
+             (group - 1) * (root_pace > step ? root_pace : step) + root_pace + LAT_PSEL_DRAIN;
 
     corr = n + ceil_div(n, 4) + LAT_CORR_EXTRA;
     out = ceil_div(out_parity ? n : k, 4) + LAT_OUT_EXTRA;

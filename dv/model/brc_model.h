@@ -12,6 +12,7 @@ extern "C" {
 #define BRC_MODEL_ETA_MAX 10
 #define BRC_MODEL_SYM_BITS 10
 #define BRC_MODEL_LLR_LEN (BRC_MODEL_N_MAX * BRC_MODEL_SYM_BITS)
+#define BRC_MODEL_COEF_LEN (BRC_MODEL_PAR_MAX + 2)
 
 /* Hard decoder results */
 #define BRC_MODEL_CLEAN 0
@@ -45,6 +46,11 @@ int brc_model_reenc_points(int n, int k, int eta, int thresh, const int *llr, in
                            int *point_pos, int *point_y);
 int brc_model_interp_vector(int n, int k, int eta, int thresh, const int *llr, int tv_index,
                             int *q0, int *q1, int *root_count);
+
+/* Point-list interpolation: q0 and q1 hold BRC_MODEL_COEF_LEN coefficients */
+int brc_model_interp_points(int count, const int *pos, const int *y, int *q0, int *q1,
+                            int *wdeg, int *q1_deg, int *x_deg);
+int brc_model_accept_points(int n, int count, const int *q1, int *root_count);
 
 #ifdef __cplusplus
 }

@@ -5,6 +5,7 @@ package brc_model_pkg;
   localparam int MODEL_N_MAX = 512;
   localparam int MODEL_PAR_MAX = 48;
   localparam int MODEL_LLR_LEN = 5120;
+  localparam int MODEL_COEF_LEN = 50;
 
   // Hard decoder results
   localparam int MODEL_CLEAN = 0;
@@ -131,6 +132,25 @@ package brc_model_pkg;
     input  int tv_index,
     output int q0[49],
     output int q1[49],
+    output int root_count
+  );
+
+  // Point-list interpolation and acceptance
+  import "DPI-C" function int brc_model_interp_points(
+    input  int count,
+    input  int pos[48],
+    input  int y[48],
+    output int q0[50],
+    output int q1[50],
+    output int wdeg[2],
+    output int q1_deg[2],
+    output int x_deg[2]
+  );
+
+  import "DPI-C" function int brc_model_accept_points(
+    input  int n,
+    input  int count,
+    input  int q1[50],
     output int root_count
   );
 

@@ -1,0 +1,7 @@
+// Soft-decision engine testbench, one engine
+
+module tb_brc_interp_p1;
+
+  tb_brc_interp #(.P(1)) bench ();
+
+endmodule : tb_brc_interp_p1
