@@ -422,32 +422,37 @@ With N = n − k − ρ, G as above and the engine idle when the word's hard
 verdict is known, the soft path takes at most T_soft cycles from the last input
 beat to the last output beat, with ``m_dec_tready_i`` high and no other
 released words ahead. Let d = ⌈(N + 2)/2⌉ + 4 be the length of one
-interpolation iteration.
+backward-forward iteration.
 
 ========  ==================================================================  ==========
 Term      Bound                                                               (458, 410)
 ========  ==================================================================  ==========
 T_sel     (n − k) + ⌈n/8⌉ + ⌈n/4⌉ + 24                                        245
 T_reenc   1,000                                                               1,000
-I         N·d + (G − 1)·max(d, ⌈n/18⌉)                                        5,075
-T_int     I + ⌈n/18⌉ + 16                                                     5,117
+F         ⌊(N + 2)²/4⌋ + 4·N + 31                                             848
+I         F + (G − 1)·max(d, ⌈n/18⌉)                                          4,531
+T_int     I + ⌈n/18⌉ + 16                                                     4,573
 T_corr    n + ⌈n/4⌉ + 626 (includes the commit)                               1,199
 T_out     ⌈k/4⌉ + 8, or ⌈n/4⌉ + 8 with OUT_PARITY                             111
-T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,672
+T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,128
 ========  ==================================================================  ==========
 
 The (458, 410) column uses ρ = 0, η = 10 and P = 8. The worst case is ρ = 0.
-I counts N forward iterations for the first vector and G − 1
-backward-forward iterations, each at d cycles or at the root counter's pace of
-⌈n/18⌉ cycles, whichever is slower. It holds for every input, because an
-iteration always covers the N + 2 coefficients that the two polynomials can
-reach. T_int adds the last root count and the decision. brc_interp takes the
-next job at most 25 cycles after its last iteration, while the last root count
-is still running, so jobs enter at most I + 25 cycles apart: 5,100 at
-(458, 410). A job that waits behind others also waits for each of them to
-leave the interpolators.
+F covers the start of the job and the N forward iterations of the first
+vector, iteration t taking ⌈(t + 1)/2⌉ + 4 cycles because it stops at the
+current degree. I adds G − 1 backward-forward iterations, each at d cycles or
+at the root counter's pace of ⌈n/18⌉ cycles, whichever is slower. It holds for
+every input, because a backward-forward iteration always covers the N + 2
+coefficients that the two polynomials can reach. N·d + (G − 1)·max(d, ⌈n/18⌉),
+the bound of Hardware Complexities of Algebraic Soft-decision Reed-Solomon
+Decoders and Comparisons, Section IV.B for iterations of fixed length, is 5,075
+at (458, 410) and is never exceeded either. T_int adds the last root count and
+the decision. brc_interp takes the next job at most 25 cycles after its last
+iteration, while the last root count is still running, so jobs enter at most
+I + 25 cycles apart: 4,556 at (458, 410). A job that waits behind others also
+waits for each of them to leave the interpolators.
 
-You should set SOFT_BUDGET to at least T_int + T_corr (6,316 at (458, 410)).
+You should set SOFT_BUDGET to at least T_int + T_corr (5,772 at (458, 410)).
 
 Deadlines and expiry
 --------------------
@@ -609,29 +614,40 @@ ARMED      3      Holds LLRs and waits for the re-read named by firmware
 
 A word that fails the hard verdict, whose profile sets RETAIN and whose reason
 is not length or profile, takes the lowest free slot while its pass-2 stream
-is written. No slot is taken if none is free. The slot is PENDING while the word
-is admitted to the soft path and BUSY otherwise. When the soft path corrects the
+is written. No slot is taken if none is free, and a slot freed in the same
+cycle is not taken. The slot is PENDING from the verdict until its last pass-2
+row is written and the admission decision is known. It then stays PENDING if
+the word is admitted to the soft path and becomes BUSY otherwise. A soft
+outcome that arrives during the fill is applied when the fill ends. When the soft path corrects the
 word, the slot is freed automatically, but only if the job tag stored in the
 slot (job ID and generation) matches the completing job. Otherwise the slot
 becomes BUSY and its number goes into the completion record.
 
 Firmware arms a BUSY slot with a stream and tag. The first later word with that
-stream and tag (its first beat accepted after the arming write) is added to
-the slot's LLRs bit by bit, saturating to the range −16 to 15, before its symbol
-metrics are formed. The slot is PENDING while the combine reads it and FREE
-afterwards. The combined word carries path.combined and is counted in COMBINED.
-If it fails again, it can be retained again in any free slot.
+stream and tag is added to the slot's LLRs bit by bit, saturating to the range
+−16 to 15, before its symbol metrics are formed. A word counts as later when its
+first beat leaves the two-beat input buffer after the arming write, so a beat
+that was already waiting in the buffer can match. The slot is PENDING while the
+combine reads it and FREE once the last summed row has left the input unit.
+The combined word carries path.combined and is counted in COMBINED. The sums,
+not the received LLRs, go on to the hard decoder, so a combined word that fails
+again is retained with its sums, in any free slot. Missing symbols of a short
+combined word take the retained LLRs and stay erased, and fill symbols stay at
++15.
 
 An armed slot whose retained word has a different n from the matching word's
 snapshot does no combine. The word is decoded alone, the slot returns to BUSY,
-COMBINE_MISMATCH counts and IRQ_COMBINE is set. If two armed slots name the same
-stream and tag, the lowest slot is used.
+COMBINE_MISMATCH counts and IRQ_COMBINE is set one cycle later. If two armed
+slots name the same stream and tag, the lowest slot is used.
 
 Firmware can free a BUSY or ARMED slot and arm a BUSY or ARMED slot. Both
 commands are refused while the slot is PENDING, and ARM is refused on a FREE
 slot. A refused command changes nothing and sets the slot's REFUSED bit, which
 the next accepted command clears. Commands see the state at the start of the
-cycle, so a command in the cycle a slot leaves PENDING is refused.
+cycle, so a command in the cycle a slot leaves PENDING is refused. FREE on a
+FREE slot is accepted and has no effect. While a slot is FREE, the profile,
+stream and tag fields of SLOT_STATE and SLOT_TAG read 0. While it is ARMED they
+show the armed stream and tag, and otherwise the retained word's.
 
 Encoder
 -------
@@ -903,6 +919,9 @@ Counter increment and write to the counter       Counter reads 1 afterwards: the
 IRQ source set and W1C of the same bit           Set wins
 Store slot freed and a first beat allocating     The freed slot is not given out in that cycle
 Combine slot freed and retention allocating      The freed slot is not given out in that cycle
+First beat taken matching an armed slot, and a    The combine (or the length mismatch) happens;
+firmware command to that slot                    the command is refused
+FREE command and retention taking that slot      The retention wins
 Slot leaves PENDING and a firmware command       Command refused
 Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT is never aborted
 Two released streams with equal urgency          Lowest stream first
