@@ -7,7 +7,7 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 900
 
 SCHED_SBY := dv/formal/sched/brc_sched.sby
-SCHED_TASKS := safety progress cover
+SCHED_TASKS := safety progress cover soft
 SEL_SBY := dv/formal/sel/brc_sel.sby
 SEL_TASKS := prove wide cover
 
@@ -20,7 +20,7 @@ define FORMAL_RUN
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
 	@echo "formal: $(1) tasks $(3) (log in $(FORMAL_DIR)/$(1).log)"
 	@start=$$(date +%s); rc=0; \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 2 --prefix $(FORMAL_DIR)/$(1) $(2) \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 4 --prefix $(FORMAL_DIR)/$(1) $(2) \
 	  $(3) > $(FORMAL_DIR)/$(1).log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo "formal: $(1) timed out after $(FORMAL_TIMEOUT) s"; fi; \
 	status=0; \

@@ -4,10 +4,12 @@
 
 module brc_sched
   import brc_pkg::*;
+  import brc_soft_pkg::*;
 #(
     parameter int OBUF_SLOTS = 64,
     parameter bit SOFT_EN    = 1'b1,
-    parameter int RESERVE    = 4
+    parameter int RESERVE    = 4,
+    parameter int P          = 8
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -40,20 +42,67 @@ module brc_sched
     // Completion
     output logic           record_valid_o,
     output brc_record_t    record_o,
-    output brc_final_evt_t final_evt_o
+    output brc_final_evt_t final_evt_o,
+
+    // Retained LLRs and soft outcomes for combining
+    input  logic                        retain_valid_i,
+    input  brc_job_tag_t                retain_job_i,
+    input  logic         [RETAIN_W-1:0] retain_slot_i,
+    output logic                        soft_final_valid_o,
+    output brc_job_tag_t                soft_final_job_o,
+    output logic                        soft_final_corrected_o,
+
+    // Soft admission and record
+    output logic         admit_valid_o,
+    output brc_admit_t   admit_o,
+    input  logic         rec_done_valid_i,
+    input  brc_job_tag_t rec_done_job_i,
+
+    // Re-encoder
+    output logic          reenc_start_valid_o,
+    output brc_soft_job_t reenc_start_o,
+    input  logic          reenc_start_ready_i,
+    input  logic          reenc_done_valid_i,
+    input  brc_job_tag_t  reenc_done_job_i,
+
+    // Interpolators
+    input  logic          interp_load_free_i,
+    output logic          interp_start_valid_o,
+    output brc_soft_job_t interp_start_o,
+    input  logic          interp_start_ready_i,
+    input  logic          interp_done_valid_i,
+    input  brc_job_tag_t  interp_done_job_i,
+
+    // Polynomial selection
+    input  logic          dec_valid_i,
+    input  brc_decision_t dec_i,
+    output logic          dec_ready_o,
+
+    // Corrector and commit
+    output logic             corr_start_valid_o,
+    output brc_soft_job_t    corr_start_o,
+    input  logic             corr_start_ready_i,
+    input  logic             corr_result_valid_i,
+    input  brc_corr_result_t corr_result_i,
+    output logic             commit_go_o,
+    output brc_job_tag_t     commit_job_o,
+    input  logic             commit_done_valid_i,
+    input  brc_commit_done_t commit_done_i,
+
+    // Abort of an expired job
+    output logic         abort_valid_o,
+    output brc_job_tag_t abort_job_o
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
   localparam int SLOT_CNT_W = $clog2(OBUF_SLOTS + 1);
   localparam int BEATS_W = ROWCNT_W;
-  localparam int PEND_W = BEATS_W + SLOT_W + 1;
   localparam logic [SLOT_CNT_W-1:0] SLOTS_ALL = SLOT_CNT_W'(OBUF_SLOTS);
   localparam logic [LATENCY_W-1:0] LATENCY_MAX = '1;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [STREAM_W-1:0] stream_t;
   typedef logic [BEATS_W-1:0] beats_t;
-  typedef logic [PEND_W-1:0] pend_t;
 
   if ((OBUF_SLOTS < 2) || (OBUF_SLOTS > SLOTS_MAX) || ((1 << SLOT_W) != OBUF_SLOTS))
   begin : g_bad_slots
@@ -66,6 +115,17 @@ module brc_sched
     logic [N_W+1:0] k_padded;
     k_padded = {2'b00, k} + (N_W + 2)'(LANES - 1);
     return out_parity ? rows : beats_t'(k_padded >> 2);
+  endfunction
+
+  // Wrap-safe time order
+  function automatic logic earlier(input time_t a, input time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TIME_W-1];
+  endfunction
+
+  function automatic time_t time_min(input time_t a, input time_t b);
+    return earlier(b, a) ? b : a;
   endfunction
 
   // Word data kept from the allocation
@@ -81,12 +141,12 @@ module brc_sched
   // -------------------------------------------------------------------------
   // Job table
 
-  brc_job_state_e                  state_q      [OBUF_SLOTS];
-  brc_job_state_e                  state_d      [OBUF_SLOTS];
-  logic           [     GEN_W-1:0] gen_q        [OBUF_SLOTS];
-  logic           [     GEN_W-1:0] gen_d        [OBUF_SLOTS];
-  slot_t                           next_q       [OBUF_SLOTS];
-  slot_t                           next_d       [OBUF_SLOTS];
+  brc_job_state_e                  state_q             [OBUF_SLOTS];
+  brc_job_state_e                  state_d             [OBUF_SLOTS];
+  logic           [     GEN_W-1:0] gen_q               [OBUF_SLOTS];
+  logic           [     GEN_W-1:0] gen_d               [OBUF_SLOTS];
+  slot_t                           next_q              [OBUF_SLOTS];
+  slot_t                           next_d              [OBUF_SLOTS];
   logic           [OBUF_SLOTS-1:0] ended_q;
   logic           [OBUF_SLOTS-1:0] ended_d;
   logic           [OBUF_SLOTS-1:0] keyed_q;
@@ -97,48 +157,65 @@ module brc_sched
   logic           [OBUF_SLOTS-1:0] failed_d;
 
   // Word data, written at allocation, end and verdict
-  stream_t                         stream_q     [OBUF_SLOTS];
-  logic           [     TAG_W-1:0] tag_q        [OBUF_SLOTS];
-  brc_geom_t                       geom_q       [OBUF_SLOTS];
-  logic                            out_parity_q [OBUF_SLOTS];
-  logic                            combined_q   [OBUF_SLOTS];
-  beats_t                          beats_q      [OBUF_SLOTS];
-  logic           [DEADLINE_W-1:0] deadline_q   [OBUF_SLOTS];
-  time_t                           end_time_q   [OBUF_SLOTS];
-  brc_outcome_e                    outcome_q    [OBUF_SLOTS];
-  brc_reason_e                     reason_q     [OBUF_SLOTS];
-  logic           [  ERRCNT_W-1:0] err_count_q  [OBUF_SLOTS];
-  logic           [ ERASCNT_W-1:0] erasures_q   [OBUF_SLOTS];
+  stream_t                         stream_q            [OBUF_SLOTS];
+  logic           [     TAG_W-1:0] tag_q               [OBUF_SLOTS];
+  brc_geom_t                       geom_q              [OBUF_SLOTS];
+  logic                            out_parity_q        [OBUF_SLOTS];
+  logic                            combined_q          [OBUF_SLOTS];
+  beats_t                          beats_q             [OBUF_SLOTS];
+  logic           [DEADLINE_W-1:0] deadline_q          [OBUF_SLOTS];
+  time_t                           end_time_q          [OBUF_SLOTS];
+  brc_outcome_e                    outcome_q           [OBUF_SLOTS];
+  brc_reason_e                     reason_q            [OBUF_SLOTS];
+  logic           [  ERRCNT_W-1:0] err_count_q         [OBUF_SLOTS];
+  logic           [ ERASCNT_W-1:0] erasures_q          [OBUF_SLOTS];
+
+  // Admitted to the soft path
+  logic           [OBUF_SLOTS-1:0] soft_q;
+  logic           [OBUF_SLOTS-1:0] soft_d;
 
   // Stream lists
-  slot_t                           head_q       [   STREAMS];
-  slot_t                           head_d       [   STREAMS];
-  slot_t                           tail_q       [   STREAMS];
-  slot_t                           tail_d       [   STREAMS];
-  logic           [SLOT_CNT_W-1:0] count_q      [   STREAMS];
-  logic           [SLOT_CNT_W-1:0] count_d      [   STREAMS];
-  pend_t                           pending_q    [   STREAMS];
-  pend_t                           pending_d    [   STREAMS];
+  slot_t                           head_q              [   STREAMS];
+  slot_t                           head_d              [   STREAMS];
+  slot_t                           tail_q              [   STREAMS];
+  slot_t                           tail_d              [   STREAMS];
+  logic           [SLOT_CNT_W-1:0] count_q             [   STREAMS];
+  logic           [SLOT_CNT_W-1:0] count_d             [   STREAMS];
 
+  // Soft job events
+  logic                            soft_done_valid;
+  brc_job_tag_t                    soft_done_job;
+  slot_t                           soft_done_slot;
+  brc_outcome_e                    soft_done_outcome;
+  brc_reason_e                     soft_done_reason;
+  logic           [  ERRCNT_W-1:0] soft_done_err_count;
+  logic           [      TV_W-1:0] soft_done_tv_index;
+  slot_t                           admit_slot;
+  logic           [      TV_W-1:0] done_tv_index;
+
+  assign admit_slot     = admit_o.info.job.id[SLOT_W-1:0];
+  assign soft_done_slot = soft_done_job.id[SLOT_W-1:0];
 
   // -------------------------------------------------------------------------
   // Free list
 
-  slot_t                           free_mem_q   [OBUF_SLOTS];
-  slot_t                           free_rd_q;
-  slot_t                           free_wr_q;
-  logic           [SLOT_CNT_W-1:0] free_count_q;
-  logic           [SLOT_CNT_W-1:0] used_count_q;
+  slot_t                    free_mem_q   [OBUF_SLOTS];
+  slot_t                    free_rd_q;
+  slot_t                    free_wr_q;
+  logic    [SLOT_CNT_W-1:0] free_count_q;
+  logic    [SLOT_CNT_W-1:0] used_count_q;
 
-  slot_t                           offer_slot;
-  logic                            take_q;
-  slot_t                           take_slot_q;
-  take_t                           take_data_q;
-  stream_t                         take_stream;
-  slot_t                           done_slot;
-  slot_t                           end_slot;
+  slot_t                    offer_slot;
+  logic                     reserve_low;
+  logic                     take_q;
+  slot_t                    take_slot_q;
+  take_t                    take_data_q;
+  stream_t                  take_stream;
+  slot_t                    done_slot;
+  slot_t                    end_slot;
 
   assign done_slot    = out_done_slot_i[SLOT_W-1:0];
+  assign reserve_low  = (free_count_q <= SLOT_CNT_W'(RESERVE));
   assign end_slot     = word_end_job_i.id[SLOT_W-1:0];
 
   // Offer the entry behind a slot taken in the last cycle, which is popped only now
@@ -215,21 +292,18 @@ module brc_sched
   // Hard verdict and the soft admission point
 
   slot_t          verdict_slot;
-  logic           soft_queue_space;
-  logic           soft_admit;
+  logic           candidate;
   brc_job_state_e verdict_state;
   brc_outcome_e   verdict_outcome;
   brc_reason_e    verdict_reason;
 
   assign verdict_slot = verdict_i.job.id[SLOT_W-1:0];
 
-  // No soft queue is built, so no space is reported and failed words finish at the verdict
-  assign soft_queue_space = 1'b0;
-  assign soft_admit = SOFT_EN && soft_queue_space && !verdict_i.ok
-                      && (verdict_i.reason == REASON_NONE);
+  // A failed word without another reason waits in the hard state for its admission decision
+  assign candidate = SOFT_EN && !verdict_i.ok && (verdict_i.reason == REASON_NONE);
 
   always_comb begin
-    verdict_state   = soft_admit ? JOB_QUEUED : JOB_FINAL;
+    verdict_state   = (SOFT_EN || candidate) ? JOB_HARD : JOB_FINAL;
     verdict_outcome = OUTCOME_UNCORRECTABLE;
     verdict_reason  = verdict_i.reason;
     if (verdict_i.ok) begin
@@ -240,60 +314,33 @@ module brc_sched
     end
   end
 
-  // -------------------------------------------------------------------------
-  // Deadline key
-  //
-  // E1 looks up the ended word. E2 adds its output beats to the stream backlog and
-  // forms its key, the deadline less every beat queued in the stream up to and
-  // including the word. brc_sched_order then folds the key into the stream minimum
-  // and updates the output order two cycles later.
+  // Finish a word that is not a soft candidate as late as a refused candidate, so the
+  // hard-path latency stays the same whatever the verdict. Verdicts come at least four
+  // cycles apart, so each stage holds at most one.
+  localparam int FINAL_DELAY = 6;
 
-  logic    e1_valid_q;
-  slot_t   e1_slot_q;
-  time_t   e1_time_q;
+  logic  late_final;
+  slot_t late_slot;
 
-  logic    e2_valid_q;
-  slot_t   e2_slot_q;
-  stream_t e2_stream_q;
-  time_t   e2_deadline_q;
-  beats_t  e2_beats_q;
+  if (SOFT_EN) begin : g_late_final
+    logic  [FINAL_DELAY-1:0] late_valid_q;
+    slot_t [FINAL_DELAY-1:0] late_slot_q;
 
-  pend_t   e2_pend_base;
-  pend_t   e2_pend_new;
-  time_t   e2_key;
-
-  // Stamp the deadline
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e1_valid_q <= 1'b0;
-      e2_valid_q <= 1'b0;
-    end else begin
-      e1_valid_q <= word_end_i;
-      e2_valid_q <= e1_valid_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        late_valid_q <= '0;
+        late_slot_q  <= '0;
+      end else begin
+        late_valid_q <= {late_valid_q[FINAL_DELAY-2:0], verdict_valid_i && !candidate};
+        late_slot_q  <= {late_slot_q[FINAL_DELAY-2:0], verdict_slot};
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (word_end_i) begin
-      e1_slot_q <= end_slot;
-      e1_time_q <= word_end_time_i;
-    end
-    if (e1_valid_q) begin
-      e2_slot_q     <= e1_slot_q;
-      e2_stream_q   <= stream_q[e1_slot_q];
-      e2_deadline_q <= e1_time_q + time_t'(deadline_q[e1_slot_q]);
-      e2_beats_q    <= beats_q[e1_slot_q];
-    end
-  end
-
-  // Subtract the backlog ahead of the word
-  always_comb begin
-    e2_pend_base = pending_q[e2_stream_q];
-    if (rel_fire && (rel_stream == e2_stream_q)) begin
-      e2_pend_base = e2_pend_base - pend_t'(rel_beats_q);
-    end
-    e2_pend_new = e2_pend_base + pend_t'(e2_beats_q);
-    e2_key      = e2_deadline_q - time_t'(e2_pend_new);
+    assign late_final = late_valid_q[FINAL_DELAY-1];
+    assign late_slot  = late_slot_q[FINAL_DELAY-1];
+  end else begin : g_no_late_final
+    assign late_final = 1'b0;
+    assign late_slot  = '0;
   end
 
   // -------------------------------------------------------------------------
@@ -303,24 +350,47 @@ module brc_sched
   logic         [   STREAMS-1:0] eligible;
   logic         [   STREAMS-1:0] winner;
   logic                          keyed_valid;
-  logic         [     JOB_W-1:0] keyed_job;
   slot_t                         chosen_slot;
   stream_t                       chosen_stream;
   brc_release_t                  rel_d;
 
-  brc_sched_order u_order (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .now_i        (time_i),
-      .key_valid_i  (e2_valid_q),
-      .key_job_i    (JOB_W'(e2_slot_q)),
-      .key_stream_i (e2_stream_q),
-      .key_i        (e2_key),
-      .key_fresh_i  (e2_pend_base == '0),
-      .keyed_valid_o(keyed_valid),
-      .keyed_job_o  (keyed_job),
-      .eligible_i   (eligible),
-      .winner_o     (winner)
+  time_t                         urgency_g     [   STREAMS];
+  logic         [   STREAMS-1:0] listed;
+  time_t                         slot_guard_gap[OBUF_SLOTS];
+  logic         [     JOB_W-1:0] keyed_job;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      listed[s] = (count_q[s] != '0);
+    end
+  end
+
+  brc_sched_urgency #(
+      .OBUF_SLOTS(OBUF_SLOTS),
+      .GUARD_EN  (SOFT_EN)
+  ) u_urgency (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_i           (time_i),
+      .end_valid_i     (word_end_i),
+      .end_slot_i      (end_slot),
+      .end_time_i      (word_end_time_i),
+      .slot_stream_i   (stream_q),
+      .slot_deadline_i (deadline_q),
+      .slot_beats_i    (beats_q),
+      .slot_guard_gap_i(slot_guard_gap),
+      .head_i          (head_q),
+      .listed_i        (listed),
+      .leave_valid_i   (rel_fire),
+      .leave_stream_i  (rel_stream),
+      .leave_beats_i   (rel_beats_q),
+      .free_valid_i    (out_done_i),
+      .free_slot_i     (done_slot),
+      .keyed_valid_o   (keyed_valid),
+      .keyed_job_o     (keyed_job),
+      .ug_o            (urgency_g),
+      .eligible_i      (eligible),
+      .winner_o        (winner)
   );
 
   // Find eligible stream heads
@@ -352,7 +422,7 @@ module brc_sched
     rel_d.geom           = geom_q[chosen_slot];
     rel_d.out_parity     = out_parity_q[chosen_slot];
     rel_d.side.err_count = err_count_q[chosen_slot];
-    rel_d.side.path      = '{combined: combined_q[chosen_slot], soft_dec: 1'b0};
+    rel_d.side.path      = '{combined: combined_q[chosen_slot], soft_dec: soft_q[chosen_slot]};
     rel_d.side.reason    = reason_q[chosen_slot];
     rel_d.side.outcome   = outcome_q[chosen_slot];
     rel_d.side.tag       = tag_q[chosen_slot];
@@ -388,19 +458,14 @@ module brc_sched
       logic remove;
       logic add;
       logic [SLOT_CNT_W-1:0] kept;
-      remove       = rel_fire && (rel_stream == stream_t'(s));
-      add          = take_q && (take_stream == stream_t'(s));
-      kept         = count_q[s] - SLOT_CNT_W'(remove);
-      head_d[s]    = head_q[s];
-      tail_d[s]    = tail_q[s];
-      count_d[s]   = kept + SLOT_CNT_W'(add);
-      pending_d[s] = pending_q[s];
+      remove     = rel_fire && (rel_stream == stream_t'(s));
+      add        = take_q && (take_stream == stream_t'(s));
+      kept       = count_q[s] - SLOT_CNT_W'(remove);
+      head_d[s]  = head_q[s];
+      tail_d[s]  = tail_q[s];
+      count_d[s] = kept + SLOT_CNT_W'(add);
       if (remove) begin
-        head_d[s]    = next_q[rel_slot];
-        pending_d[s] = pending_d[s] - pend_t'(rel_beats_q);
-      end
-      if (e2_valid_q && (e2_stream_q == stream_t'(s))) begin
-        pending_d[s] = pending_d[s] + pend_t'(e2_beats_q);
+        head_d[s] = next_q[rel_slot];
       end
       if (add) begin
         tail_d[s] = take_slot_q;
@@ -416,16 +481,14 @@ module brc_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < STREAMS; s++) begin
-        head_q[s]    <= '0;
-        tail_q[s]    <= '0;
-        count_q[s]   <= '0;
-        pending_q[s] <= '0;
+        head_q[s]  <= '0;
+        tail_q[s]  <= '0;
+        count_q[s] <= '0;
       end
     end else begin
-      head_q    <= head_d;
-      tail_q    <= tail_d;
-      count_q   <= count_d;
-      pending_q <= pending_d;
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      count_q <= count_d;
     end
   end
 
@@ -440,10 +503,12 @@ module brc_sched
     keyed_d    = keyed_q;
     released_d = released_q;
     failed_d   = failed_q;
+    soft_d     = soft_q;
 
     // Allocate
     if (take_q) begin
       state_d[take_slot_q] = JOB_HARD;
+      soft_d[take_slot_q]  = 1'b0;
       if (list_append) begin
         next_d[tail_q[take_stream]] = take_slot_q;
       end
@@ -461,6 +526,22 @@ module brc_sched
     if (verdict_valid_i) begin
       state_d[verdict_slot]  = verdict_state;
       failed_d[verdict_slot] = !verdict_i.ok;
+    end
+
+    // Finish a word whose verdict needs no admission decision
+    if (late_final) begin
+      state_d[late_slot] = JOB_FINAL;
+    end
+
+    // Queue an admitted word or finish a refused one
+    if (admit_valid_o) begin
+      state_d[admit_slot] = admit_o.admitted ? JOB_QUEUED : JOB_FINAL;
+      soft_d[admit_slot]  = admit_o.admitted;
+    end
+
+    // Finish a soft job
+    if (soft_done_valid) begin
+      state_d[soft_done_slot] = JOB_FINAL;
     end
 
     // Hand over to the output
@@ -490,6 +571,7 @@ module brc_sched
       keyed_q    <= '0;
       released_q <= '0;
       failed_q   <= '0;
+      soft_q     <= '0;
     end else begin
       state_q    <= state_d;
       gen_q      <= gen_d;
@@ -498,6 +580,7 @@ module brc_sched
       keyed_q    <= keyed_d;
       released_q <= released_d;
       failed_q   <= failed_d;
+      soft_q     <= soft_d;
     end
   end
 
@@ -509,7 +592,7 @@ module brc_sched
   if (SLOT_W < JOB_W) begin : g_narrow_slots
     logic unused_slot_bits;
     assign unused_slot_bits = ^{out_done_slot_i[JOB_W-1:SLOT_W], word_end_job_i.id[JOB_W-1:SLOT_W],
-                                verdict_i.job.id[JOB_W-1:SLOT_W], keyed_job[JOB_W-1:SLOT_W]};
+                                verdict_i.job.id[JOB_W-1:SLOT_W], keyed_job[JOB_W-1:SLOT_W], retain_job_i.id[JOB_W-1:SLOT_W]};
   end
 
   // Capture word data
@@ -533,6 +616,11 @@ module brc_sched
       reason_q[verdict_slot]    <= verdict_reason;
       err_count_q[verdict_slot] <= verdict_i.err_count;
       erasures_q[verdict_slot]  <= verdict_i.erasures;
+    end
+    if (soft_done_valid) begin
+      outcome_q[soft_done_slot]   <= soft_done_outcome;
+      reason_q[soft_done_slot]    <= soft_done_reason;
+      err_count_q[soft_done_slot] <= soft_done_err_count;
     end
   end
 
@@ -564,18 +652,57 @@ module brc_sched
     end
   end
 
+  // Keep the retained slot of each word for its record
+  logic  [OBUF_SLOTS-1:0] retained_q;
+  logic  [  RETAIN_W-1:0] retain_slot_q       [OBUF_SLOTS];
+  slot_t                  retain_slot_id;
+  logic                   done_soft_corrected;
+
+  assign retain_slot_id = retain_job_i.id[SLOT_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retained_q <= '0;
+    end else begin
+      if (take_q) begin
+        retained_q[take_slot_q] <= 1'b0;
+      end
+      if (retain_valid_i) begin
+        retained_q[retain_slot_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retain_valid_i) begin
+      retain_slot_q[retain_slot_id] <= retain_slot_i;
+    end
+  end
+
+  // A soft correction frees the retained slot
+  assign done_soft_corrected = soft_q[done_slot_q] && (outcome_q[done_slot_q] == OUTCOME_CORRECTED);
+
+  assign soft_final_valid_o = soft_done_valid;
+  assign soft_final_job_o = soft_done_job;
+  assign soft_final_corrected_o = (soft_done_outcome == OUTCOME_CORRECTED);
+
   // Age at the slot free, one cycle back: now - end - 1 is now + ~end
   always_comb begin
-    done_age           = time_i + ~end_time_q[done_slot_q];
-    record_d           = '0;
-    record_d.stream    = stream_q[done_slot_q];
-    record_d.tag       = tag_q[done_slot_q];
-    record_d.outcome   = outcome_q[done_slot_q];
-    record_d.reason    = reason_q[done_slot_q];
-    record_d.path      = '{combined: combined_q[done_slot_q], soft_dec: 1'b0};
+    done_age = time_i + ~end_time_q[done_slot_q];
+    record_d = '0;
+    record_d.stream = stream_q[done_slot_q];
+    record_d.tag = tag_q[done_slot_q];
+    record_d.outcome = outcome_q[done_slot_q];
+    record_d.reason = reason_q[done_slot_q];
+    record_d.path = '{combined: combined_q[done_slot_q], soft_dec: soft_q[done_slot_q]};
+    record_d.tv_index = done_tv_index;
     record_d.err_count = err_count_q[done_slot_q];
-    record_d.erasures  = erasures_q[done_slot_q];
-    record_d.latency   = (done_age > time_t'(LATENCY_MAX)) ? LATENCY_MAX : done_age[LATENCY_W-1:0];
+    record_d.erasures = erasures_q[done_slot_q];
+    if (retained_q[done_slot_q] && !done_soft_corrected) begin
+      record_d.retained    = 1'b1;
+      record_d.retain_slot = retain_slot_q[done_slot_q];
+    end
+    record_d.latency = (done_age > time_t'(LATENCY_MAX)) ? LATENCY_MAX : done_age[LATENCY_W-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -604,14 +731,181 @@ module brc_sched
   assign final_evt_o    = final_evt_q;
 
   // -------------------------------------------------------------------------
+  // Soft jobs
+
+
+  if (SOFT_EN) begin : g_soft
+    // Chosen test vector of a soft-corrected word
+    logic [TV_W-1:0] tv_index_q[OBUF_SLOTS];
+
+    always_ff @(posedge clk_i) begin
+      if (verdict_valid_i) begin
+        tv_index_q[verdict_slot] <= '0;
+      end
+      if (soft_done_valid) begin
+        tv_index_q[soft_done_slot] <= soft_done_tv_index;
+      end
+    end
+
+    assign done_tv_index = tv_index_q[done_slot_q];
+
+    // Soft fields of each word's profile
+    logic         [OBUF_SLOTS-1:0] soft_en_q;
+    logic         [     ETA_W-1:0] eta_q            [OBUF_SLOTS];
+    logic         [  BUDGET_W-1:0] budget_q         [OBUF_SLOTS];
+    time_t                         guard_gap_q      [OBUF_SLOTS];
+    logic                          take_soft_en_q;
+    logic         [     ETA_W-1:0] take_eta_q;
+    logic         [  BUDGET_W-1:0] take_budget_q;
+    time_t                         take_guard_gap_q;
+
+    // Candidate handed to the admission pipeline
+    logic                          cand_valid_q;
+    brc_job_tag_t                  cand_job_q;
+    stream_t                       cand_stream_q;
+    brc_geom_t                     cand_geom_q;
+    logic         [ ERASCNT_W-1:0] cand_rho_q;
+    logic                          cand_soft_en_q;
+    logic         [     ETA_W-1:0] cand_eta_q;
+    logic         [  BUDGET_W-1:0] cand_budget_q;
+
+    always_ff @(posedge clk_i) begin
+      if (slot_take_i) begin
+        take_soft_en_q <= slot_desc_i.profile.soft_en;
+        take_eta_q <= slot_desc_i.profile.eta;
+        take_budget_q <= slot_desc_i.profile.soft_budget;
+        take_guard_gap_q <= time_t'(slot_desc_i.profile.deadline)
+                            - time_t'(slot_desc_i.profile.expire_guard);
+      end
+      if (take_q) begin
+        soft_en_q[take_slot_q]   <= take_soft_en_q;
+        eta_q[take_slot_q]       <= take_eta_q;
+        budget_q[take_slot_q]    <= take_budget_q;
+        guard_gap_q[take_slot_q] <= take_guard_gap_q;
+      end
+    end
+
+    // Guarded deadline of the ended word
+    assign slot_guard_gap = guard_gap_q;
+
+    // Register the candidate with its word data
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_valid_q <= 1'b0;
+      end else begin
+        cand_valid_q <= verdict_valid_i && candidate;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (verdict_valid_i) begin
+        cand_job_q     <= verdict_i.job;
+        cand_stream_q  <= stream_q[verdict_slot];
+        cand_geom_q    <= geom_q[verdict_slot];
+        cand_rho_q     <= verdict_i.erasures;
+        cand_soft_en_q <= soft_en_q[verdict_slot];
+        cand_eta_q     <= eta_q[verdict_slot];
+        cand_budget_q  <= budget_q[verdict_slot];
+      end
+    end
+
+    brc_sched_soft #(
+        .OBUF_SLOTS(OBUF_SLOTS),
+        .P         (P)
+    ) u_soft (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .time_i              (time_i),
+        .cand_valid_i        (cand_valid_q),
+        .cand_job_i          (cand_job_q),
+        .cand_stream_i       (cand_stream_q),
+        .cand_geom_i         (cand_geom_q),
+        .cand_rho_i          (cand_rho_q),
+        .cand_soft_en_i      (cand_soft_en_q),
+        .cand_eta_i          (cand_eta_q),
+        .cand_budget_i       (cand_budget_q),
+        .ug_i                (urgency_g),
+        .reserve_low_i       (reserve_low),
+        .slot_freed_i        (out_done_i),
+        .slot_freed_slot_i   (out_done_slot_i),
+        .admit_valid_o       (admit_valid_o),
+        .admit_o             (admit_o),
+        .done_valid_o        (soft_done_valid),
+        .done_job_o          (soft_done_job),
+        .done_outcome_o      (soft_done_outcome),
+        .done_reason_o       (soft_done_reason),
+        .done_err_count_o    (soft_done_err_count),
+        .done_tv_index_o     (soft_done_tv_index),
+        .rec_done_valid_i    (rec_done_valid_i),
+        .rec_done_job_i      (rec_done_job_i),
+        .reenc_start_valid_o (reenc_start_valid_o),
+        .reenc_start_o       (reenc_start_o),
+        .reenc_start_ready_i (reenc_start_ready_i),
+        .reenc_done_valid_i  (reenc_done_valid_i),
+        .reenc_done_job_i    (reenc_done_job_i),
+        .interp_load_free_i  (interp_load_free_i),
+        .interp_start_valid_o(interp_start_valid_o),
+        .interp_start_o      (interp_start_o),
+        .interp_start_ready_i(interp_start_ready_i),
+        .interp_done_valid_i (interp_done_valid_i),
+        .interp_done_job_i   (interp_done_job_i),
+        .dec_valid_i         (dec_valid_i),
+        .dec_i               (dec_i),
+        .dec_ready_o         (dec_ready_o),
+        .corr_start_valid_o  (corr_start_valid_o),
+        .corr_start_o        (corr_start_o),
+        .corr_start_ready_i  (corr_start_ready_i),
+        .corr_result_valid_i (corr_result_valid_i),
+        .corr_result_i       (corr_result_i),
+        .commit_go_o         (commit_go_o),
+        .commit_job_o        (commit_job_o),
+        .commit_done_valid_i (commit_done_valid_i),
+        .commit_done_i       (commit_done_i),
+        .abort_valid_o       (abort_valid_o),
+        .abort_job_o         (abort_job_o)
+    );
+
+  end else begin : g_hard
+    assign done_tv_index = '0;
+    for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_slot
+      assign slot_guard_gap[i] = '0;
+    end
+    assign soft_done_valid      = 1'b0;
+    assign soft_done_job        = '0;
+    assign soft_done_outcome    = OUTCOME_UNCORRECTABLE;
+    assign soft_done_reason     = REASON_NONE;
+    assign soft_done_err_count  = '0;
+    assign soft_done_tv_index   = '0;
+    assign admit_valid_o        = 1'b0;
+    assign admit_o              = '0;
+    assign reenc_start_valid_o  = 1'b0;
+    assign reenc_start_o        = '0;
+    assign interp_start_valid_o = 1'b0;
+    assign interp_start_o       = '0;
+    assign dec_ready_o          = 1'b0;
+    assign corr_start_valid_o   = 1'b0;
+    assign corr_start_o         = '0;
+    assign commit_go_o          = 1'b0;
+    assign commit_job_o         = '0;
+    assign abort_valid_o        = 1'b0;
+    assign abort_job_o          = '0;
+
+    // The soft ports are idle in a hard-only build
+    logic unused_soft;
+    assign unused_soft = ^{rec_done_valid_i, rec_done_job_i, reenc_start_ready_i,
+                           reenc_done_valid_i, reenc_done_job_i, interp_load_free_i,
+                           interp_start_ready_i, interp_done_valid_i, interp_done_job_i,
+                           dec_valid_i, dec_i, corr_start_ready_i, corr_result_valid_i,
+                           corr_result_i, commit_done_valid_i, commit_done_i, reserve_low,
+                           admit_slot, soft_done_slot, soft_done_tv_index, urgency_g[0]};
+  end
+
+  // -------------------------------------------------------------------------
   // Checks
 
 `ifndef BRC_NO_ASSERT
-  // Reserve level for the early expiry of soft jobs
-  logic reserve_low;
   logic last_word;
-  assign reserve_low = (free_count_q <= SLOT_CNT_W'(RESERVE));
-  assign last_word   = (count_q[rel_stream] == SLOT_CNT_W'(1));
+  assign last_word = (count_q[rel_stream] == SLOT_CNT_W'(1));
 
   // Order numbers and the held offer, kept for the checks only
   logic         [SLOT_CNT_W:0] alloc_seq_q  [   STREAMS];
@@ -665,6 +959,12 @@ module brc_sched
   `BRC_ASSERT(a_slot_busy, busy_slots == used_count_q, clk_i, rst_ni)
   `BRC_ASSERT(a_free_push, !out_done_i || (free_count_q != SLOTS_ALL), clk_i, rst_ni)
 
+  // Retention names a word that has had its verdict
+  `BRC_ASSERT(
+      a_retain_live,
+      !retain_valid_i || ((state_q[retain_slot_id] != JOB_FREE) && (gen_q[retain_slot_id] == retain_job_i.gen) && failed_q[retain_slot_id]),
+      clk_i, rst_ni)
+
   // Word end and verdict
   `BRC_ASSERT(a_end_hard, !word_end_i || ((state_q[end_slot] == JOB_HARD) && !ended_q[end_slot]),
               clk_i, rst_ni)
@@ -689,6 +989,18 @@ module brc_sched
               !out_done_i || ((state_q[done_slot] != JOB_FREE) && released_q[done_slot]), clk_i,
               rst_ni)
   `BRC_ASSERT(a_done_not_rel, !(out_done_i && rel_fire && (rel_slot == done_slot)), clk_i, rst_ni)
+
+  // Soft admission and completion
+  `BRC_ASSERT(
+      a_admit_waiting,
+      !admit_valid_o || ((state_q[admit_slot] == JOB_HARD) && failed_q[admit_slot] && (gen_q[admit_slot] == admit_o.info.job.gen)),
+      clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_soft_done_once,
+      !soft_done_valid || ((state_q[soft_done_slot] == JOB_QUEUED) && (gen_q[soft_done_slot] == soft_done_job.gen)),
+      clk_i, rst_ni)
+  `BRC_ASSERT(a_admit_not_done,
+              !(admit_valid_o && soft_done_valid && (admit_slot == soft_done_slot)), clk_i, rst_ni)
 
   `BRC_COVER(c_reserve_low, reserve_low && take_q, clk_i, rst_ni)
   `BRC_COVER(c_take_on_release, take_q && rel_fire && (take_stream == rel_stream) && last_word,

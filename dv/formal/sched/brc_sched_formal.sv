@@ -97,26 +97,63 @@ module brc_sched_formal
       .OBUF_SLOTS(OBUF_SLOTS),
       .SOFT_EN   (1'b0)
   ) u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .time_i         (time_i),
-      .slot_avail_o   (slot_avail),
-      .slot_tag_o     (slot_tag),
-      .slot_take_i    (slot_take_i),
-      .slot_desc_i    (slot_desc_i),
-      .word_end_i     (word_end_i),
-      .word_end_job_i (word_end_job_i),
-      .word_end_time_i(word_end_time_i),
-      .verdict_valid_i(verdict_valid_i),
-      .verdict_i      (verdict_i),
-      .rel_valid_o    (rel_valid),
-      .rel_ready_i    (rel_ready_i),
-      .rel_o          (rel),
-      .out_done_i     (out_done_i),
-      .out_done_slot_i(out_done_slot_i),
-      .record_valid_o (record_valid),
-      .record_o       (record),
-      .final_evt_o    (final_evt)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .time_i                (time_i),
+      .slot_avail_o          (slot_avail),
+      .slot_tag_o            (slot_tag),
+      .slot_take_i           (slot_take_i),
+      .slot_desc_i           (slot_desc_i),
+      .word_end_i            (word_end_i),
+      .word_end_job_i        (word_end_job_i),
+      .word_end_time_i       (word_end_time_i),
+      .verdict_valid_i       (verdict_valid_i),
+      .verdict_i             (verdict_i),
+      .rel_valid_o           (rel_valid),
+      .rel_ready_i           (rel_ready_i),
+      .rel_o                 (rel),
+      .out_done_i            (out_done_i),
+      .out_done_slot_i       (out_done_slot_i),
+      .retain_valid_i        (1'b0),
+      .retain_job_i          ('0),
+      .retain_slot_i         ('0),
+      .soft_final_valid_o    (),
+      .soft_final_job_o      (),
+      .soft_final_corrected_o(),
+      .record_valid_o        (record_valid),
+      .record_o              (record),
+      .final_evt_o           (final_evt),
+
+      // The hard-only build leaves every soft port idle
+      .admit_valid_o       (),
+      .admit_o             (),
+      .rec_done_valid_i    (1'b0),
+      .rec_done_job_i      ('0),
+      .reenc_start_valid_o (),
+      .reenc_start_o       (),
+      .reenc_start_ready_i (1'b0),
+      .reenc_done_valid_i  (1'b0),
+      .reenc_done_job_i    ('0),
+      .interp_load_free_i  (1'b0),
+      .interp_start_valid_o(),
+      .interp_start_o      (),
+      .interp_start_ready_i(1'b0),
+      .interp_done_valid_i (1'b0),
+      .interp_done_job_i   ('0),
+      .dec_valid_i         (1'b0),
+      .dec_i               ('0),
+      .dec_ready_o         (),
+      .corr_start_valid_o  (),
+      .corr_start_o        (),
+      .corr_start_ready_i  (1'b0),
+      .corr_result_valid_i (1'b0),
+      .corr_result_i       ('0),
+      .commit_go_o         (),
+      .commit_job_o        (),
+      .commit_done_valid_i (1'b0),
+      .commit_done_i       ('0),
+      .abort_valid_o       (),
+      .abort_job_o         ()
   );
 
   logic unused_outputs;
@@ -138,6 +175,7 @@ module brc_sched_formal
   logic                            take_last_q;
   slot_t                           take_last_slot_q;
   logic                            hold_q;
+  logic                            fire_last_q;
   brc_release_t                    hold_rel_q;
 
   slot_t                           take_slot;
@@ -267,6 +305,7 @@ module brc_sched_formal
       take_last_slot_q <= '0;
       hold_q           <= 1'b0;
       hold_rel_q       <= '0;
+      fire_last_q      <= 1'b0;
     end else begin
       if (slot_take_i) begin
         state_q[take_slot]  <= SHADOW_TAKEN;
@@ -305,6 +344,7 @@ module brc_sched_formal
       take_last_slot_q <= take_slot;
       hold_q           <= rel_valid && !rel_ready_i;
       hold_rel_q       <= rel;
+      fire_last_q      <= rel_fire;
     end
   end
 
@@ -415,12 +455,12 @@ module brc_sched_formal
 
   always_comb begin
     for (int i = 0; i < OBUF_SLOTS; i++) begin
-      key_in_flight[i] = (u_dut.e1_valid_q && (u_dut.e1_slot_q == slot_t'(i)))
-                         || (u_dut.e2_valid_q && (u_dut.e2_slot_q == slot_t'(i)))
-                         || (u_dut.u_order.fold_valid_q
-                             && (u_dut.u_order.fold_job_q == JOB_W'(i)))
-                         || (u_dut.u_order.cmp_valid_q && u_dut.u_order.cmp_word_q
-                             && (u_dut.u_order.cmp_job_q == JOB_W'(i)));
+      key_in_flight[i] = (u_dut.u_urgency.e1_valid_q && (u_dut.u_urgency.e1_slot_q == slot_t'(i)))
+                         || (u_dut.u_urgency.e2_valid_q && (u_dut.u_urgency.e2_slot_q == slot_t'(i)))
+                         || (u_dut.u_urgency.u_order.fold_valid_q
+                             && (u_dut.u_urgency.u_order.fold_job_q == JOB_W'(i)))
+                         || (u_dut.u_urgency.u_order.cmp_valid_q && u_dut.u_urgency.u_order.cmp_word_q
+                             && (u_dut.u_urgency.u_order.cmp_job_q == JOB_W'(i)));
     end
   end
 
@@ -502,15 +542,25 @@ module brc_sched_formal
   end
 
   // Key pipeline and held offer
-  `SCHED_CHECK(q_end_stage, u_dut.e1_valid_q == end_last_q)
-  `SCHED_CHECK(q_end_gap, !(u_dut.e1_valid_q && u_dut.e2_valid_q))
-  `SCHED_CHECK(q_fold_gap, !(u_dut.e2_valid_q && u_dut.u_order.fold_valid_q))
-  `SCHED_CHECK(q_fold_job,
-               !u_dut.u_order.fold_valid_q || (u_dut.u_order.fold_job_q < JOB_W'(OBUF_SLOTS)))
+  `SCHED_CHECK(q_end_stage, u_dut.u_urgency.e1_valid_q == end_last_q)
+  `SCHED_CHECK(q_end_gap, !(u_dut.u_urgency.e1_valid_q && u_dut.u_urgency.e2_valid_q))
+  `SCHED_CHECK(q_fold_gap, !(u_dut.u_urgency.e2_valid_q && u_dut.u_urgency.u_order.fold_valid_q))
+  `SCHED_CHECK(
+      q_fold_job,
+      !u_dut.u_urgency.u_order.fold_valid_q || (u_dut.u_urgency.u_order.fold_job_q < JOB_W'(OBUF_SLOTS)))
   `SCHED_CHECK(
       q_cmp_job,
-      !(u_dut.u_order.cmp_valid_q && u_dut.u_order.cmp_word_q) || (u_dut.u_order.cmp_job_q < JOB_W'(OBUF_SLOTS)))
+      !(u_dut.u_urgency.u_order.cmp_valid_q && u_dut.u_urgency.u_order.cmp_word_q) || (u_dut.u_urgency.u_order.cmp_job_q < JOB_W'(OBUF_SLOTS)))
   `SCHED_CHECK(q_rel_keyed, !rel_valid || u_dut.keyed_q[offer_slot])
+
+  // Suffix fold and recomputed urgency after a word leaves
+  `SCHED_CHECK(q_fold_e3, u_dut.u_urgency.e3_valid_q == u_dut.u_urgency.u_order.fold_valid_q)
+  `SCHED_CHECK(q_leave_stage, u_dut.u_urgency.p1_valid_q == fire_last_q)
+  `SCHED_CHECK(q_leave_gap, !(fire_last_q && rel_valid))
+  `SCHED_CHECK(q_pub_gap, !(u_dut.u_urgency.p1_valid_q && u_dut.u_urgency.p2_valid_q))
+  `SCHED_CHECK(
+      q_pub_held,
+      !(u_dut.u_urgency.p2_valid_q && u_dut.u_urgency.u_order.pub_valid_q && !u_dut.u_urgency.u_order.pub_take))
   `SCHED_CHECK(q_held,
                (u_dut.rel_held_q == hold_q) && (!hold_q || (u_dut.rel_prev_q == hold_rel_q)))
 

@@ -2,3 +2,8 @@ TESTS += sched_props
 sched_props_TB   := dv/formal/sched/tb.f
 sched_props_TOP  := tb_brc_sched_formal
 sched_props_ARGS := +seed=1 +cycles=20000
+
+TESTS += sched_soft_props
+sched_soft_props_TB   := dv/formal/sched/tb_soft.f
+sched_soft_props_TOP  := tb_brc_sched_soft_formal
+sched_soft_props_ARGS := +seed=1 +cycles=40000

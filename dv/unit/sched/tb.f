@@ -1,5 +1,8 @@
 +incdir+rtl/include
 rtl/pkg/brc_pkg.sv
+rtl/pkg/brc_soft_pkg.sv
 rtl/sched/brc_sched_order.sv
+rtl/sched/brc_sched_urgency.sv
+rtl/sched/brc_sched_soft.sv
 rtl/sched/brc_sched.sv
 dv/unit/sched/tb_brc_sched.sv

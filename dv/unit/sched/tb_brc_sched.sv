@@ -2,6 +2,7 @@
 
 module tb_brc_sched;
   import brc_pkg::*;
+  import brc_soft_pkg::*;
 
   localparam int SLOTS = 64;
   localparam int SLOT_W = $clog2(SLOTS);
@@ -11,8 +12,16 @@ module tb_brc_sched;
   // Largest gap between a word's last input beat and its last row, as after an early tlast
   localparam int LAG_MAX = 130;
 
-  // A word's key joins the output order on the fifth edge after its end
+  // A word's key joins the output order on the fifth edge after its end, and a stream's
+  // urgency is recomputed five edges after one of its words leaves
   localparam int KEY_DELAY = 5;
+  localparam int LEAVE_DELAY = 5;
+
+  // Edges from a verdict to the final state of a word that is not a soft candidate
+  localparam int FINAL_DELAY = 6;
+
+  // The hard decoder spaces its verdicts by at least four cycles
+  localparam int VERDICT_GAP = 4;
 
   // Profiles used by the tests
   localparam int PROF_LONG = 0;
@@ -36,6 +45,8 @@ module tb_brc_sched;
     time_t       end_stamp;
     time_t       done_time;
     longint      verdict_edge;
+    longint      final_edge;
+    bit          settled;
     longint      release_edge;
     longint      done_edge;
     bit          ended;
@@ -62,6 +73,7 @@ module tb_brc_sched;
     int     stream;
     longint key;
     bit     fresh;
+    bit     replace;
   } key_update_t;
 
   logic                       clk;
@@ -85,6 +97,8 @@ module tb_brc_sched;
   logic                       record_valid;
   brc_record_t                record;
   brc_final_evt_t             final_evt;
+  logic                       admit_valid;
+  brc_admit_t                 admit;
 
   // Driven values
   logic                       take_req;
@@ -101,26 +115,63 @@ module tb_brc_sched;
       .OBUF_SLOTS(SLOTS),
       .SOFT_EN   (1'b1)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .time_i         (time_now),
-      .slot_avail_o   (slot_avail),
-      .slot_tag_o     (slot_tag),
-      .slot_take_i    (slot_take),
-      .slot_desc_i    (slot_desc),
-      .word_end_i     (word_end),
-      .word_end_job_i (word_end_job),
-      .word_end_time_i(word_end_time),
-      .verdict_valid_i(verdict_valid),
-      .verdict_i      (verdict),
-      .rel_valid_o    (rel_valid),
-      .rel_ready_i    (rel_ready),
-      .rel_o          (rel),
-      .out_done_i     (out_done),
-      .out_done_slot_i(out_done_slot),
-      .record_valid_o (record_valid),
-      .record_o       (record),
-      .final_evt_o    (final_evt)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .time_i                (time_now),
+      .slot_avail_o          (slot_avail),
+      .slot_tag_o            (slot_tag),
+      .slot_take_i           (slot_take),
+      .slot_desc_i           (slot_desc),
+      .word_end_i            (word_end),
+      .word_end_job_i        (word_end_job),
+      .word_end_time_i       (word_end_time),
+      .verdict_valid_i       (verdict_valid),
+      .verdict_i             (verdict),
+      .rel_valid_o           (rel_valid),
+      .rel_ready_i           (rel_ready),
+      .rel_o                 (rel),
+      .out_done_i            (out_done),
+      .out_done_slot_i       (out_done_slot),
+      .retain_valid_i        (1'b0),
+      .retain_job_i          ('0),
+      .retain_slot_i         ('0),
+      .soft_final_valid_o    (),
+      .soft_final_job_o      (),
+      .soft_final_corrected_o(),
+      .record_valid_o        (record_valid),
+      .record_o              (record),
+      .final_evt_o           (final_evt),
+
+      // Soft units stay idle: every profile here has soft decoding off
+      .admit_valid_o       (admit_valid),
+      .admit_o             (admit),
+      .rec_done_valid_i    (1'b0),
+      .rec_done_job_i      ('0),
+      .reenc_start_valid_o (),
+      .reenc_start_o       (),
+      .reenc_start_ready_i (1'b0),
+      .reenc_done_valid_i  (1'b0),
+      .reenc_done_job_i    ('0),
+      .interp_load_free_i  (1'b0),
+      .interp_start_valid_o(),
+      .interp_start_o      (),
+      .interp_start_ready_i(1'b0),
+      .interp_done_valid_i (1'b0),
+      .interp_done_job_i   ('0),
+      .dec_valid_i         (1'b0),
+      .dec_i               ('0),
+      .dec_ready_o         (),
+      .corr_start_valid_o  (),
+      .corr_start_o        (),
+      .corr_start_ready_i  (1'b0),
+      .corr_result_valid_i (1'b0),
+      .corr_result_i       ('0),
+      .commit_go_o         (),
+      .commit_job_o        (),
+      .commit_done_valid_i (1'b0),
+      .commit_done_i       ('0),
+      .abort_valid_o       (),
+      .abort_job_o         ()
   );
 
   // -------------------------------------------------------------------------
@@ -138,8 +189,10 @@ module tb_brc_sched;
   longint       eff               [   STREAMS];
   key_update_t  key_updates       [         $];
   int           key_pending       [         $];
+  int           leave_streams     [         $];
   int           release_order     [         $];
   verdict_req_t verdict_queue     [         $];
+  int           admit_expected    [         $];
 
   longint       edge_count;
   int unsigned  errors;
@@ -165,6 +218,7 @@ module tb_brc_sched;
     profile.k          = N_W'(k);
     profile.deadline   = DEADLINE_W'(deadline);
     profile.out_parity = out_parity;
+    profile.soft_en    = 1'b0;
     return profile;
   endfunction
 
@@ -222,7 +276,7 @@ module tb_brc_sched;
     while (key_updates.size() > 0 && key_updates[0].apply <= edge_count) begin
       key_update_t update;
       update = key_updates.pop_front();
-      if (update.fresh || update.key < eff[update.stream]) begin
+      if (update.replace || update.fresh || update.key < eff[update.stream]) begin
         eff[update.stream] = update.key;
       end
     end
@@ -266,7 +320,7 @@ module tb_brc_sched;
       if (stream_words[s].size() != 0) begin
         int head;
         head = stream_words[s][0];
-        if (words[head].judged && (words[head].verdict_edge < edge_count)
+        if (words[head].settled && (words[head].final_edge < edge_count)
             && (words[head].end_edge + KEY_DELAY <= edge_count)) begin
           candidates++;
           if ((best < 0) || (eff[s] < eff[best])) begin
@@ -308,8 +362,8 @@ module tb_brc_sched;
     if (words[word].released) begin
       fail($sformatf("word %0d released twice", word));
     end
-    if (!words[word].judged) begin
-      fail($sformatf("word %0d released before its verdict", word));
+    if (!words[word].settled) begin
+      fail($sformatf("word %0d released before it was final", word));
     end
     if ((stream_words[words[word].stream].size() == 0)
         || (stream_words[words[word].stream][0] != word)) begin
@@ -337,6 +391,71 @@ module tb_brc_sched;
     words[word].released     = 1'b1;
     words[word].release_edge = edge_count;
     release_order.push_back(word);
+    leave_streams.push_back(words[word].stream);
+  endtask
+
+  // Keep key updates in the order they reach the design's order
+  task automatic push_update(key_update_t update);
+    int index;
+    index = key_updates.size();
+    while ((index > 0) && (key_updates[index-1].apply > update.apply)) begin
+      index--;
+    end
+    key_updates.insert(index, update);
+  endtask
+
+  // Urgency of a stream from its words that have ended by now
+  function automatic longint stream_urgency(int stream, longint upto);
+    longint backlog;
+    longint best;
+    bit     found;
+    backlog = 0;
+    best    = 0;
+    found   = 1'b0;
+    foreach (stream_words[stream][i]) begin
+      int word;
+      word = stream_words[stream][i];
+      backlog += words[word].beats;
+      if (words[word].ended && (words[word].end_edge <= upto)) begin
+        longint value;
+        value = longint'(words[word].end_stamp) + words[word].deadline_cfg - backlog;
+        if (!found || (value < best)) begin
+          best = value;
+        end
+        found = 1'b1;
+      end
+    end
+    return best;
+  endfunction
+
+  // Recompute the urgency of a stream whose word left at this edge
+  task automatic observe_leaves();
+    while (leave_streams.size() > 0) begin
+      int          stream;
+      int          head;
+      bit          held;
+      key_update_t update;
+      stream = leave_streams.pop_front();
+      if (stream_words[stream].size() == 0) begin
+        continue;
+      end
+      head = stream_words[stream][0];
+      if (!words[head].ended || (words[head].end_edge > edge_count - 3)) begin
+        continue;
+      end
+      held = 1'b0;
+      foreach (words[i]) begin
+        if (words[i].ended && (words[i].end_edge == edge_count) && (words[i].stream != stream)) begin
+          held = 1'b1;
+        end
+      end
+      update.apply   = edge_count + LEAVE_DELAY + (held ? 1 : 0);
+      update.stream  = stream;
+      update.key     = stream_urgency(stream, edge_count);
+      update.fresh   = 1'b0;
+      update.replace = 1'b1;
+      push_update(update);
+    end
   endtask
 
   // Form the key of a word two edges after its end
@@ -361,7 +480,8 @@ module tb_brc_sched;
       update.stream = stream;
       update.key    = longint'(words[word].end_stamp) + words[word].deadline_cfg - backlog;
       update.fresh  = (stream_words[stream][0] == word);
-      key_updates.push_back(update);
+      update.replace = 1'b0;
+      push_update(update);
     end
   endtask
 
@@ -402,6 +522,8 @@ module tb_brc_sched;
     entry.done_edge    = 0;
     entry.ended        = 1'b0;
     entry.judged       = 1'b0;
+    entry.settled      = 1'b0;
+    entry.final_edge   = 0;
     entry.released     = 1'b0;
     entry.done         = 1'b0;
     entry.ok           = 1'b0;
@@ -442,10 +564,44 @@ module tb_brc_sched;
     end
     words[word].judged       = 1'b1;
     words[word].verdict_edge = edge_count;
-    words[word].ok           = verdict.ok;
-    words[word].reason       = verdict.reason;
-    words[word].err_count    = int'(verdict.err_count);
-    words[word].erasures     = int'(verdict.erasures);
+    words[word].settled      = verdict.ok || (verdict.reason != REASON_NONE);
+
+    // A word that needs no admission decision becomes final as late as a refused candidate
+    words[word].final_edge   = edge_count + FINAL_DELAY;
+    if (!words[word].settled) begin
+      admit_expected.push_back(word);
+    end
+    words[word].ok        = verdict.ok;
+    words[word].reason    = verdict.reason;
+    words[word].err_count = int'(verdict.err_count);
+    words[word].erasures  = int'(verdict.erasures);
+  endtask
+
+  // Every candidate gets one refusal, in verdict order, while soft decoding is off
+  task automatic observe_admit();
+    int word;
+    if (!admit_valid) begin
+      return;
+    end
+    if (admit_expected.size() == 0) begin
+      fail("admission decision without a candidate");
+      return;
+    end
+    word = admit_expected.pop_front();
+    if ((admit.info.job.id != JOB_W'(words[word].slot)) || (admit.info.job.gen != GEN_W'(words[word].gen))
+        || admit.admitted) begin
+      fail($sformatf("decision %p for word %0d", admit, word));
+    end
+    if ((edge_count - words[word].verdict_edge < 2) || (edge_count - words[word].verdict_edge > 8))
+    begin
+      fail($sformatf(
+           "decision for word %0d %0d edges after its verdict",
+           word,
+           edge_count - words[word].verdict_edge
+           ));
+    end
+    words[word].settled    = 1'b1;
+    words[word].final_edge = edge_count;
   endtask
 
   // Records and final events follow the last beat by two edges
@@ -528,7 +684,9 @@ module tb_brc_sched;
       observe_take();
       observe_keys();
       observe_end();
+      observe_leaves();
       observe_verdict();
+      observe_admit();
       observe_done();
     end
   end
@@ -629,12 +787,16 @@ module tb_brc_sched;
 
   // Hard decoder model: verdicts in input order
   task automatic verdict_loop();
+    longint last_edge;
+    last_edge = -VERDICT_GAP;
     forever begin
       @(posedge clk);
       verdict_valid <= 1'b0;
-      if ((verdict_queue.size() > 0) && (verdict_queue[0].due <= edge_count + 1)) begin
+      if ((verdict_queue.size() > 0) && (verdict_queue[0].due <= edge_count + 1)
+          && (edge_count + 1 >= last_edge + VERDICT_GAP)) begin
         verdict_req_t request;
-        request = verdict_queue.pop_front();
+        last_edge = edge_count + 1;
+        request   = verdict_queue.pop_front();
         verdict_valid     <= 1'b1;
         verdict.job       <= request.job;
         verdict.ok        <= request.ok;
@@ -873,7 +1035,7 @@ module tb_brc_sched;
 
     // A becomes final, then stream 5 goes ahead of streams 2 and 3
     drive_verdict(job_a, 1'b1, REASON_NONE, 0);
-    wait_edges(2);
+    wait_edges(2 + FINAL_DELAY);
     manual_ready = 1'b0;
     ready_percent = 100;
     expected = '{

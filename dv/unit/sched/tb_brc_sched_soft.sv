@@ -1,0 +1,1430 @@
+// Scheduler soft-path testbench
+
+module tb_brc_sched_soft;
+  import brc_pkg::*;
+  import brc_soft_pkg::*;
+
+  localparam int SLOTS = 64;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int ENGINES = 8;
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int LATENCY_LIMIT = (1 << LATENCY_W) - 1;
+
+  // Hard decoder model: verdict a fixed time after the word end, verdicts four cycles apart
+  localparam int HDD_LATENCY = 120;
+  localparam int VERDICT_GAP = 4;
+
+  // Soft outcome planned for a word, as the soft units will report it
+  typedef enum int {
+    PLAN_CORRECT,
+    PLAN_NO_PASS,
+    PLAN_CORR_FAIL,
+    PLAN_INTEGRITY
+  } plan_e;
+
+  // What the soft units have done with a job
+  typedef enum int {
+    JOB_OPEN,
+    JOB_DONE_CORRECTED,
+    JOB_DONE_FAILED,
+    JOB_DONE_INTEGRITY
+  } job_end_e;
+
+  typedef struct {
+    int            stream;
+    int            slot;
+    int            gen;
+    int            tag;
+    brc_profile_t  profile;
+    int            beats;
+    longint        take_edge;
+    longint        end_edge;
+    time_t         end_stamp;
+    longint        deadline;
+    bit            ended;
+    bit            judged;
+    longint        verdict_edge;
+    bit            ok;
+    brc_reason_e   reason;
+    int            rho;
+    int            hard_err;
+    bit            candidate;
+    int            expect_admit;
+    bit            decided;
+    bit            admitted;
+    longint        admit_edge;
+    plan_e         plan;
+    int            soft_err;
+    int            soft_tv;
+    job_end_e      job_end;
+    bit            aborted;
+    bit            commit_seen;
+    bit            in_reenc;
+    bit            in_interp;
+    bit            in_psel;
+    bit            in_corr;
+    bit            released;
+    bit            done;
+    bit            lost;
+    time_t         done_time;
+    brc_out_side_t side;
+  } word_t;
+
+  typedef struct {
+    brc_job_tag_t job;
+    longint       due;
+  } timed_t;
+
+  logic                         clk;
+  logic                         rst_n;
+  time_t                        time_now;
+
+  logic                         slot_avail;
+  brc_job_tag_t                 slot_tag;
+  logic                         slot_take;
+  brc_word_desc_t               slot_desc;
+  logic                         word_end;
+  brc_job_tag_t                 word_end_job;
+  time_t                        word_end_time;
+  logic                         verdict_valid;
+  brc_verdict_t                 verdict;
+  logic                         rel_valid;
+  logic                         rel_ready;
+  brc_release_t                 rel;
+  logic                         out_done;
+  logic             [JOB_W-1:0] out_done_slot;
+  logic                         record_valid;
+  brc_record_t                  record;
+  brc_final_evt_t               final_evt;
+
+  logic                         admit_valid;
+  brc_admit_t                   admit;
+  logic                         rec_done_valid;
+  brc_job_tag_t                 rec_done_job;
+  logic                         reenc_start_valid;
+  brc_soft_job_t                reenc_start;
+  logic                         reenc_start_ready;
+  logic                         reenc_done_valid;
+  brc_job_tag_t                 reenc_done_job;
+  logic                         interp_load_free;
+  logic                         interp_start_valid;
+  brc_soft_job_t                interp_start;
+  logic                         interp_start_ready;
+  logic                         interp_done_valid;
+  brc_job_tag_t                 interp_done_job;
+  logic                         dec_valid;
+  brc_decision_t                dec;
+  logic                         dec_ready;
+  logic                         corr_start_valid;
+  brc_soft_job_t                corr_start;
+  logic                         corr_start_ready;
+  logic                         corr_result_valid;
+  brc_corr_result_t             corr_result;
+  logic                         commit_go;
+  brc_job_tag_t                 commit_job;
+  logic                         commit_done_valid;
+  brc_commit_done_t             commit_done;
+  logic                         abort_valid;
+  brc_job_tag_t                 abort_job;
+
+  logic                         take_req;
+  brc_word_desc_t               take_desc;
+
+  assign slot_take = take_req && slot_avail;
+
+  always_comb begin
+    slot_desc     = take_desc;
+    slot_desc.job = slot_tag;
+  end
+
+  brc_sched #(
+      .OBUF_SLOTS(SLOTS),
+      .SOFT_EN   (1'b1),
+      .P         (ENGINES)
+  ) u_dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .time_i                (time_now),
+      .slot_avail_o          (slot_avail),
+      .slot_tag_o            (slot_tag),
+      .slot_take_i           (slot_take),
+      .slot_desc_i           (slot_desc),
+      .word_end_i            (word_end),
+      .word_end_job_i        (word_end_job),
+      .word_end_time_i       (word_end_time),
+      .verdict_valid_i       (verdict_valid),
+      .verdict_i             (verdict),
+      .rel_valid_o           (rel_valid),
+      .rel_ready_i           (rel_ready),
+      .rel_o                 (rel),
+      .out_done_i            (out_done),
+      .out_done_slot_i       (out_done_slot),
+      .retain_valid_i        (1'b0),
+      .retain_job_i          ('0),
+      .retain_slot_i         ('0),
+      .soft_final_valid_o    (),
+      .soft_final_job_o      (),
+      .soft_final_corrected_o(),
+      .record_valid_o        (record_valid),
+      .record_o              (record),
+      .final_evt_o           (final_evt),
+      .admit_valid_o         (admit_valid),
+      .admit_o               (admit),
+      .rec_done_valid_i      (rec_done_valid),
+      .rec_done_job_i        (rec_done_job),
+      .reenc_start_valid_o   (reenc_start_valid),
+      .reenc_start_o         (reenc_start),
+      .reenc_start_ready_i   (reenc_start_ready),
+      .reenc_done_valid_i    (reenc_done_valid),
+      .reenc_done_job_i      (reenc_done_job),
+      .interp_load_free_i    (interp_load_free),
+      .interp_start_valid_o  (interp_start_valid),
+      .interp_start_o        (interp_start),
+      .interp_start_ready_i  (interp_start_ready),
+      .interp_done_valid_i   (interp_done_valid),
+      .interp_done_job_i     (interp_done_job),
+      .dec_valid_i           (dec_valid),
+      .dec_i                 (dec),
+      .dec_ready_o           (dec_ready),
+      .corr_start_valid_o    (corr_start_valid),
+      .corr_start_o          (corr_start),
+      .corr_start_ready_i    (corr_start_ready),
+      .corr_result_valid_i   (corr_result_valid),
+      .corr_result_i         (corr_result),
+      .commit_go_o           (commit_go),
+      .commit_job_o          (commit_job),
+      .commit_done_valid_i   (commit_done_valid),
+      .commit_done_i         (commit_done),
+      .abort_valid_o         (abort_valid),
+      .abort_job_o           (abort_job)
+  );
+
+  // -------------------------------------------------------------------------
+  // Settings and shared state
+
+  string       test_name;
+  int unsigned seed;
+  word_t       words               [      $];
+  int          slot_word           [  SLOTS];
+  int          stream_words        [STREAMS] [$];
+  longint      edge_count;
+  int unsigned errors;
+
+  // Stage times of the soft units, as the soft latency table gives them
+  int          sel_time;
+  int          reenc_time;
+  int          corr_time;
+  int          handover;
+  int          interp_extra;
+  bit          check_deadlines;
+  bit          late_messages;
+
+  // Figures
+  int unsigned admitted_count;
+  int unsigned refused_count;
+  int unsigned corrected_count;
+  int unsigned failed_count;
+  int unsigned integrity_count;
+  int unsigned expired_count;
+  int unsigned abort_count;
+  int unsigned late_count;
+  int unsigned deadline_misses;
+  int unsigned stall_cycles;
+  int unsigned max_stall;
+  int unsigned run_stall;
+  longint      soft_latency_max;
+  longint      soft_latency_min;
+  longint      worst_slack;
+  int          last_corrected_word;
+  int unsigned records;
+  int unsigned finals;
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR edge %0d: %s", edge_count, message);
+    if (errors > 20) begin
+      $display("FAIL too many errors");
+      $finish;
+    end
+  endtask
+
+  function automatic brc_profile_t make_profile(int n, int k, int eta, int deadline, int guard,
+                                                int budget, bit soft_en);
+    brc_profile_t profile;
+    profile              = PROFILE_RESET0;
+    profile.n            = N_W'(n);
+    profile.k            = N_W'(k);
+    profile.eta          = ETA_W'(eta);
+    profile.deadline     = DEADLINE_W'(deadline);
+    profile.expire_guard = GUARD_W'(guard);
+    profile.soft_budget  = BUDGET_W'(budget);
+    profile.soft_en      = soft_en;
+    profile.out_parity   = 1'b0;
+    return profile;
+  endfunction
+
+  // Soft latency terms of the interface specification, for one job
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int job_points(brc_profile_t profile, int rho);
+    return int'(profile.n) - int'(profile.k) - rho;
+  endfunction
+
+  function automatic int job_groups(brc_profile_t profile, int rho);
+    int eta_job;
+    eta_job = job_points(profile, rho);
+    eta_job = (int'(profile.eta) < eta_job) ? int'(profile.eta) : eta_job;
+    return ((1 << eta_job) > ENGINES) ? (1 << eta_job) / ENGINES : 1;
+  endfunction
+
+  // Engine occupancy I of the soft-path design guide
+  function automatic int engine_span(brc_profile_t profile, int rho);
+    int points;
+    int iter;
+    int pace;
+    points = job_points(profile, rho);
+    iter   = ceil_div(points + 2, 2) + 4;
+    pace   = ceil_div(int'(profile.n), 18);
+    return points * iter + (job_groups(profile, rho) - 1) * ((iter > pace) ? iter : pace);
+  endfunction
+
+  // Interpolation to decision, T_int of the soft latency table
+  function automatic int decision_time(brc_profile_t profile, int rho);
+    int points;
+    int pace;
+    int step;
+    points = job_points(profile, rho);
+    pace   = ceil_div(int'(profile.n), 18);
+    step   = (points / 2 + 6 > pace) ? points / 2 + 6 : pace;
+    return points * (points / 2 + 5) + (job_groups(profile, rho) - 1) * step + pace + 16;
+  endfunction
+
+  function automatic int commit_time(brc_profile_t profile);
+    return ceil_div(int'(profile.n), 4) + 16;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Clock, time and watchdog
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_now <= '0;
+    else time_now <= time_now + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (edge_count > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog after %0d cycles", edge_count);
+      $finish;
+    end
+  end
+
+  function automatic int job_word(brc_job_tag_t job);
+    int word;
+    word = slot_word[job.id[SLOT_W-1:0]];
+    if ((word < 0) || (words[word].gen != int'(job.gen))) begin
+      return -1;
+    end
+    return word;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Soft unit models
+  //
+  // Each model samples the scheduler at the rising edge and drives its next
+  // cycle. Every model drops a job when it sees the job's abort.
+
+  timed_t       sel_queue          [$];
+  bit           reenc_busy;
+  brc_job_tag_t reenc_job;
+  longint       reenc_due;
+  bit           load_busy;
+  brc_job_tag_t load_job;
+  bit           engine_busy;
+  brc_job_tag_t engine_job;
+  longint       engine_free_at;
+  longint       interp_block_until;
+  timed_t       dec_queue          [$];
+  bit           corr_busy;
+  brc_job_tag_t corr_job;
+  longint       corr_due;
+  bit           corr_waiting_go;
+  longint       commit_due;
+  brc_job_tag_t late_job;
+  int           late_kind;
+  bit           reenc_hold;
+
+  // Offsets for the handoff sweep: the message of one stage arrives at a set time
+  longint       forced_due;
+  int           forced_stage;
+
+  task automatic drop_job(brc_job_tag_t job);
+    int word;
+    word = job_word(job);
+    foreach (sel_queue[i]) begin
+      if (sel_queue[i].job == job) begin
+        if (late_messages) begin
+          late_job  = job;
+          late_kind = 1;
+        end
+        sel_queue.delete(i);
+        break;
+      end
+    end
+    if (reenc_busy && (reenc_job == job)) begin
+      reenc_busy = 1'b0;
+      if (late_messages) begin
+        late_job  = job;
+        late_kind = 2;
+      end
+    end
+    if (load_busy && (load_job == job)) begin
+      load_busy = 1'b0;
+    end
+    if (engine_busy && (engine_job == job)) begin
+      engine_busy    = 1'b0;
+      engine_free_at = edge_count;
+    end
+    foreach (dec_queue[i]) begin
+      if (dec_queue[i].job == job) begin
+        dec_queue.delete(i);
+        break;
+      end
+    end
+    if (corr_busy && (corr_job == job)) begin
+      corr_busy = 1'b0;
+      if (late_messages && !corr_waiting_go) begin
+        late_job  = job;
+        late_kind = 3;
+      end
+    end
+    if (word >= 0) begin
+      words[word].in_reenc  = 1'b0;
+      words[word].in_interp = 1'b0;
+      words[word].in_psel   = 1'b0;
+      words[word].in_corr   = 1'b0;
+    end
+  endtask
+
+  task automatic soft_models();
+    int word;
+
+    // Abort
+    if (abort_valid) begin
+      abort_count++;
+      word = job_word(abort_job);
+      if ((word < 0) || !words[word].admitted || (words[word].job_end != JOB_OPEN)
+          || words[word].aborted) begin
+        fail($sformatf(
+             "abort of job %0d/%0d, which is not a live soft job", abort_job.id, abort_job.gen));
+      end else begin
+        words[word].aborted = 1'b1;
+      end
+      drop_job(abort_job);
+    end
+
+    // Admission
+    if (admit_valid) begin
+      word = job_word(admit.info.job);
+      if ((word < 0) || !words[word].candidate || words[word].decided) begin
+        fail($sformatf("admission decision for job %0d, which is not a candidate", admit.info.job.id
+             ));
+      end else begin
+        words[word].decided    = 1'b1;
+        words[word].admitted   = admit.admitted;
+        words[word].admit_edge = edge_count;
+        if ((edge_count - words[word].verdict_edge < 2)
+            || (edge_count - words[word].verdict_edge > 8)) begin
+          fail($sformatf(
+               "decision for word %0d %0d edges after its verdict",
+               word,
+               edge_count - words[word].verdict_edge
+               ));
+        end
+        if ((words[word].expect_admit >= 0) && (int'(admit.admitted) != words[word].expect_admit))
+        begin
+          fail($sformatf(
+               "word %0d admitted %0d, expected %0d", word, admit.admitted, words[word].expect_admit
+               ));
+        end
+        if (admit.admitted) begin
+          timed_t entry;
+          int     points;
+          admitted_count++;
+          points = job_points(words[word].profile, words[word].rho);
+          if ((int'(admit.info.n) != int'(words[word].profile.n))
+              || (int'(admit.info.rho) != words[word].rho) || (int'(admit.info.points) != points)
+              || (int'(admit.info.eta_job) != ((int'(words[word].profile.eta) < points) ?
+                  int'(words[word].profile.eta) : points))) begin
+            fail($sformatf("job description %p of word %0d", admit.info, word));
+          end
+          if (!words[word].profile.soft_en || (points < 2)) begin
+            fail($sformatf("word %0d admitted against the profile or its erasures", word));
+          end
+          entry.job = admit.info.job;
+          entry.due = words[word].end_edge + longint'(sel_time);
+          if (forced_stage == 1) begin
+            entry.due = forced_due;
+          end
+          if (entry.due <= edge_count) begin
+            entry.due = edge_count + 1;
+          end
+          sel_queue.push_back(entry);
+        end else begin
+          refused_count++;
+        end
+      end
+    end
+
+    // Record written
+    rec_done_valid <= 1'b0;
+    foreach (sel_queue[i]) begin
+      if (sel_queue[i].due <= edge_count + 1) begin
+        rec_done_valid <= 1'b1;
+        rec_done_job   <= sel_queue[i].job;
+        sel_queue.delete(i);
+        break;
+      end
+    end
+
+    // Re-encoder
+    if (reenc_start_valid && reenc_start_ready) begin
+      word = job_word(reenc_start.job);
+      if ((word < 0) || reenc_busy || load_busy) begin
+        fail("re-encoder start while busy or for an unknown job");
+      end else begin
+        reenc_busy = 1'b1;
+        reenc_job  = reenc_start.job;
+        reenc_due  = edge_count + longint'(reenc_time);
+        if (forced_stage == 2) begin
+          reenc_due = forced_due;
+        end
+        load_busy            = 1'b1;
+        load_job             = reenc_start.job;
+        words[word].in_reenc = 1'b1;
+      end
+    end
+    reenc_done_valid <= 1'b0;
+    if (reenc_busy && (reenc_due <= edge_count + 1)) begin
+      reenc_done_valid <= 1'b1;
+      reenc_done_job   <= reenc_job;
+      reenc_busy = 1'b0;
+      word       = job_word(reenc_job);
+      if (word >= 0) begin
+        words[word].in_reenc = 1'b0;
+      end
+    end
+    reenc_start_ready <= !reenc_busy && !reenc_hold;
+    interp_load_free  <= !load_busy;
+
+    // Interpolators and polynomial selection
+    if (interp_start_valid && interp_start_ready) begin
+      timed_t entry;
+      word = job_word(interp_start.job);
+      if ((word < 0) || !load_busy || (load_job != interp_start.job)) begin
+        fail("interpolator start for a job whose points are not loaded");
+      end else begin
+        int span;
+        span = engine_span(words[word].profile, words[word].rho) + interp_extra;
+        engine_busy = 1'b1;
+        engine_job = interp_start.job;
+        engine_free_at = edge_count + longint'(span);
+        load_busy = 1'b0;
+        entry.job = interp_start.job;
+        entry.due = edge_count + longint'(decision_time(words[word].profile, words[word].rho)) +
+            longint'(interp_extra);
+        if (forced_stage == 4) begin
+          entry.due = forced_due;
+        end
+        dec_queue.push_back(entry);
+        words[word].in_interp = 1'b1;
+        words[word].in_psel   = 1'b1;
+      end
+    end
+    interp_done_valid <= 1'b0;
+    if (engine_busy && (engine_free_at <= edge_count + 1)) begin
+      interp_done_valid <= 1'b1;
+      interp_done_job   <= engine_job;
+      engine_busy = 1'b0;
+      word        = job_word(engine_job);
+      if (word >= 0) begin
+        words[word].in_interp = 1'b0;
+      end
+    end
+    interp_start_ready <= !engine_busy && (edge_count + 1 >= engine_free_at + longint'(handover))
+                          && (edge_count + 1 >= interp_block_until);
+
+    // Decisions leave in start order, each held until it is taken
+    if (dec_valid && dec_ready) begin
+      word = job_word(dec.job);
+      if ((dec_queue.size() > 0) && (dec_queue[0].job == dec.job)) begin
+        void'(dec_queue.pop_front());
+      end
+      if ((word >= 0) && !words[word].aborted) begin
+        words[word].in_psel = 1'b0;
+        if (!dec.pass) begin
+          words[word].job_end = JOB_DONE_FAILED;
+        end
+        if (dec.pass && !(corr_start_valid && corr_start_ready)) begin
+          fail("passing decision taken without a corrector start");
+        end
+      end
+    end
+    if (corr_start_valid && !(dec_valid && dec_ready && dec.pass)) begin
+      fail("corrector start without a passing decision");
+    end
+    dec_valid <= 1'b0;
+    if ((dec_queue.size() > 0) && (dec_queue[0].due <= edge_count + 1)) begin
+      word = job_word(dec_queue[0].job);
+      dec_valid <= 1'b1;
+      dec       <= '0;
+      dec.job   <= dec_queue[0].job;
+      dec.pass  <= (word >= 0) && (words[word].plan != PLAN_NO_PASS);
+      dec.index <= TV_W'((word >= 0) ? words[word].soft_tv : 0);
+    end
+
+    // Corrector and commit
+    if (corr_start_valid && corr_start_ready) begin
+      word = job_word(corr_start.job);
+      if ((word < 0) || corr_busy) begin
+        fail("corrector start while busy or for an unknown job");
+      end else begin
+        corr_busy       = 1'b1;
+        corr_job        = corr_start.job;
+        corr_due        = edge_count + longint'(corr_time);
+        corr_waiting_go = 1'b0;
+        if (forced_stage == 5) begin
+          corr_due = forced_due;
+        end
+        words[word].in_corr = 1'b1;
+      end
+    end
+    if (commit_go) begin
+      word = job_word(commit_job);
+      if (!corr_busy || !corr_waiting_go || (commit_job != corr_job) || (word < 0)
+          || words[word].aborted) begin
+        fail($sformatf(
+             "commit of job %0d/%0d, which is not waiting for one", commit_job.id, commit_job.gen));
+      end else begin
+        words[word].commit_seen = 1'b1;
+        commit_due              = edge_count + longint'(commit_time(words[word].profile));
+      end
+    end
+    corr_result_valid <= 1'b0;
+    commit_done_valid <= 1'b0;
+    if (corr_busy && !corr_waiting_go && (corr_due <= edge_count + 1)) begin
+      word = job_word(corr_job);
+      corr_result_valid     <= 1'b1;
+      corr_result.job       <= corr_job;
+      corr_result.ok        <= (words[word].plan != PLAN_CORR_FAIL);
+      corr_result.err_count <= ERRCNT_W'(words[word].soft_err);
+      corr_result.tv_index  <= TV_W'(words[word].soft_tv);
+      if (words[word].plan == PLAN_CORR_FAIL) begin
+        corr_busy = 1'b0;
+        words[word].in_corr = 1'b0;
+        words[word].job_end = JOB_DONE_FAILED;
+      end else begin
+        corr_waiting_go = 1'b1;
+        commit_due      = -1;
+      end
+    end else if (corr_busy && corr_waiting_go && (commit_due >= 0)
+                 && (commit_due <= edge_count + 1)) begin
+      word = job_word(corr_job);
+      commit_done_valid        <= 1'b1;
+      commit_done.job          <= corr_job;
+      commit_done.integrity_ok <= (words[word].plan != PLAN_INTEGRITY);
+      corr_busy = 1'b0;
+      words[word].in_corr = 1'b0;
+      words[word].job_end = (words[word].plan == PLAN_INTEGRITY) ? JOB_DONE_INTEGRITY
+                                                                 : JOB_DONE_CORRECTED;
+    end
+    corr_start_ready <= !corr_busy;
+
+    // A message of an aborted job that was already under way
+    if ((late_kind != 0) && !rec_done_valid && !reenc_done_valid && !corr_result_valid) begin
+      late_count++;
+      case (late_kind)
+        1: begin
+          rec_done_valid <= 1'b1;
+          rec_done_job   <= late_job;
+        end
+        2: begin
+          reenc_done_valid <= 1'b1;
+          reenc_done_job   <= late_job;
+        end
+        default: begin
+          corr_result_valid     <= 1'b1;
+          corr_result.job       <= late_job;
+          corr_result.ok        <= 1'b1;
+          corr_result.err_count <= '0;
+          corr_result.tv_index  <= '0;
+        end
+      endcase
+      late_kind = 0;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Scoreboard
+
+  int done_word_1;
+  int done_word_2;
+
+  // Expected sideband of a word once it leaves
+  function automatic brc_out_side_t expected_side(int word);
+    brc_out_side_t side;
+    side           = '0;
+    side.tag       = TAG_W'(words[word].tag);
+    side.stream    = STREAM_W'(words[word].stream);
+    side.path      = '{combined: 1'b0, soft_dec: words[word].admitted};
+    side.outcome   = OUTCOME_UNCORRECTABLE;
+    side.err_count = ERRCNT_W'(words[word].hard_err);
+    if (words[word].ok) begin
+      side.outcome = (words[word].hard_err == 0) ? OUTCOME_CLEAN : OUTCOME_CORRECTED;
+      side.reason  = REASON_NONE;
+    end else if (!words[word].candidate) begin
+      side.reason = words[word].reason;
+    end else if (!words[word].admitted) begin
+      side.reason = REASON_NOT_ADMITTED;
+    end else begin
+      side.err_count = '0;
+      case (words[word].job_end)
+        JOB_DONE_CORRECTED: begin
+          side.outcome   = OUTCOME_CORRECTED;
+          side.reason    = REASON_NONE;
+          side.err_count = ERRCNT_W'(words[word].soft_err);
+        end
+        JOB_DONE_FAILED: side.reason = REASON_SOFT_FAILED;
+        JOB_DONE_INTEGRITY: side.reason = REASON_INTEGRITY;
+        default: side.reason = REASON_EXPIRED;
+      endcase
+    end
+    return side;
+  endfunction
+
+  task automatic observe_release();
+    int word;
+    if (!(rel_valid && rel_ready)) begin
+      return;
+    end
+    word = slot_word[rel.slot[SLOT_W-1:0]];
+    if (word < 0) begin
+      fail($sformatf("release of free slot %0d", rel.slot));
+      return;
+    end
+    if (words[word].released) begin
+      fail($sformatf("word %0d released twice", word));
+    end
+    if ((stream_words[words[word].stream].size() == 0)
+        || (stream_words[words[word].stream][0] != word)) begin
+      fail($sformatf("word %0d of stream %0d released out of order", word, words[word].stream));
+    end else begin
+      void'(stream_words[words[word].stream].pop_front());
+    end
+    if (words[word].candidate && !words[word].decided) begin
+      fail($sformatf("word %0d released before its admission decision", word));
+    end
+    if (words[word].admitted && (rel.side.reason == REASON_EXPIRED)) begin
+      if (words[word].job_end != JOB_OPEN) begin
+        fail($sformatf("word %0d expired after its soft units finished", word));
+      end
+      if (words[word].commit_seen) begin
+        fail($sformatf("word %0d expired after its commit", word));
+      end
+      if (words[word].in_reenc || words[word].in_interp || words[word].in_psel
+          || words[word].in_corr) begin
+        fail($sformatf("word %0d expired while a soft unit still holds it", word));
+      end
+    end
+    words[word].side = expected_side(word);
+    if (rel.side != words[word].side) begin
+      fail($sformatf("word %0d sideband %p, expected %p", word, rel.side, words[word].side));
+    end
+    if (words[word].admitted) begin
+      case (rel.side.reason)
+        REASON_NONE: corrected_count++;
+        REASON_SOFT_FAILED: failed_count++;
+        REASON_INTEGRITY: integrity_count++;
+        default: expired_count++;
+      endcase
+      if (rel.side.reason == REASON_NONE) begin
+        last_corrected_word = word;
+      end
+    end
+    words[word].released = 1'b1;
+  endtask
+
+  task automatic check_completion();
+    int          word;
+    brc_record_t expected;
+    word        = done_word_2;
+    done_word_2 = done_word_1;
+    done_word_1 = -1;
+    if (word < 0) begin
+      if (record_valid || final_evt.valid) begin
+        fail("record or final event without a finished word");
+      end
+      return;
+    end
+    expected = '0;
+    expected.stream = STREAM_W'(words[word].stream);
+    expected.tag = TAG_W'(words[word].tag);
+    expected.outcome = words[word].side.outcome;
+    expected.reason = words[word].side.reason;
+    expected.path = words[word].side.path;
+    expected.err_count = words[word].side.err_count;
+    expected.erasures = ERASCNT_W'(words[word].rho);
+    expected.tv_index  = (words[word].side.path.soft_dec
+                          && (words[word].side.outcome == OUTCOME_CORRECTED)) ?
+        TV_W'(words[word].soft_tv) : '0;
+    begin
+      time_t age;
+      age              = words[word].done_time - words[word].end_stamp;
+      expected.latency = LATENCY_W'((age > time_t'(LATENCY_LIMIT)) ? LATENCY_LIMIT : age);
+    end
+    if (!final_evt.valid || (final_evt.outcome != expected.outcome)
+        || (final_evt.reason != expected.reason) || (final_evt.path != expected.path)) begin
+      fail($sformatf("final event of word %0d wrong: %p", word, final_evt));
+    end
+    finals++;
+    if (record_valid != !words[word].ok) begin
+      fail($sformatf("record valid %0d for word %0d", record_valid, word));
+    end
+    if (record_valid) begin
+      records++;
+      if (record != expected) begin
+        fail($sformatf("record of word %0d is %p, expected %p", word, record, expected));
+      end
+    end
+  endtask
+
+  task automatic observe_done();
+    int word;
+    if (!out_done) begin
+      return;
+    end
+    word = slot_word[out_done_slot[SLOT_W-1:0]];
+    if ((word < 0) || !words[word].released || words[word].done) begin
+      fail($sformatf("last beat of slot %0d, which is not in output", out_done_slot));
+      return;
+    end
+    words[word].done      = 1'b1;
+    words[word].done_time = time_now;
+    if (check_deadlines && (edge_count > words[word].deadline)) begin
+      deadline_misses++;
+      fail($sformatf(
+           "word %0d (stream %0d, %s) left %0d cycles after its deadline",
+           word,
+           words[word].stream,
+           words[word].side.reason.name(),
+           edge_count - words[word].deadline
+           ));
+    end
+    if (words[word].deadline - edge_count < worst_slack) begin
+      worst_slack = words[word].deadline - edge_count;
+    end
+    if (words[word].admitted && (words[word].side.reason == REASON_NONE)) begin
+      longint latency;
+      latency = edge_count - words[word].end_edge;
+      if (latency > soft_latency_max) soft_latency_max = latency;
+      if (latency < soft_latency_min) soft_latency_min = latency;
+    end
+    slot_word[out_done_slot[SLOT_W-1:0]] = -1;
+    done_word_1 = word;
+  endtask
+
+  // Verdicts in word order, four cycles apart
+  int verdict_order[$];
+  longint last_verdict;
+
+  task automatic drive_verdicts();
+    verdict_valid <= 1'b0;
+    if ((verdict_order.size() > 0) && (edge_count + 1 >= last_verdict + VERDICT_GAP)) begin
+      int word;
+      word = verdict_order[0];
+      if (words[word].ended && (words[word].end_edge + HDD_LATENCY <= edge_count + 1)) begin
+        void'(verdict_order.pop_front());
+        last_verdict = edge_count + 1;
+        verdict_valid     <= 1'b1;
+        verdict.job       <= '{gen: GEN_W'(words[word].gen), id: JOB_W'(words[word].slot)};
+        verdict.ok        <= words[word].ok;
+        verdict.reason    <= words[word].reason;
+        verdict.err_count <= ERRCNT_W'(words[word].hard_err);
+        verdict.erasures  <= ERASCNT_W'(words[word].rho);
+        words[word].judged       = 1'b1;
+        words[word].verdict_edge = edge_count + 1;
+      end
+    end
+  endtask
+
+  // Output port model: one word at a time, one beat a cycle
+  int               output_busy;
+  logic [JOB_W-1:0] output_slot;
+  bit               output_stalled;
+
+  task automatic drive_output();
+    out_done <= 1'b0;
+    if (rel_valid && rel_ready) begin
+      output_slot = rel.slot;
+      output_busy = (int'(rel.geom.k) + 3) / 4;
+    end
+    if (output_busy > 0) begin
+      output_busy--;
+      if (output_busy == 0) begin
+        out_done      <= 1'b1;
+        out_done_slot <= output_slot;
+      end
+    end
+    rel_ready <= (output_busy == 0) && !output_stalled;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      edge_count++;
+      if (take_req && !slot_avail) begin
+        stall_cycles++;
+        run_stall++;
+        if (run_stall > max_stall) max_stall = run_stall;
+      end else begin
+        run_stall = 0;
+      end
+      check_completion();
+      soft_models();
+      observe_release();
+      observe_done();
+      drive_verdicts();
+      drive_output();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Input model
+
+  // Send one word: allocation, beats, end; the verdict follows HDD_LATENCY later
+  task automatic ingest_word(int stream, brc_profile_t profile, bit ok, brc_reason_e reason,
+                             int rho, plan_e plan, int expect_admit, output int word,
+                             input int gap = 0);
+    word_t entry;
+    take_desc            <= '0;
+    take_desc.stream     <= STREAM_W'(stream);
+    take_desc.tag        <= TAG_W'($urandom);
+    take_desc.profile_id <= '0;
+    take_desc.profile    <= profile;
+    take_desc.geom       <= geom_of(profile);
+    take_req             <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!slot_take);
+    take_req <= 1'b0;
+
+    entry = '{
+        reason: REASON_NONE,
+        plan: PLAN_CORRECT,
+        job_end: JOB_OPEN,
+        side: '0,
+        default: '0
+    };
+    entry.stream = stream;
+    entry.slot = int'(slot_tag.id);
+    entry.gen = int'(slot_tag.gen);
+    entry.tag = int'(slot_desc.tag);
+    entry.profile = profile;
+    entry.beats = (int'(profile.k) + 3) / 4;
+    entry.take_edge = edge_count;
+    entry.ok = ok;
+    entry.reason = reason;
+    entry.rho = rho;
+    entry.hard_err = ok ? $urandom_range(20) : 0;
+    entry.candidate = !ok && (reason == REASON_NONE);
+    entry.expect_admit = expect_admit;
+    entry.plan = plan;
+    entry.soft_err = 1 + $urandom_range(20);
+    entry.soft_tv = $urandom_range((1 << TV_W) - 1);
+    entry.job_end = JOB_OPEN;
+    if (slot_word[entry.slot] >= 0) begin
+      fail($sformatf("slot %0d allocated while in use", entry.slot));
+    end
+    words.push_back(entry);
+    word = words.size() - 1;
+    slot_word[entry.slot] = word;
+    stream_words[stream].push_back(word);
+
+    repeat (int'(geom_of(profile).rows) - 1) @(posedge clk);
+    word_end      <= 1'b1;
+    word_end_job  <= '{gen: GEN_W'(words[word].gen), id: JOB_W'(words[word].slot)};
+    word_end_time <= time_now + 1'b1;
+    @(posedge clk);
+    word_end <= 1'b0;
+    words[word].ended     = 1'b1;
+    words[word].end_edge  = edge_count;
+    words[word].end_stamp = word_end_time;
+    words[word].deadline  = edge_count + longint'(profile.deadline);
+    verdict_order.push_back(word);
+    repeat (gap) @(posedge clk);
+  endtask
+
+  function automatic plan_e random_plan();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 70) return PLAN_CORRECT;
+    if (pick < 82) return PLAN_NO_PASS;
+    if (pick < 94) return PLAN_CORR_FAIL;
+    return PLAN_INTEGRITY;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Tests
+
+  // Every soft outcome, and the refusals that the profile and the erasures force
+  task automatic test_basic();
+    brc_profile_t profile;
+    brc_profile_t profile_off;
+    plan_e        plans       [4];
+    int           word;
+    $display("soft_basic: one job of each outcome, then refusals");
+    profile     = make_profile(458, 410, 10, 12000, 283, 6316, 1'b1);
+    profile_off = make_profile(458, 410, 10, 12000, 283, 6316, 1'b0);
+    plans       = '{PLAN_CORRECT, PLAN_NO_PASS, PLAN_CORR_FAIL, PLAN_INTEGRITY};
+    foreach (plans[i]) begin
+      ingest_word(i, profile, 1'b0, REASON_NONE, i * 3, plans[i], 1, word, 6000);
+      $display("soft_basic: word %0d with plan %s", word, plans[i].name());
+    end
+    ingest_word(7, profile_off, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, word, 200);
+    ingest_word(7, profile, 1'b0, REASON_NONE, 47, PLAN_CORRECT, 0, word, 200);
+    ingest_word(7, profile, 1'b0, REASON_NONE, 46, PLAN_CORRECT, -1, word, 200);
+    ingest_word(7, profile, 1'b0, REASON_ERASURES, 60, PLAN_CORRECT, -1, word, 200);
+    ingest_word(7, profile, 1'b1, REASON_NONE, 2, PLAN_CORRECT, -1, word, 200);
+  endtask
+
+  // One failed word every 5,100 cycles at (458, 410), hard words in between
+  task automatic test_dr17(int jobs);
+    brc_profile_t profile;
+    int           word;
+    $display("soft_dr17: %0d failed words 5,100 cycles apart, DEADLINE 8,500", jobs);
+    profile = make_profile(458, 410, 10, 8500, 283, 6316, 1'b1);
+    check_deadlines = 1'b1;
+    for (int i = 0; i < jobs; i++) begin
+      longint start;
+      start = edge_count;
+      ingest_word(i % 4, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+      while (edge_count < start + 5100 - 2 * 117) begin
+        ingest_word(4 + $urandom_range(27), profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      end
+      while (edge_count < start + 5100) @(posedge clk);
+      $display("soft_dr17: job %0d in at edge %0d, %0d corrected so far", i, start,
+               corrected_count);
+    end
+  endtask
+
+  // One busy stream that never empties, 5% failures
+  task automatic test_dr19(int count);
+    brc_profile_t profile;
+    int           word;
+    $display("soft_dr19: %0d words on one stream, DEADLINE 12,000", count);
+    profile = make_profile(458, 410, 10, 12000, 283, 6316, 1'b1);
+    check_deadlines = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      bit bad;
+      bad = ($urandom_range(99) < 5);
+      ingest_word(3, profile, !bad, REASON_NONE, bad ? $urandom_range(3) : 0, random_plan(), -1,
+                  word, 40 + $urandom_range(20));
+      if ((i + 1) % 500 == 0) begin
+        $display("soft_dr19: %0d words in, %0d admitted, %0d corrected, %0d expired, edge %0d",
+                 i + 1, admitted_count, corrected_count, expired_count, edge_count);
+      end
+    end
+  endtask
+
+  // Drive one stage's message to arrive at a sweep of times around the job's expiry
+  task automatic test_expiry();
+    brc_profile_t profile;
+    int           word;
+    int           stages  [5];
+    string        names   [5];
+    $display("soft_expiry: every handoff met by the expiry, with slot reuse");
+    profile = make_profile(64, 48, 4, 4000, 60, 1200, 1'b1);
+    stages = '{1, 2, 3, 4, 5};
+    names = '{"record", "re-encoding", "dispatch", "decision", "correction"};
+    late_messages = 1'b1;
+    foreach (stages[s]) begin
+      for (int offset = -12; offset <= 6; offset++) begin
+        longint guarded;
+        int     expired_before;
+        expired_before = expired_count;
+        forced_stage   = 0;
+        ingest_word(s, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+        guarded = words[word].deadline - words[word].beats - 60;
+        if (stages[s] == 3) begin
+          // The dispatch test refuses once the budget no longer fits
+          interp_block_until = guarded - 1200 + offset;
+        end else begin
+          forced_stage = stages[s];
+          forced_due   = guarded + offset;
+        end
+        while (!words[word].done) @(posedge clk);
+        interp_block_until = 0;
+        if (offset == -12 || offset == 6) begin
+          $display("soft_expiry: %s at %0d cycles from the guarded urgency: %s", names[s], offset,
+                   words[word].side.reason.name());
+        end
+        // Let the freed slot come round again under the next words
+        repeat (4) begin
+          int filler;
+          ingest_word(20 + s, profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, filler);
+        end
+      end
+    end
+    forced_stage = 0;
+  endtask
+
+  // Failures faster than the engines and a slower engine than the budget assumes
+  task automatic test_saturate(int count);
+    brc_profile_t profile;
+    int           word;
+    $display("soft_saturate: failures every 1,000 cycles, engines 300 cycles slower than planned");
+    profile         = make_profile(458, 410, 10, 8500, 283, 6316, 1'b1);
+    interp_extra    = 300;
+    check_deadlines = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      ingest_word(i % 8, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word, 1000 - 117);
+      if ((i + 1) % 20 == 0) begin
+        $display("soft_saturate: %0d failed words in, %0d admitted, %0d corrected, %0d expired",
+                 i + 1, admitted_count, corrected_count, expired_count);
+      end
+    end
+  endtask
+
+  // One stream carrying all traffic at full rate, so soft jobs hold the store
+  task automatic test_reserve(int count);
+    brc_profile_t profile;
+    int           word;
+    $display("soft_reserve: %0d back-to-back words on one stream", count);
+    profile = make_profile(458, 410, 10, 60000, 283, 6316, 1'b1);
+    for (int i = 0; i < count; i++) begin
+      bit bad;
+      bad = ((i % 20) == 5);
+      ingest_word(9, profile, !bad, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      if ((i + 1) % 100 == 0) begin
+        $display("soft_reserve: %0d words in, %0d admitted, %0d expired, longest wait %0d", i + 1,
+                 admitted_count, expired_count, max_stall);
+      end
+    end
+  endtask
+
+  // Four jobs wait behind a held re-encoder, so a fifth failure is refused
+  task automatic test_queue_full();
+    brc_profile_t profile;
+    int           word;
+    $display("soft_queue_full: four waiting jobs and a fifth failure");
+    profile    = make_profile(458, 410, 10, 200000, 283, 6316, 1'b1);
+    reenc_hold = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      ingest_word(i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word, 100);
+    end
+    ingest_word(4, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, word, 100);
+    repeat (400) @(posedge clk);
+    reenc_hold = 1'b0;
+    ingest_word(5, profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word, 100);
+  endtask
+
+  // Many streams, two codes, jittered unit times and a stalling output
+  task automatic test_random(int count);
+    brc_profile_t profiles[2];
+    int           word;
+    $display("soft_random: %0d words on 32 streams with output backpressure", count);
+    profiles[0] = make_profile(458, 410, 10, 20000, 283, 6316, 1'b1);
+    profiles[1] = make_profile(200, 168, 6, 9000, 150, 2500, 1'b1);
+    for (int i = 0; i < count; i++) begin
+      bit bad;
+      int pick;
+      pick           = $urandom_range(1);
+      bad            = ($urandom_range(99) < 12);
+      sel_time       = 150 + $urandom_range(200);
+      reenc_time     = 300 + $urandom_range(900);
+      corr_time      = 200 + $urandom_range(900);
+      interp_extra   = $urandom_range(400);
+      handover       = $urandom_range(25);
+      output_stalled = ($urandom_range(99) < 30);
+      ingest_word($urandom_range(STREAMS - 1), profiles[pick], !bad, (bad && ($urandom_range(9
+                  ) == 0)) ? REASON_ERASURES : REASON_NONE, bad ? $urandom_range(12) : 0,
+                  random_plan(), -1, word, $urandom_range(80));
+      if ((i + 1) % 500 == 0) begin
+        $display("soft_random: %0d words in, %0d admitted, %0d corrected, %0d expired, edge %0d",
+                 i + 1, admitted_count, corrected_count, expired_count, edge_count);
+      end
+    end
+    output_stalled = 1'b0;
+  endtask
+
+  // Reset with soft jobs in every stage, then run the outcome set again
+  task automatic test_reset();
+    brc_profile_t profile;
+    int           word;
+    $display("soft_reset: reset with jobs in flight");
+    profile = make_profile(458, 410, 10, 20000, 283, 6316, 1'b1);
+    for (int i = 0; i < 6; i++) begin
+      ingest_word(i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word, 1500);
+    end
+    $display("soft_reset: reset at edge %0d, %0d jobs admitted", edge_count, admitted_count);
+    @(negedge clk);
+    rst_n              = 1'b0;
+    take_req           = 1'b0;
+    word_end           = 1'b0;
+    verdict_valid      = 1'b0;
+    rel_ready          = 1'b0;
+    out_done           = 1'b0;
+    rec_done_valid     = 1'b0;
+    reenc_start_ready  = 1'b0;
+    reenc_done_valid   = 1'b0;
+    interp_load_free   = 1'b0;
+    interp_start_ready = 1'b0;
+    interp_done_valid  = 1'b0;
+    dec_valid          = 1'b0;
+    corr_start_ready   = 1'b0;
+    corr_result_valid  = 1'b0;
+    commit_done_valid  = 1'b0;
+    foreach (words[i]) begin
+      if (!words[i].done) begin
+        words[i].lost = 1'b1;
+      end
+    end
+    foreach (slot_word[i]) slot_word[i] = -1;
+    foreach (stream_words[i]) stream_words[i].delete();
+    sel_queue.delete();
+    dec_queue.delete();
+    verdict_order.delete();
+    reenc_busy  = 1'b0;
+    load_busy   = 1'b0;
+    engine_busy = 1'b0;
+    corr_busy   = 1'b0;
+    late_kind   = 0;
+    output_busy = 0;
+    done_word_1 = -1;
+    done_word_2 = -1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    test_basic();
+  endtask
+
+  // A word with a short deadline queues behind a pending soft job of its stream. With slow
+  // engines the job must expire early enough for that word to leave in time, with fast ones
+  // it completes ahead of it.
+  task automatic test_behind();
+    brc_profile_t relaxed;
+    brc_profile_t urgent;
+    int           word;
+    int           job_word;
+    $display("soft_behind: short-deadline words held behind soft jobs");
+    relaxed = make_profile(458, 410, 10, 30000, 283, 6316, 1'b1);
+    urgent = make_profile(458, 410, 10, 7000, 283, 6316, 1'b0);
+    check_deadlines = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      bit slow;
+      slow         = (i % 2 == 0);
+      interp_extra = slow ? 1000 : 0;
+      ingest_word(i, relaxed, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, job_word, 1400);
+      ingest_word(i, urgent, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      while (!words[word].done) @(posedge clk);
+      $display("soft_behind: %s engines, job %s, urgent word left %0d cycles before its deadline",
+               slow ? "slow" : "fast", words[job_word].side.reason.name(),
+               words[word].deadline - edge_count);
+      if (words[job_word].side.reason != (slow ? REASON_EXPIRED : REASON_NONE)) begin
+        fail($sformatf("job of word %0d ended %s", job_word, words[job_word].side.reason.name()));
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Main
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    forever begin
+      bit all_done;
+      all_done = 1'b1;
+      foreach (words[i]) begin
+        all_done &= words[i].done || words[i].lost;
+      end
+      if (all_done && (done_word_1 < 0) && (done_word_2 < 0)) begin
+        break;
+      end
+      @(posedge clk);
+      guard++;
+      if (guard > 400000) begin
+        fail("words still in flight after the drain limit");
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    int count;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("count=%d", count)) count = 0;
+    void'($urandom(seed));
+    $display("tb_brc_sched_soft: test %s, seed %0d", test_name, seed);
+
+    foreach (slot_word[i]) slot_word[i] = -1;
+    edge_count          = 0;
+    done_word_1         = -1;
+    done_word_2         = -1;
+    sel_time            = 245;
+    reenc_time          = 1000;
+    corr_time           = 458 + 610;
+    handover            = 20;
+    interp_extra        = 0;
+    check_deadlines     = 1'b0;
+    late_messages       = 1'b0;
+    soft_latency_max    = 0;
+    soft_latency_min    = 1 << 30;
+    worst_slack         = 1 << 30;
+    last_corrected_word = -1;
+    last_verdict        = -VERDICT_GAP;
+    reenc_busy          = 1'b0;
+    load_busy           = 1'b0;
+    engine_busy         = 1'b0;
+    engine_free_at      = 0;
+    interp_block_until  = 0;
+    corr_busy           = 1'b0;
+    late_kind           = 0;
+    reenc_hold          = 1'b0;
+    forced_stage        = 0;
+    output_busy         = 0;
+    output_stalled      = 1'b0;
+
+    rst_n               = 1'b0;
+    take_req            = 1'b0;
+    take_desc           = '0;
+    word_end            = 1'b0;
+    word_end_job        = '0;
+    word_end_time       = '0;
+    verdict_valid       = 1'b0;
+    verdict             = '0;
+    rel_ready           = 1'b0;
+    out_done            = 1'b0;
+    out_done_slot       = '0;
+    rec_done_valid      = 1'b0;
+    rec_done_job        = '0;
+    reenc_start_ready   = 1'b0;
+    reenc_done_valid    = 1'b0;
+    reenc_done_job      = '0;
+    interp_load_free    = 1'b0;
+    interp_start_ready  = 1'b0;
+    interp_done_valid   = 1'b0;
+    interp_done_job     = '0;
+    dec_valid           = 1'b0;
+    dec                 = '0;
+    corr_start_ready    = 1'b0;
+    corr_result_valid   = 1'b0;
+    corr_result         = '0;
+    commit_done_valid   = 1'b0;
+    commit_done         = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "basic": test_basic();
+      "dr17": test_dr17((count != 0) ? count : 12);
+      "dr19": test_dr19((count != 0) ? count : 5000);
+      "expiry": test_expiry();
+      "saturate": test_saturate((count != 0) ? count : 120);
+      "reserve": test_reserve((count != 0) ? count : 1500);
+      "queue_full": test_queue_full();
+      "random": test_random((count != 0) ? count : 3000);
+      "reset": test_reset();
+      "behind": test_behind();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    drain();
+    begin
+      int lost;
+      lost = 0;
+      foreach (words[i]) begin
+        if (words[i].lost) begin
+          lost++;
+        end else if (!words[i].released || !words[i].done) begin
+          fail($sformatf("word %0d not released or not freed", i));
+        end
+      end
+      if (finals != words.size() - lost) begin
+        fail($sformatf("%0d final events for %0d words", finals, words.size() - lost));
+      end
+    end
+
+    $display("tb_brc_sched_soft: %0d words, %0d admitted, %0d refused", words.size(),
+             admitted_count, refused_count);
+    $display(
+        "tb_brc_sched_soft: soft outcomes: %0d corrected, %0d failed, %0d integrity, %0d expired",
+        corrected_count, failed_count, integrity_count, expired_count);
+    $display("tb_brc_sched_soft: %0d aborts, %0d late messages of aborted jobs", abort_count,
+             late_count);
+    if (corrected_count > 0) begin
+      $display("tb_brc_sched_soft: soft-corrected latency from the last input %0d to %0d cycles",
+               soft_latency_min, soft_latency_max);
+    end
+    $display("tb_brc_sched_soft: smallest deadline margin %0d cycles, %0d misses", worst_slack,
+             deadline_misses);
+    $display("tb_brc_sched_soft: %0d cycles without a free slot, longest wait %0d", stall_cycles,
+             max_stall);
+
+    // Test goals
+    case (test_name)
+      "basic", "reset": begin
+        if ((corrected_count < 2) || (failed_count != 2) || (integrity_count != 1)) begin
+          fail("basic: outcomes differ from the plans");
+        end
+      end
+      "dr17": begin
+        if ((expired_count != 0) || (refused_count != 0)
+            || (corrected_count != admitted_count)) begin
+          fail("dr17: every failed word must be admitted and corrected");
+        end
+      end
+      "dr19": begin
+        if (last_corrected_word < int'(words.size() * 9 / 10)) begin
+          fail($sformatf(
+               "dr19: last soft correction at word %0d of %0d", last_corrected_word, words.size()));
+        end
+        if (max_stall > 0) begin
+          fail("dr19: the input waited for a slot");
+        end
+      end
+      "expiry": begin
+        if ((expired_count == 0) || (corrected_count == 0) || (late_count == 0)) begin
+          fail("expiry: the sweep must see both outcomes and late messages");
+        end
+      end
+      "saturate": begin
+        if ((expired_count == 0) || (corrected_count == 0)) begin
+          fail("saturate: expected both corrections and expiries");
+        end
+      end
+      "reserve": begin
+        if ((expired_count == 0) || (max_stall > 0)) begin
+          fail("reserve: expected reserve expiries and no wait for a slot");
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule : tb_brc_sched_soft
