@@ -146,6 +146,7 @@
 #define BRC_SLOT_ARM(s)             (0x308u + 0x10u * (s))
 #define BRC_SLOT_FREE(s)            (0x30Cu + 0x10u * (s))
 
+#define BRC_SLOT_STATE_SHIFT        0u
 #define BRC_SLOT_STATE_MASK         0x00000003u
 #define BRC_SLOT_STATE_FREE         0u
 #define BRC_SLOT_STATE_BUSY         1u
@@ -161,5 +162,8 @@
 #define BRC_SLOT_ARM_TAG_MASK       0x0000FFFFu
 #define BRC_SLOT_ARM_STREAM_SHIFT   16u
 #define BRC_SLOT_ARM_STREAM_MASK    0x001F0000u
+#define BRC_SLOT_ARM_VALUE(stream, tag) \
+    ((((unsigned)(stream) << BRC_SLOT_ARM_STREAM_SHIFT) & BRC_SLOT_ARM_STREAM_MASK) | \
+     ((unsigned)(tag) & BRC_SLOT_ARM_TAG_MASK))
 
 #endif /* BRC_REGS_H */

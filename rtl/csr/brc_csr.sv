@@ -4,32 +4,36 @@
 
 module brc_csr
   import brc_pkg::*;
+  import brc_combine_pkg::*;
 #(
     parameter int P          = 8,
     parameter int OBUF_SLOTS = 64,
     parameter bit SOFT_EN    = 1'b1,
     parameter bit COMBINE_EN = 1'b1
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic           [  APB_ADDR_W-1:0] paddr_i,
-    input  logic           [  APB_DATA_W-1:0] pwdata_i,
-    input  logic           [APB_DATA_W/8-1:0] pstrb_i,
-    input  logic           [             2:0] pprot_i,
-    output logic           [  APB_DATA_W-1:0] prdata_o,
-    output logic                              pready_o,
-    output logic                              pslverr_o,
-    output brc_profile_t   [    PROFILES-1:0] profiles_o,
-    output time_t                             time_o,
-    input  logic                              dec_boundary_i,
-    input  logic                              enc_boundary_i,
-    input  logic                              record_valid_i,
-    input  brc_record_t                       record_i,
-    input  brc_final_evt_t                    final_evt_i,
-    output logic                              irq_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 psel_i,
+    input  logic                                 penable_i,
+    input  logic                                 pwrite_i,
+    input  logic             [   APB_ADDR_W-1:0] paddr_i,
+    input  logic             [   APB_DATA_W-1:0] pwdata_i,
+    input  logic             [ APB_DATA_W/8-1:0] pstrb_i,
+    input  logic             [              2:0] pprot_i,
+    output logic             [   APB_DATA_W-1:0] prdata_o,
+    output logic                                 pready_o,
+    output logic                                 pslverr_o,
+    output brc_profile_t     [     PROFILES-1:0] profiles_o,
+    output time_t                                time_o,
+    input  logic                                 dec_boundary_i,
+    input  logic                                 enc_boundary_i,
+    input  logic                                 record_valid_i,
+    input  brc_record_t                          record_i,
+    input  brc_final_evt_t                       final_evt_i,
+    input  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status_i,
+    output brc_slot_cmd_t                        slot_cmd_o,
+    input  logic                                 combine_mismatch_i,
+    output logic                                 irq_o
 );
 
   localparam int BYTE_SEL_W = 2;
@@ -71,6 +75,15 @@ module brc_csr
   localparam logic [PROF_REG_W-1:0] PREG_BUDGET = 3'd4;
   localparam logic [PROF_REG_W-1:0] PREG_FLAGS = 3'd5;
 
+  // Slot block decode: 0x300 + 0x10 * s
+  localparam int SLOT_BLOCK_W = 6;
+  localparam logic [SLOT_BLOCK_W-1:0] SLOT_BLOCK = 6'b0011_00;
+  localparam int SLOT_REG_W = 2;
+  localparam logic [SLOT_REG_W-1:0] SREG_STATE = 2'd0;
+  localparam logic [SLOT_REG_W-1:0] SREG_TAG = 2'd1;
+  localparam logic [SLOT_REG_W-1:0] SREG_ARM = 2'd2;
+  localparam logic [SLOT_REG_W-1:0] SREG_FREE = 2'd3;
+
   // Counter indices
   localparam int CNT_HARD_CLEAN = 0;
   localparam int CNT_HARD_CORRECTED = 1;
@@ -93,6 +106,10 @@ module brc_csr
   localparam int STATUS_PENDING = 0;
   localparam int STATUS_REFUSED = 1;
   localparam int CTRL_APPLY = 0;
+  localparam int SLOT_PROFILE_LSB = 2;
+  localparam int SLOT_STREAM_LSB = 4;
+  localparam int SLOT_REFUSED = 31;
+  localparam int ARM_STREAM_LSB = 16;
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE =
       APB_DATA_W'(P[3:0])
@@ -108,6 +125,14 @@ module brc_csr
     logic [PROF_REG_W-1:0]   index;
     logic [BYTE_SEL_W-1:0]   byte_sel;
   } prof_addr_t;
+
+  // Byte address of a slot register
+  typedef struct packed {
+    logic [SLOT_BLOCK_W-1:0]   block;
+    logic [COMBINE_SLOT_W-1:0] slot;
+    logic [SLOT_REG_W-1:0]     index;
+    logic [BYTE_SEL_W-1:0]     byte_sel;
+  } slot_addr_t;
 
   // Clear the bits the build cannot use
   function automatic brc_profile_t build_mask(input brc_profile_t profile);
@@ -188,6 +213,9 @@ module brc_csr
   logic         [   PROF_REG_W-1:0] addr_preg;
   logic                             addr_is_counter;
   logic         [COUNTER_IDX_W-1:0] addr_counter;
+  slot_addr_t                       slot_addr;
+  logic                             addr_is_slot;
+  logic         [   APB_DATA_W-1:0] slot_rdata;
   logic                             mapped;
   logic         [   APB_DATA_W-1:0] rdata;
   logic         [   APB_DATA_W-1:0] prdata_q;
@@ -241,9 +269,11 @@ module brc_csr
   assign addr_is_counter = (word_addr >= ADDR_COUNTER0) &&
       (word_addr < ADDR_COUNTER0 + WORD_ADDR_W'(COUNTERS));
   assign addr_counter = word_addr[COUNTER_IDX_W-1:0];
+  assign slot_addr = slot_addr_t'(paddr_i);
+  assign addr_is_slot = COMBINE_EN && (slot_addr.block == SLOT_BLOCK);
 
   always_comb begin
-    mapped = addr_is_prof || addr_is_counter;
+    mapped = addr_is_prof || addr_is_counter || addr_is_slot;
     case (word_addr)
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_TIME,
           ADDR_REC_STATUS, ADDR_REC_DATA0, ADDR_REC_DATA1, ADDR_REC_DATA2, ADDR_REC_POP:
@@ -270,6 +300,8 @@ module brc_csr
           profile_read(shadow_q[addr_prof], addr_preg);
     end else if (addr_is_counter) begin
       rdata = count_view[addr_counter];
+    end else if (addr_is_slot) begin
+      rdata = slot_rdata;
     end else begin
       case (word_addr)
         ADDR_ID: rdata = ID_VALUE;
@@ -396,6 +428,7 @@ module brc_csr
     irq_set = '0;
     irq_set[IRQ_REC_DROP] = rec_drop;
     irq_set[IRQ_APPLIED] = apply_fire;
+    irq_set[IRQ_COMBINE] = COMBINE_EN && combine_mismatch_i;
     if (final_evt_i.valid) begin
       irq_set[IRQ_LENGTH] = (final_evt_i.reason == REASON_LENGTH);
       irq_set[IRQ_INTEGRITY] = (final_evt_i.reason == REASON_INTEGRITY);
@@ -457,9 +490,7 @@ module brc_csr
       endcase
       count_inc[CNT_COMBINED] = final_evt_i.path.combined;
     end
-
-    // No mismatch event reaches this block yet
-    count_inc[CNT_COMBINE_MISMATCH] = 1'b0;
+    count_inc[CNT_COMBINE_MISMATCH] = COMBINE_EN && combine_mismatch_i;
   end
 
   always_comb begin
@@ -482,9 +513,48 @@ module brc_csr
     end
   end
 
+  // Combine slots
+  if (COMBINE_EN) begin : g_slots
+    brc_slot_status_t status;
+
+    assign status = slot_status_i[slot_addr.slot];
+
+    // Read the slot status; ARM and FREE read 0
+    always_comb begin
+      slot_rdata = '0;
+      case (slot_addr.index)
+        SREG_STATE: begin
+          slot_rdata[1:0] = status.state;
+          slot_rdata[SLOT_PROFILE_LSB+:PROF_W] = status.profile_id;
+          slot_rdata[SLOT_STREAM_LSB+:STREAM_W] = status.stream;
+          slot_rdata[SLOT_REFUSED] = status.refused;
+        end
+        SREG_TAG: slot_rdata[TAG_W-1:0] = status.tag;
+        default:  slot_rdata = '0;
+      endcase
+    end
+
+    // Pass ARM and FREE writes on in the access phase
+    always_comb begin
+      slot_cmd_o.valid  = wr_en && addr_is_slot
+          && ((slot_addr.index == SREG_ARM) || (slot_addr.index == SREG_FREE));
+      slot_cmd_o.op = (slot_addr.index == SREG_FREE) ? SLOT_CMD_FREE : SLOT_CMD_ARM;
+      slot_cmd_o.slot = slot_addr.slot;
+      slot_cmd_o.stream = pwdata_i[ARM_STREAM_LSB+:STREAM_W];
+      slot_cmd_o.tag = pwdata_i[TAG_W-1:0];
+    end
+  end else begin : g_no_slots
+    logic unused_slots;
+
+    assign slot_rdata   = '0;
+    assign slot_cmd_o   = '0;
+    assign unused_slots = ^{slot_status_i, combine_mismatch_i, slot_addr.slot, slot_addr.index};
+  end
+
   // Inputs with no use
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
+  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, slot_addr.byte_sel,
+                           pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
 
   // APB protocol
   `BRC_ASSERT(a_apb_enable_in_select, penable_i |-> psel_i, clk_i, rst_ni)
@@ -515,6 +585,9 @@ module brc_csr
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile_check
     `BRC_ASSERT(a_active_legal, profile_legal(active_q[p]), clk_i, rst_ni)
   end
+
+  `BRC_ASSERT(a_slot_cmd_write, slot_cmd_o.valid |-> wr_en && COMBINE_EN, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_mismatch_known, combine_mismatch_i, clk_i, rst_ni)
 
   `BRC_COVER(c_apply_fire, apply_fire, clk_i, rst_ni)
   `BRC_COVER(c_apply_refused, apply_fire && (refused != '0), clk_i, rst_ni)

@@ -4,11 +4,9 @@
 
 module brc_ingest
   import brc_pkg::*;
+  import brc_combine_pkg::*;
 #(
-    // Combining is not built yet, so the parameter is carried without effect
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit COMBINE_EN = 1'b1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -31,6 +29,14 @@ module brc_ingest
     output logic           slot_take_o,
     output brc_word_desc_t slot_desc_o,
 
+    // Combining
+    output brc_comb_word_t             comb_word_o,
+    input  logic                       comb_hit_i,
+    output logic                       comb_rd_valid_o,
+    output logic           [ROW_W-1:0] comb_rd_row_o,
+    input  brc_llr_row_t               comb_rd_data_i,
+    output logic                       comb_done_o,
+
     // Word end
     output logic         word_end_o,
     output brc_job_tag_t word_end_job_o,
@@ -49,6 +55,18 @@ module brc_ingest
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int CARRY_LANES = LANES - 1;
   localparam int WINDOW_W = $clog2(LANES + CARRY_LANES);
+  localparam int SUM_W = LLR_W + 1;
+  localparam logic signed [SUM_W-1:0] LLR_MAX = SUM_W'(15);
+  localparam logic signed [SUM_W-1:0] LLR_MIN = -SUM_W'(16);
+
+  // Add two LLRs, saturating to the LLR range
+  function automatic llr_t llr_add(input llr_t a, input llr_t b);
+    logic signed [SUM_W-1:0] sum;
+    sum = SUM_W'(a) + SUM_W'(b);
+    if (sum > LLR_MAX) return LLR_MAX[LLR_W-1:0];
+    if (sum < LLR_MIN) return LLR_MIN[LLR_W-1:0];
+    return sum[LLR_W-1:0];
+  endfunction
 
   // Input beat as held in the skid buffer, with the profile snapshot and the port time
   typedef struct packed {
@@ -124,6 +142,7 @@ module brc_ingest
   brc_profile_t                       head_profile;
   brc_geom_t                          head_geom;
   brc_word_desc_t                     new_desc;
+  logic                               combine;
 
   // Row assembly
   sym_llr_t        [ 2**WINDOW_W-1:0] window;
@@ -131,6 +150,7 @@ module brc_ingest
   logic                               staged_valid_q;
   row_t                               staged_row_q;
   brc_word_desc_t                     staged_desc_q;
+  brc_llr_row_t                       staged_llr;
 
   // Metrics and output
   brc_sym_metric_t [       LANES-1:0] metric;
@@ -211,7 +231,7 @@ module brc_ingest
     new_desc.profile_id = head.user.profile;
     new_desc.profile    = head_profile;
     new_desc.geom       = head_geom;
-    new_desc.combined   = 1'b0;
+    new_desc.combined   = combine;
   end
 
   // Hold the row pipeline while a first row waits for the hard decoder
@@ -359,10 +379,49 @@ module brc_ingest
     end
   end
 
+  // Add a retained slot's rows into a combined word. The slot row is read in the cycle the row is
+  // emitted, so it lines up with the staged row and holds while the pipeline is held.
+  if (COMBINE_EN) begin : g_combine
+    always_comb begin
+      comb_word_o.job        = slot_tag_i;
+      comb_word_o.retain     = head_profile.retain;
+      comb_word_o.profile_id = head.user.profile;
+      comb_word_o.key.stream = head.user.stream;
+      comb_word_o.key.tag    = head.user.tag;
+      comb_word_o.key.n      = head_profile.n;
+    end
+
+    assign combine = comb_hit_i;
+    assign comb_rd_valid_o = emit && (idle ? comb_hit_i : staged_desc_q.combined);
+    assign comb_rd_row_o = ROW_W'(row_index_q);
+    assign comb_done_o = staged_valid_q && staged_row_q.eop && staged_desc_q.combined && advance;
+
+    always_comb begin
+      staged_llr = staged_row_q.llr;
+      if (staged_desc_q.combined) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int b = 0; b < SYM_W; b++) begin
+            staged_llr[lane][b] = llr_add(staged_row_q.llr[lane][b], comb_rd_data_i[lane][b]);
+          end
+        end
+      end
+    end
+  end else begin : g_no_combine
+    logic unused_combine;
+
+    assign comb_word_o     = '0;
+    assign combine         = 1'b0;
+    assign comb_rd_valid_o = 1'b0;
+    assign comb_rd_row_o   = '0;
+    assign comb_done_o     = 1'b0;
+    assign staged_llr      = staged_row_q.llr;
+    assign unused_combine  = ^{comb_hit_i, comb_rd_data_i};
+  end
+
   // Compute metrics with the threshold of the row's own word
   for (genvar lane = 0; lane < LANES; lane++) begin : g_metric
     brc_sym_metric u_metric (
-        .llr_i        (staged_row_q.llr[lane]),
+        .llr_i        (staged_llr[lane]),
         .thresh_i     (staged_desc_q.profile.erase_thresh),
         .force_erase_i(staged_row_q.force_erase[lane]),
         .metric_o     (metric[lane])
@@ -383,7 +442,7 @@ module brc_ingest
       beat_q.sop         <= staged_row_q.sop;
       beat_q.eop         <= staged_row_q.eop;
       beat_q.force_erase <= staged_row_q.force_erase;
-      beat_q.llr         <= staged_row_q.llr;
+      beat_q.llr         <= staged_llr;
       beat_err_q         <= staged_row_q.err;
       beat_stamp_q       <= staged_row_q.stamp;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -436,6 +495,13 @@ module brc_ingest
   `BRC_ASSERT(a_sop_granted, beat_valid_o && beat_o.sop |-> hdd_start_ready_i, clk_i, rst_ni)
   `BRC_COVER(c_sop_held, sop_held, clk_i, rst_ni)
   `BRC_ASSERT(a_take_idle, slot_take_o |-> idle, clk_i, rst_ni)
+
+  // Combine reads follow the emitted rows of a combined word
+  `BRC_ASSERT(a_comb_read_emit, comb_rd_valid_o |-> emit, clk_i, rst_ni)
+  `BRC_ASSERT(a_comb_first_read, take && combine |-> comb_rd_valid_o && (row_index_q == '0), clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_comb_done_combined, comb_done_o |-> staged_desc_q.combined, clk_i, rst_ni)
+  `BRC_COVER(c_comb_held, staged_desc_q.combined && staged_valid_q && !advance, clk_i, rst_ni)
 
   // A drained unit is between words at the port
   `BRC_ASSERT(a_boundary, idle && skid_empty |-> boundary_o, clk_i, rst_ni)

@@ -2,8 +2,11 @@
 
 `include "brc_assert.svh"
 
-module tb_brc_csr;
+module tb_brc_csr #(
+    parameter bit COMBINE_EN = 1'b1
+);
   import brc_pkg::*;
+  import brc_combine_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int REC_DEPTH = 16;
@@ -33,6 +36,11 @@ module tb_brc_csr;
   localparam logic [11:0] PROF_ACTIVE = 12'h180;
   localparam logic [11:0] PROF_STRIDE = 12'h020;
   localparam logic [11:0] COUNTER0 = 12'h200;
+  localparam logic [11:0] SLOT_STATE = 12'h300;
+  localparam logic [11:0] SLOT_TAG = 12'h304;
+  localparam logic [11:0] SLOT_ARM = 12'h308;
+  localparam logic [11:0] SLOT_FREE = 12'h30C;
+  localparam logic [11:0] SLOT_STRIDE = 12'h010;
 
   // Profile register indices
   localparam int PREG_CODE = 0;
@@ -45,7 +53,7 @@ module tb_brc_csr;
 
   // Expected reset values
   localparam logic [31:0] ID_VALUE = 32'h4252_0100;
-  localparam logic [31:0] BUILD_VALUE = 32'h0003_0408;
+  localparam logic [31:0] BUILD_VALUE = 32'h0001_0408 | (32'(COMBINE_EN) << 17);
   localparam logic [31:0] PROF_RESET[PREGS] = '{
       32'h019A_01CA,
       32'h0000_020A,
@@ -70,37 +78,42 @@ module tb_brc_csr;
   localparam int CNT_SOFT_CORRECTED = 2;
   localparam int CNT_UNC_LENGTH = 3;
   localparam int CNT_COMBINED = 10;
+  localparam int CNT_COMBINE_MISMATCH = 11;
 
-  logic                              clk;
-  logic                              rst_n;
-  logic                              dut_rst_n;
-  logic                              psel;
-  logic                              penable;
-  logic                              pwrite;
-  logic           [  APB_ADDR_W-1:0] paddr;
-  logic           [  APB_DATA_W-1:0] pwdata;
-  logic           [APB_DATA_W/8-1:0] pstrb;
-  logic           [             2:0] pprot;
-  logic           [  APB_DATA_W-1:0] prdata;
-  logic                              pready;
-  logic                              pslverr;
-  brc_profile_t   [    PROFILES-1:0] profiles;
-  logic                              dec_boundary;
-  logic                              enc_boundary;
-  logic                              record_valid;
-  brc_record_t                       record;
-  brc_final_evt_t                    final_evt;
-  logic                              irq;
-  time_t                             time_now;
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 dut_rst_n;
+  logic                                 psel;
+  logic                                 penable;
+  logic                                 pwrite;
+  logic             [   APB_ADDR_W-1:0] paddr;
+  logic             [   APB_DATA_W-1:0] pwdata;
+  logic             [ APB_DATA_W/8-1:0] pstrb;
+  logic             [              2:0] pprot;
+  logic             [   APB_DATA_W-1:0] prdata;
+  logic                                 pready;
+  logic                                 pslverr;
+  brc_profile_t     [     PROFILES-1:0] profiles;
+  logic                                 dec_boundary;
+  logic                                 enc_boundary;
+  logic                                 record_valid;
+  brc_record_t                          record;
+  brc_final_evt_t                       final_evt;
+  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status;
+  brc_slot_cmd_t                        slot_cmd;
+  logic                                 combine_mismatch;
+  brc_slot_cmd_t                        cmd_seen         [$];
+  logic                                 irq;
+  time_t                                time_now;
 
-  int unsigned                       errors;
-  int unsigned                       checks;
-  int unsigned                       cycle;
-  int unsigned                       seed;
-  logic           [            31:0] value;
-  logic                              err;
-  int unsigned                       waits;
-  bit                                waits_allowed;
+  int unsigned                          errors;
+  int unsigned                          checks;
+  int unsigned                          cycle;
+  int unsigned                          seed;
+  logic             [             31:0] value;
+  logic                                 err;
+  int unsigned                          waits;
+  bit                                   waits_allowed;
 
   // Release the block from reset as the top level does
   brc_rst_sync u_rst_sync (
@@ -113,28 +126,31 @@ module tb_brc_csr;
       .P         (8),
       .OBUF_SLOTS(64),
       .SOFT_EN   (1'b1),
-      .COMBINE_EN(1'b1)
+      .COMBINE_EN(COMBINE_EN)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (dut_rst_n),
-      .psel_i        (psel),
-      .penable_i     (penable),
-      .pwrite_i      (pwrite),
-      .paddr_i       (paddr),
-      .pwdata_i      (pwdata),
-      .pstrb_i       (pstrb),
-      .pprot_i       (pprot),
-      .prdata_o      (prdata),
-      .pready_o      (pready),
-      .pslverr_o     (pslverr),
-      .profiles_o    (profiles),
-      .time_o        (time_now),
-      .dec_boundary_i(dec_boundary),
-      .enc_boundary_i(enc_boundary),
-      .record_valid_i(record_valid),
-      .record_i      (record),
-      .final_evt_i   (final_evt),
-      .irq_o         (irq)
+      .clk_i             (clk),
+      .rst_ni            (dut_rst_n),
+      .psel_i            (psel),
+      .penable_i         (penable),
+      .pwrite_i          (pwrite),
+      .paddr_i           (paddr),
+      .pwdata_i          (pwdata),
+      .pstrb_i           (pstrb),
+      .pprot_i           (pprot),
+      .prdata_o          (prdata),
+      .pready_o          (pready),
+      .pslverr_o         (pslverr),
+      .profiles_o        (profiles),
+      .time_o            (time_now),
+      .dec_boundary_i    (dec_boundary),
+      .enc_boundary_i    (enc_boundary),
+      .record_valid_i    (record_valid),
+      .record_i          (record),
+      .final_evt_i       (final_evt),
+      .slot_status_i     (slot_status),
+      .slot_cmd_o        (slot_cmd),
+      .combine_mismatch_i(combine_mismatch),
+      .irq_o             (irq)
   );
 
   // Clock
@@ -152,9 +168,15 @@ module tb_brc_csr;
     end
   end
 
-  // Outputs stay quiet while the block is in reset
+  // Collect slot commands as the combine unit would see them
+  always @(posedge clk) begin
+    if (dut_rst_n && slot_cmd.valid) cmd_seen.push_back(slot_cmd);
+  end
+
+  // Outputs stay quiet while the block is in reset. The clock's first fall at time zero comes
+  // before any reset edge, so it is skipped.
   always @(negedge clk) begin
-    if (!dut_rst_n && (pready || irq)) begin
+    if ($time > 0 && !dut_rst_n && (pready || irq)) begin
       $display("ERROR pready or irq high in reset");
       errors++;
     end
@@ -489,6 +511,8 @@ module tb_brc_csr;
         12'h1FC,
         12'h230,
         12'h2FC,
+        12'h340,
+        12'h3FC,
         12'h400,
         12'h800,
         12'hFFC
@@ -630,7 +654,7 @@ module tb_brc_csr;
     apb_write(CTRL, 32'h1);
     @(negedge clk);
     expect_reg(STATUS, 32'h0);
-    expect_active_matches_shadow(2, 4'b0111);
+    expect_active_matches_shadow(2, COMBINE_EN ? 4'b0111 : 4'b0011);
     expect_active_matches_shadow(3, 4'b0000);
 
     // Shadow write and APPLY in the same cycle copy the old shadow
@@ -929,6 +953,106 @@ module tb_brc_csr;
     check("IRQ_ENABLE cleared", data, 32'h0);
   endtask
 
+  // One mismatch event, one cycle
+  task automatic pulse_mismatch();
+    @(negedge clk);
+    combine_mismatch <= 1'b1;
+    @(negedge clk);
+    combine_mismatch <= 1'b0;
+  endtask
+
+  // Slot registers, commands, the mismatch counter and its interrupt
+  task automatic test_slots();
+    logic [31:0] data;
+    logic error;
+    $display("test: combine slots (COMBINE_EN %0d)", COMBINE_EN);
+    apb_write(IRQ_STATUS, 32'hFF);
+    cmd_seen.delete();
+    if (!COMBINE_EN) begin
+      for (int s = 0; s < COMBINE_SLOTS; s++) begin
+        for (int r = 0; r < 4; r++) begin
+          apb_read_err(SLOT_STATE + 12'(s) * SLOT_STRIDE + 12'(4 * r), data, error);
+          check("slot block read error", 32'(error), 32'h1);
+          check("slot block read data", data, 32'h0);
+          apb_write_strb(SLOT_STATE + 12'(s) * SLOT_STRIDE + 12'(4 * r), 32'hFFFF_FFFF, 4'hF,
+                         error);
+          check("slot block write error", 32'(error), 32'h1);
+        end
+      end
+      pulse_mismatch();
+      expect_reg(COUNTER0 + 12'(4 * CNT_COMBINE_MISMATCH), 32'h0);
+      expect_reg(IRQ_STATUS, 32'h0);
+      check("no slot commands", 32'(cmd_seen.size()), 32'h0);
+      return;
+    end
+
+    // Status fields in their places, for random values
+    for (int round = 0; round < 8; round++) begin
+      for (int s = 0; s < COMBINE_SLOTS; s++) begin
+        slot_status[s] = brc_slot_status_t'($urandom);
+      end
+      for (int s = 0; s < COMBINE_SLOTS; s++) begin
+        brc_slot_status_t st;
+        logic [31:0] want;
+        st   = slot_status[s];
+        want = {st.refused, 22'h0, st.stream, st.profile_id, st.state};
+        expect_reg(SLOT_STATE + 12'(s) * SLOT_STRIDE, want);
+        expect_reg(SLOT_TAG + 12'(s) * SLOT_STRIDE, {16'h0, st.tag});
+        expect_reg(SLOT_ARM + 12'(s) * SLOT_STRIDE, 32'h0);
+        expect_reg(SLOT_FREE + 12'(s) * SLOT_STRIDE, 32'h0);
+      end
+    end
+    slot_status = '0;
+
+    // Writes to the status registers are ignored; ARM and FREE pass on once each
+    apb_write(SLOT_STATE + SLOT_STRIDE, 32'hFFFF_FFFF);
+    apb_write(SLOT_TAG + SLOT_STRIDE, 32'hFFFF_FFFF);
+    check("no command from status writes", 32'(cmd_seen.size()), 32'h0);
+    for (int s = 0; s < COMBINE_SLOTS; s++) begin
+      logic [ 4:0] stream;
+      logic [15:0] tag;
+      stream = 5'($urandom);
+      tag    = 16'($urandom);
+      apb_write(SLOT_ARM + 12'(s) * SLOT_STRIDE, {$urandom_range(2047) << 21, stream, tag});
+      apb_write(SLOT_FREE + 12'(s) * SLOT_STRIDE, $urandom);
+      check("two commands", 32'(cmd_seen.size()), 32'h2);
+      if (cmd_seen.size() == 2) begin
+        check("ARM op", 32'(cmd_seen[0].op), 32'(SLOT_CMD_ARM));
+        check("ARM slot", 32'(cmd_seen[0].slot), 32'(s));
+        check("ARM stream", 32'(cmd_seen[0].stream), 32'(stream));
+        check("ARM tag", 32'(cmd_seen[0].tag), 32'(tag));
+        check("FREE op", 32'(cmd_seen[1].op), 32'(SLOT_CMD_FREE));
+        check("FREE slot", 32'(cmd_seen[1].slot), 32'(s));
+      end
+      cmd_seen.delete();
+    end
+    apb_write_strb(SLOT_ARM, 32'h1234, 4'h0, error);
+    apb_write_strb(SLOT_FREE, 32'h0, 4'h0, error);
+    check("no command with zero strobes", 32'(cmd_seen.size()), 32'h0);
+
+    // Mismatch counts and raises IRQ_COMBINE; a clear in the event cycle leaves one
+    for (int i = 0; i < 3; i++) pulse_mismatch();
+    expect_reg(COUNTER0 + 12'(4 * CNT_COMBINE_MISMATCH), 32'd3);
+    expect_reg(IRQ_STATUS, 32'h10);
+    apb_write(IRQ_ENABLE, 32'h10);
+    @(negedge clk);
+    check("irq from a mismatch", 32'(irq), 32'h1);
+    @(negedge clk);
+    apb_setup(COUNTER0 + 12'(4 * CNT_COMBINE_MISMATCH), 1'b1, 32'h0, 4'hF);
+    @(negedge clk);
+    penable          <= 1'b1;
+    combine_mismatch <= 1'b1;
+    @(negedge clk);
+    psel             <= 1'b0;
+    penable          <= 1'b0;
+    combine_mismatch <= 1'b0;
+    expect_reg(COUNTER0 + 12'(4 * CNT_COMBINE_MISMATCH), 32'h1);
+    apb_write(IRQ_STATUS, 32'h10);
+    expect_reg(IRQ_STATUS, 32'h0);
+    apb_write(IRQ_ENABLE, 32'h0);
+    apb_write(COUNTER0 + 12'(4 * CNT_COMBINE_MISMATCH), 32'h0);
+  endtask
+
   task automatic test_reset_mid_traffic();
     $display("test: reset in the middle of traffic");
     for (int i = 0; i < 5; i++) push_record(make_record(i));
@@ -959,24 +1083,26 @@ module tb_brc_csr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors        = 0;
-    checks        = 0;
-    waits         = 0;
-    waits_allowed = 1'b0;
-    cycle         = 0;
-    rst_n         = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
-    dec_boundary  = 1'b0;
-    enc_boundary  = 1'b0;
-    record_valid  = 1'b0;
-    record        = '0;
-    final_evt     = '0;
+    errors           = 0;
+    checks           = 0;
+    waits            = 0;
+    waits_allowed    = 1'b0;
+    cycle            = 0;
+    rst_n            = 1'b0;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    pstrb            = '0;
+    pprot            = '0;
+    dec_boundary     = 1'b0;
+    enc_boundary     = 1'b0;
+    record_valid     = 1'b0;
+    record           = '0;
+    final_evt        = '0;
+    slot_status      = '0;
+    combine_mismatch = 1'b0;
 
     $display("test: reset values");
     do_reset();
@@ -990,6 +1116,7 @@ module tb_brc_csr;
     test_counters();
     test_records();
     test_irq();
+    test_slots();
     test_reset_mid_traffic();
     $display("test: write and read in the first cycle after the second reset");
     first_cycle_write();

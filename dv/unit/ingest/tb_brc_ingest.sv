@@ -1,7 +1,11 @@
 // Ingest unit testbench
 
-module tb_brc_ingest;
+module tb_brc_ingest #(
+    parameter bit COMBINE_EN = 1'b1
+);
   import brc_pkg::*;
+  import brc_combine_pkg::*;
+  import brc_model_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int MAX_BEATS = ROWS_MAX + 4;
@@ -32,6 +36,9 @@ module tb_brc_ingest;
     len_mode_e      length;
     brc_beat_t      row[ROWS_MAX];
     brc_word_err_t  err;
+    brc_llr_row_t   slot_row[ROWS_MAX];
+    int unsigned    take_cycle;
+    int unsigned    comb_index;
   } expect_t;
 
   // Code shapes, covering every fill value and one-row words
@@ -63,6 +70,12 @@ module tb_brc_ingest;
   brc_word_err_t                    beat_err;
   time_t                            time_now;
   time_t                            word_end_time;
+  brc_comb_word_t                   comb_word;
+  logic                             comb_hit;
+  logic                             comb_rd_valid;
+  logic           [      ROW_W-1:0] comb_rd_row;
+  brc_llr_row_t                     comb_rd_data;
+  logic                             comb_done;
 
   // Run state
   int unsigned                      seed;
@@ -118,13 +131,26 @@ module tb_brc_ingest;
   bit                               apply_fired;
   bit                               apply_on_first;
 
+  // Retained slot as the combine unit would read it
+  int unsigned                      comb_pct;
+  bit                               comb_open;
+  int unsigned                      comb_next_row;
+  int unsigned                      comb_rows;
+  brc_llr_row_t                     comb_slot        [  ROWS_MAX];
+  bit                               comb_read_due;
+  int unsigned                      comb_read_row;
+  int unsigned                      comb_done_at     [         $];
+  int unsigned                      combined_words;
+  int unsigned                      sat_high;
+  int unsigned                      sat_low;
+
   // Checker state
   expect_t                          expect_q         [         $];
   int unsigned                      out_row;
   brc_profile_t                     taken_profile    [int unsigned];
 
   brc_ingest #(
-      .COMBINE_EN(1'b0)
+      .COMBINE_EN(COMBINE_EN)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -140,6 +166,12 @@ module tb_brc_ingest;
       .slot_tag_i       (slot_tag),
       .slot_take_o      (slot_take),
       .slot_desc_o      (slot_desc),
+      .comb_word_o      (comb_word),
+      .comb_hit_i       (comb_hit),
+      .comb_rd_valid_o  (comb_rd_valid),
+      .comb_rd_row_o    (comb_rd_row),
+      .comb_rd_data_i   (comb_rd_data),
+      .comb_done_o      (comb_done),
       .word_end_o       (word_end),
       .word_end_job_o   (word_end_job),
       .word_end_time_o  (word_end_time),
@@ -238,6 +270,76 @@ module tb_brc_ingest;
     erased = force_erase || weak_bits >= 2;
   endfunction
 
+  // Saturating LLR sum
+  function automatic llr_t llr_sum(input llr_t a, input llr_t b);
+    int sum;
+    sum = int'(a) + int'(b);
+    if (sum > 15) begin
+      sat_high++;
+      return 15;
+    end
+    if (sum < -16) begin
+      sat_low++;
+      return -16;
+    end
+    return llr_t'(sum);
+  endfunction
+
+  // Retained rows for a combined word; fill lanes hold the strong zero as a retained word would
+  function automatic void make_slot(input int n, ref brc_llr_row_t slot_row[ROWS_MAX]);
+    int fill;
+    fill = (LANES - n % LANES) % LANES;
+    for (int r = 0; r < ROWS_MAX; r++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int b = 0; b < SYM_W; b++) begin
+          slot_row[r][lane][b] = (r == 0 && lane < fill) ? 5'sd15 : random_llr();
+        end
+      end
+    end
+  endfunction
+
+  // Metrics of a combined word from the C model on the summed LLRs
+  function automatic void combine_expect(ref expect_t expected);
+    int n;
+    int fill;
+    int llr[MODEL_LLR_LEN];
+    int hard[MODEL_N_MAX];
+    int rel[MODEL_N_MAX];
+    int weak_bit[MODEL_N_MAX];
+    int erased[MODEL_N_MAX];
+    n    = int'(expected.desc.geom.n);
+    fill = expected.rows * LANES - n;
+    foreach (llr[i]) llr[i] = 0;
+    for (int r = 0; r < int'(expected.rows); r++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int b = 0; b < SYM_W; b++) begin
+          expected.row[r].llr[lane][b] =
+              llr_sum(expected.row[r].llr[lane][b], expected.slot_row[r][lane][b]);
+        end
+        if (r * LANES + lane >= fill) begin
+          int position;
+          position = n - 1 - (r * LANES + lane - fill);
+          for (int b = 0; b < SYM_W; b++) begin
+            llr[SYM_W*position+b] = int'(expected.row[r].llr[lane][b]);
+          end
+        end
+      end
+    end
+    brc_model_metrics(n, int'(expected.desc.profile.erase_thresh), llr, hard, rel, weak_bit,
+                      erased);
+    for (int r = 0; r < int'(expected.rows); r++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (r * LANES + lane >= fill) begin
+          int position;
+          position = n - 1 - (r * LANES + lane - fill);
+          expected.row[r].hard[lane] = sym_t'(hard[position]);
+          expected.row[r].erased[lane] = (erased[position] != 0)
+              || expected.row[r].force_erase[lane];
+        end
+      end
+    end
+  endfunction
+
   // Build the rows a word should produce under the profile it was granted
   function automatic void build_expect(input word_t word, input brc_word_desc_t desc,
                                        output expect_t expected);
@@ -334,6 +436,15 @@ module tb_brc_ingest;
     end
 
     slot_avail = !slots_held && ($urandom_range(99) < grant_pct);
+    comb_hit   = COMBINE_EN && ($urandom_range(99) < comb_pct);
+
+    // Serve the row read in the last cycle, or hold; garbage when no combined word is open
+    if (comb_read_due) begin
+      comb_rd_data  = comb_slot[comb_read_row];
+      comb_read_due = 1'b0;
+    end else if (!comb_open && $urandom_range(1)) begin
+      comb_rd_data = brc_llr_row_t'(random_beat());
+    end
     hdd_start_ready = $urandom_range(99) < grant_pct;
     slot_tag = brc_job_tag_t'($urandom);
 
@@ -391,14 +502,43 @@ module tb_brc_ingest;
     desc.profile_id        = word.user.profile;
     desc.profile           = snapshot;
     desc.geom              = expected_geom(snapshot);
-    desc.combined          = 1'b0;
+    desc.combined          = COMBINE_EN && comb_hit;
     taken_profile[word.id] = slot_desc.profile;
+    if (COMBINE_EN) begin
+      brc_comb_word_t want;
+      want.job        = slot_tag;
+      want.retain     = snapshot.retain;
+      want.profile_id = word.user.profile;
+      want.key.stream = word.user.stream;
+      want.key.tag    = word.user.tag;
+      want.key.n      = snapshot.n;
+      if (comb_word !== want) begin
+        $display("ERROR cycle %0d: word %0d combine word %h, expected %h", cycle, word.id,
+                 comb_word, want);
+        errors++;
+      end
+    end
     if (slot_desc !== desc) begin
       $display("ERROR cycle %0d: word %0d descriptor %h, expected %h", cycle, word.id, slot_desc,
                desc);
       errors++;
     end
     build_expect(word, desc, expected);
+    expected.take_cycle = cycle;
+    if (desc.combined) begin
+      if (comb_open) begin
+        $display("ERROR cycle %0d: combined word taken before the last one ended", cycle);
+        errors++;
+      end
+      make_slot(int'(desc.geom.n), expected.slot_row);
+      comb_slot           = expected.slot_row;
+      comb_open           = 1'b1;
+      comb_next_row       = 0;
+      comb_rows           = expected.rows;
+      expected.comb_index = combined_words;
+      combine_expect(expected);
+      combined_words++;
+    end
     expected.length = (word.beats == expected.rows) ? LEN_EXACT :
         (word.beats < expected.rows) ? LEN_SHORT : LEN_LONG;
     expect_q.push_back(expected);
@@ -434,6 +574,13 @@ module tb_brc_ingest;
     if (word_end != beat.eop || (word_end && word_end_job !== expected.desc.job)) begin
       $display("ERROR cycle %0d: word %0d word end %0b job %h", cycle, expected.id, word_end,
                word_end_job);
+      errors++;
+    end
+    if (expected.desc.combined && beat.eop && (expected.comb_index >= comb_done_at.size()
+        || comb_done_at[expected.comb_index] <= expected.take_cycle
+        || comb_done_at[expected.comb_index] >= cycle)) begin
+      $display("ERROR cycle %0d: word %0d taken at %0d, last combined row before its done", cycle,
+               expected.id, expected.take_cycle);
       errors++;
     end
     rows_checked++;
@@ -499,12 +646,41 @@ module tb_brc_ingest;
     port_in_word = !s_tlast;
   endtask
 
+  // Follow the combine reads of the open combined word
+  task automatic check_combine();
+    if (comb_rd_valid) begin
+      if (!comb_open || comb_rd_row != ROW_W'(comb_next_row) || comb_next_row >= comb_rows) begin
+        $display("ERROR cycle %0d: combine read of row %0d, open %0b, expected row %0d", cycle,
+                 comb_rd_row, comb_open, comb_next_row);
+        errors++;
+      end
+      comb_read_due = 1'b1;
+      comb_read_row = int'(comb_rd_row);
+      comb_next_row++;
+    end
+  endtask
+
+  // The last combined row leaves the staged stage, at the latest as the next word is taken
+  task automatic check_combine_done();
+    if (comb_done) begin
+      if (!comb_open || comb_next_row != comb_rows) begin
+        $display("ERROR cycle %0d: combine done with %0d of %0d rows read", cycle, comb_next_row,
+                 comb_rows);
+        errors++;
+      end
+      comb_open = 1'b0;
+      comb_done_at.push_back(cycle);
+    end
+  endtask
+
   // Sample outputs just before the clock edge
   task automatic sample_outputs();
     if (u_dut.sop_held) held_cycles++;
     accepted = s_tvalid && s_tready;
     if (s_tvalid && !s_tready) stalls++;
+    check_combine_done();
     if (slot_take) check_take();
+    check_combine();
     track_port();
     if (beat_valid) check_row();
     else if (word_end) begin
@@ -559,6 +735,9 @@ module tb_brc_ingest;
     end
     sent_q.delete();
     expect_q.delete();
+    while (comb_done_at.size() < combined_words) comb_done_at.push_back(0);
+    comb_open = 1'b0;
+    comb_read_due = 1'b0;
     snap_q.delete();
     stamp_q.delete();
     port_in_word = 1'b0;
@@ -759,6 +938,14 @@ module tb_brc_ingest;
     slot_avail = 1'b0;
     hdd_start_ready = 1'b0;
     slot_tag = '0;
+    comb_hit = 1'b0;
+    comb_rd_data = '0;
+    comb_pct = 30;
+    comb_open = 1'b0;
+    comb_read_due = 1'b0;
+    combined_words = 0;
+    sat_high = 0;
+    sat_low = 0;
     profiles[0] = make_profile(0, 1'b1);
     profiles[1] = make_profile(1, 1'b1);
     profiles[2] = make_profile(3, 1'b1);
@@ -836,6 +1023,12 @@ module tb_brc_ingest;
              disabled_words, profile_changes);
     $display("tb_brc_ingest: end times checked for %0d full, %0d short and %0d long words",
              stamps_checked[LEN_EXACT], stamps_checked[LEN_SHORT], stamps_checked[LEN_LONG]);
+    $display("tb_brc_ingest: %0d combined words, %0d sums saturated high and %0d low",
+             combined_words, sat_high, sat_low);
+    if (COMBINE_EN && (combined_words == 0 || sat_high == 0 || sat_low == 0)) begin
+      $display("ERROR combined words or saturation at both ends not seen");
+      errors++;
+    end
     if (stamps_checked[LEN_EXACT] == 0 || stamps_checked[LEN_SHORT] == 0
         || stamps_checked[LEN_LONG] == 0) begin
       $display("ERROR end times not checked for every word length");
