@@ -14,6 +14,14 @@ module brc_obuf
     input logic          store_wr_valid_i,
     input brc_store_wr_t store_wr_i,
 
+    // Commit port of the soft path
+    input  logic                       cm_rd_valid_i,
+    input  logic           [JOB_W-1:0] cm_rd_slot_i,
+    input  logic           [ROW_W-1:0] cm_rd_row_i,
+    output brc_store_row_t             cm_rd_data_o,
+    input  logic                       cm_wr_valid_i,
+    input  brc_store_wr_t              cm_wr_i,
+
     // Release
     input  logic                     rel_valid_i,
     output logic                     rel_ready_o,
@@ -36,9 +44,13 @@ module brc_obuf
   localparam int WINDOW_W = $clog2(2 * LANES);
   localparam int LANE_SUM_W = FILL_W + 1;
   localparam int ROW_SHIFT = $clog2(LANES);
-  localparam int READ_PORTS = 2;
+  localparam int READ_PORTS = 3;
   localparam int WORD_PORT = 0;
   localparam int LEAD_PORT = 1;
+  localparam int COMMIT_PORT = 2;
+  localparam int WRITE_PORTS = 2;
+  localparam int PASS2_PORT = 0;
+  localparam int COMMIT_WR_PORT = 1;
   localparam int SLOT_W = (OBUF_SLOTS > 1) ? $clog2(OBUF_SLOTS) : 1;
 
   // Read issued to the store and its place in the output word
@@ -120,6 +132,13 @@ module brc_obuf
   logic           [ READ_PORTS-1:0][   JOB_W-1:0] store_rd_slot;
   logic           [ READ_PORTS-1:0][   ROW_W-1:0] store_rd_row;
   brc_store_row_t [ READ_PORTS-1:0]               store_rd_data;
+  logic           [WRITE_PORTS-1:0]               store_wr_en;
+  logic           [WRITE_PORTS-1:0][   JOB_W-1:0] store_wr_slot;
+  logic           [WRITE_PORTS-1:0][   ROW_W-1:0] store_wr_row;
+  brc_store_row_t [WRITE_PORTS-1:0]               store_wr_data;
+  logic           [     SLOT_W-1:0]               cm_rd_index;
+  logic           [     SLOT_W-1:0]               cm_wr_index;
+  logic                                           integrity;
   brc_store_row_t                                 lead_row_q;
   brc_store_row_t                                 s2_row_q;
   brc_store_row_t                                 carry_q;
@@ -148,12 +167,14 @@ module brc_obuf
   logic           [      JOB_W-1:0]               out_done_slot_q;
 
   // Track the writer and mark words complete
-  assign wr_index   = SLOT_W'(store_wr_i.slot);
-  assign rd_index   = SLOT_W'(rd_slot_q);
-  assign rel_index  = SLOT_W'(rel_i.slot);
+  assign wr_index = SLOT_W'(store_wr_i.slot);
+  assign rd_index = SLOT_W'(rd_slot_q);
+  assign rel_index = SLOT_W'(rel_i.slot);
   assign done_index = SLOT_W'(head.slot);
   assign wait_index = SLOT_W'(wait_slot_q);
   assign free_index = SLOT_W'(done_slot);
+  assign cm_rd_index = SLOT_W'(cm_rd_slot_i);
+  assign cm_wr_index = SLOT_W'(cm_wr_i.slot);
 
   always_comb begin
     complete_d = complete_q;
@@ -293,26 +314,43 @@ module brc_obuf
 
   // Reader and lead ports
   always_comb begin
-    store_rd_en[WORD_PORT]   = issue_read;
+    store_rd_en[WORD_PORT] = issue_read;
     store_rd_slot[WORD_PORT] = rd_slot_q;
-    store_rd_row[WORD_PORT]  = rd_row_q;
-    store_rd_en[LEAD_PORT]   = lead_read;
+    store_rd_row[WORD_PORT] = rd_row_q;
+    store_rd_en[LEAD_PORT] = lead_read;
     store_rd_slot[LEAD_PORT] = rel_i.slot;
-    store_rd_row[LEAD_PORT]  = '0;
+    store_rd_row[LEAD_PORT] = '0;
+    store_rd_en[COMMIT_PORT] = cm_rd_valid_i;
+    store_rd_slot[COMMIT_PORT] = cm_rd_slot_i;
+    store_rd_row[COMMIT_PORT] = cm_rd_row_i;
   end
+
+  // Pass 2 and commit write ports
+  always_comb begin
+    store_wr_en[PASS2_PORT]       = store_wr_valid_i;
+    store_wr_slot[PASS2_PORT]     = store_wr_i.slot;
+    store_wr_row[PASS2_PORT]      = store_wr_i.row;
+    store_wr_data[PASS2_PORT]     = store_wr_i.data;
+    store_wr_en[COMMIT_WR_PORT]   = cm_wr_valid_i;
+    store_wr_slot[COMMIT_WR_PORT] = cm_wr_i.slot;
+    store_wr_row[COMMIT_WR_PORT]  = cm_wr_i.row;
+    store_wr_data[COMMIT_WR_PORT] = cm_wr_i.data;
+  end
+
+  assign cm_rd_data_o = store_rd_data[COMMIT_PORT];
 
   // Store banks
   brc_obuf_store #(
       .SLOTS   (OBUF_SLOTS),
-      .WR_PORTS(1),
+      .WR_PORTS(WRITE_PORTS),
       .RD_PORTS(READ_PORTS)
   ) u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (store_wr_valid_i),
-      .wr_slot_i(store_wr_i.slot),
-      .wr_row_i (store_wr_i.row),
-      .wr_data_i(store_wr_i.data),
+      .wr_en_i  (store_wr_en),
+      .wr_slot_i(store_wr_slot),
+      .wr_row_i (store_wr_row),
+      .wr_data_i(store_wr_data),
       .rd_en_i  (store_rd_en),
       .rd_slot_i(store_rd_slot),
       .rd_row_i (store_rd_row),
@@ -368,6 +406,9 @@ module brc_obuf
     end
   end
 
+  // An integrity fault shows every symbol erased
+  assign integrity = s2_q.side.reason == REASON_INTEGRITY;
+
   // Mask the tail of the last beat
   always_comb begin
     packed_beat                 = '0;
@@ -378,7 +419,7 @@ module brc_obuf
     for (int lane = 0; lane < LANES; lane++) begin
       if (packed_beat.user.lane_valid[lane]) begin
         packed_beat.data[lane]             = window[lane_source[lane]].sym;
-        packed_beat.user.lane_erased[lane] = window[lane_source[lane]].erased;
+        packed_beat.user.lane_erased[lane] = window[lane_source[lane]].erased || integrity;
       end
     end
   end
@@ -485,6 +526,24 @@ module brc_obuf
               wait_set |-> wr_active_q && wr_slot_q == head.slot && (!wait_q || wait_fire), clk_i,
               rst_ni)
   `BRC_COVER(c_wait, wait_set, clk_i, rst_ni)
+
+  // The commit works on a whole word that neither pass 2 nor the output touches
+  `BRC_ASSERT(a_cm_rd_slot_range, cm_rd_valid_i |-> int'(cm_rd_slot_i) < OBUF_SLOTS, clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_wr_slot_range, cm_wr_valid_i |-> int'(cm_wr_i.slot) < OBUF_SLOTS, clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_rd_complete, cm_rd_valid_i |-> complete_q[cm_rd_index], clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_wr_complete, cm_wr_valid_i |-> complete_q[cm_wr_index], clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_wr_pass2, cm_wr_valid_i && store_wr_valid_i |-> cm_wr_i.slot != store_wr_i.slot,
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_rd_output, cm_rd_valid_i && busy_q |-> cm_rd_slot_i != rd_slot_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_wr_output, cm_wr_valid_i && busy_q |-> cm_wr_i.slot != rd_slot_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_rd_lead, cm_rd_valid_i && rel_accept |-> cm_rd_slot_i != rel_i.slot, clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_cm_wr_lead, cm_wr_valid_i && rel_accept |-> cm_wr_i.slot != rel_i.slot, clk_i,
+              rst_ni)
+  `BRC_ASSERT_KNOWN(a_cm_rd_known, cm_rd_valid_i, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_cm_wr_known, cm_wr_valid_i, clk_i, rst_ni)
+  `BRC_COVER(c_integrity_word, push && integrity, clk_i, rst_ni)
+  `BRC_COVER(c_cm_last, cm_wr_valid_i && cm_wr_i.last, clk_i, rst_ni)
   `BRC_COVER(c_wait_behind_pop, wait_q && complete_q[wait_index] && pop_done, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
@@ -505,6 +564,9 @@ module brc_obuf
       end
     end
   end
+
+  `BRC_ASSERT(a_cm_rd_written, cm_rd_valid_i |-> written_q[cm_rd_index][cm_rd_row_i], clk_i, rst_ni)
+  `BRC_ASSERT(a_cm_wr_written, cm_wr_valid_i |-> written_q[cm_wr_index][cm_wr_i.row], clk_i, rst_ni)
 
   `BRC_ASSERT(a_read_written, issue_read |-> written_q[rd_index][rd_row_q], clk_i, rst_ni)
   `BRC_ASSERT(a_lead_written, lead_read |-> written_q[rel_index][0], clk_i, rst_ni)

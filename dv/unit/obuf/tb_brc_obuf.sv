@@ -146,6 +146,12 @@ module tb_brc_obuf;
       .rst_ni          (rst_n),
       .store_wr_valid_i(store_wr_valid),
       .store_wr_i      (store_wr),
+      .cm_rd_valid_i   (1'b0),
+      .cm_rd_slot_i    ('0),
+      .cm_rd_row_i     ('0),
+      .cm_rd_data_o    (),
+      .cm_wr_valid_i   (1'b0),
+      .cm_wr_i         ('0),
       .rel_valid_i     (rel_valid),
       .rel_ready_o     (rel_ready),
       .rel_i           (rel),
@@ -302,8 +308,9 @@ module tb_brc_obuf;
       symbol   = int'(index) * LANES + lane;
       position = symbol + int'(word.geom.fill);
       if (symbol < symbols) begin
-        user.lane_valid[lane]   = 1'b1;
-        user.lane_erased[lane]  = word.row[position/LANES].erased[position%LANES];
+        user.lane_valid[lane] = 1'b1;
+        user.lane_erased[lane]  = word.row[position/LANES].erased[position%LANES]
+                                || word.side.reason == REASON_INTEGRITY;
         data[lane*SYM_W+:SYM_W] = word.row[position/LANES].sym[position%LANES];
       end
     end
