@@ -13,14 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/brc_ram_1rw.sv" -match "*rdata_pa
 // Package helpers take the whole profile for the callers' convenience and read only the code fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/brc_pkg.sv" -match "*Bits of function variable are not used: 'p'*"
 
-// Raised by combining, which is not built yet
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/brc_pkg.sv" -match "*'IRQ_COMBINE'*"
-
-// Encoder inputs are idle until the encoder is built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/brc_top.sv" -match "*'s_enc_t*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/brc_top.sv" -match "*'m_enc_tready_i'*"
-
-// Pass-2 fan-out feeds the soft path and combining, which are not built yet
+// Pass-2 fan-out has no reader in the build without the soft path and combining
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/brc_top.sv" -match "*'p2_*"
 
 // Ingest forms ready from the skid count, and the full flag feeds only the overflow assertion

@@ -259,7 +259,7 @@ module brc_enc
           out_beat.sym[lane]        = hold_q.sym[lane];
           out_beat.lane_valid[lane] = 1'b1;
         end else if (hold_q.last && (PAR_W'(lane) - PAR_W'(hold_q.count) < par_left_q)) begin
-          out_beat.sym[lane]        = par_head[2'(lane-int'(hold_q.count))];
+          out_beat.sym[lane]        = par_head[2'(lane_cnt_t'(lane) - hold_q.count)];
           out_beat.lane_valid[lane] = 1'b1;
         end
       end

@@ -9,7 +9,6 @@ package brc_soft_pkg;
   localparam int PTS_MAX = PAR_MAX;
   localparam int PTS_W = 6;
   localparam int COEF_MAX = PAR_MAX + 2;
-  localparam int COEF_W = 6;
   localparam int SNAP_COEF = PAR_MAX / 2 + 1;
   localparam int DEG_W = 6;
   localparam int REC_ENTRIES = 8;

@@ -4,6 +4,8 @@
 
 module brc_top
   import brc_pkg::*;
+  import brc_soft_pkg::*;
+  import brc_combine_pkg::*;
 #(
     parameter int P          = 8,
     parameter int OBUF_SLOTS = 64,
@@ -57,57 +59,118 @@ module brc_top
 );
 
   // Reset and time
-  logic                          rst_n;
-  time_t                         time_now;
+  logic                                 rst_n;
+  time_t                                time_now;
 
   // Handshakes before the reset gate
-  logic                          dec_in_ready;
-  logic                          dec_out_valid;
-  logic                          apb_ready;
-  logic                          irq;
+  logic                                 dec_in_ready;
+  logic                                 dec_out_valid;
+  logic                                 apb_ready;
+  logic                                 irq;
 
   // Active profiles
-  brc_profile_t   [PROFILES-1:0] profiles;
-  logic                          dec_boundary;
+  brc_profile_t     [     PROFILES-1:0] profiles;
+  logic                                 dec_boundary;
 
   // Slot allocation
-  logic                          slot_avail;
-  brc_job_tag_t                  slot_tag;
-  logic                          slot_take;
-  brc_word_desc_t                slot_desc;
+  logic                                 slot_avail;
+  brc_job_tag_t                         slot_tag;
+  logic                                 slot_take;
+  brc_word_desc_t                       slot_desc;
 
   // Word end
-  logic                          word_end;
-  brc_job_tag_t                  word_end_job;
-  time_t                         word_end_time;
+  logic                                 word_end;
+  brc_job_tag_t                         word_end_job;
+  time_t                                word_end_time;
 
   // Ingest to hard decoder
-  brc_geom_t                     hdd_start_geom;
-  logic                          hdd_start_ready;
-  logic                          beat_valid;
-  brc_beat_t                     beat;
-  brc_word_desc_t                beat_desc;
-  brc_word_err_t                 beat_err;
+  brc_geom_t                            hdd_start_geom;
+  logic                                 hdd_start_ready;
+  logic                                 beat_valid;
+  brc_beat_t                            beat;
+  brc_word_desc_t                       beat_desc;
+  brc_word_err_t                        beat_err;
 
   // Hard decoder results
-  logic                          verdict_valid;
-  brc_verdict_t                  verdict;
-  logic                          store_wr_valid;
-  brc_store_wr_t                 store_wr;
-  logic                          p2_valid;
-  brc_p2_beat_t                  p2_beat;
+  logic                                 verdict_valid;
+  brc_verdict_t                         verdict;
+  logic                                 store_wr_valid;
+  brc_store_wr_t                        store_wr;
+  logic                                 p2_valid;
+  brc_p2_beat_t                         p2_beat;
 
   // Release and output
-  logic                          rel_valid;
-  logic                          rel_ready;
-  brc_release_t                  rel;
-  logic                          out_done;
-  logic           [   JOB_W-1:0] out_done_slot;
+  logic                                 rel_valid;
+  logic                                 rel_ready;
+  brc_release_t                         rel;
+  logic                                 out_done;
+  logic             [        JOB_W-1:0] out_done_slot;
+
+  // Soft path
+  logic                                 admit_valid;
+  brc_admit_t                           admit;
+  logic                                 rec_done_valid;
+  brc_job_tag_t                         rec_done_job;
+  logic                                 reenc_start_valid;
+  logic                                 reenc_start_ready;
+  brc_soft_job_t                        reenc_start;
+  logic                                 reenc_done_valid;
+  brc_job_tag_t                         reenc_done_job;
+  logic                                 interp_load_free;
+  logic                                 interp_start_valid;
+  logic                                 interp_start_ready;
+  brc_soft_job_t                        interp_start;
+  logic                                 interp_done_valid;
+  brc_job_tag_t                         interp_done_job;
+  logic                                 dec_valid;
+  logic                                 dec_ready;
+  brc_decision_t                        dec;
+  logic                                 corr_start_valid;
+  logic                                 corr_start_ready;
+  brc_soft_job_t                        corr_start;
+  logic                                 corr_result_valid;
+  brc_corr_result_t                     corr_result;
+  logic                                 commit_go;
+  brc_job_tag_t                         commit_job;
+  logic                                 commit_done_valid;
+  brc_commit_done_t                     commit_done;
+  logic                                 abort_valid;
+  brc_job_tag_t                         abort_job;
+
+  // Store commit port
+  logic                                 cm_rd_valid;
+  logic             [        JOB_W-1:0] cm_rd_slot;
+  logic             [        ROW_W-1:0] cm_rd_row;
+  brc_store_row_t                       cm_rd_data;
+  logic                                 cm_wr_valid;
+  brc_store_wr_t                        cm_wr;
+
+  // Combining
+  brc_comb_word_t                       comb_word;
+  logic                                 comb_hit;
+  logic                                 comb_rd_valid;
+  logic             [        ROW_W-1:0] comb_rd_row;
+  brc_llr_row_t                         comb_rd_data;
+  logic                                 comb_done;
+  logic                                 retain_valid;
+  brc_job_tag_t                         retain_job;
+  logic             [     RETAIN_W-1:0] retain_slot;
+  logic                                 soft_final_valid;
+  brc_job_tag_t                         soft_final_job;
+  logic                                 soft_final_corrected;
+  brc_slot_cmd_t                        slot_cmd;
+  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status;
+  logic                                 combine_mismatch;
+
+  // Encoder
+  logic                                 enc_in_ready;
+  logic                                 enc_out_valid;
+  logic                                 enc_boundary;
 
   // Records and counters
-  logic                          record_valid;
-  brc_record_t                   record;
-  brc_final_evt_t                final_evt;
+  logic                                 record_valid;
+  brc_record_t                          record;
+  brc_final_evt_t                       final_evt;
 
   // Release every unit from reset on a clock edge
   brc_rst_sync u_rst_sync (
@@ -141,7 +204,13 @@ module brc_top
       .beat_valid_o     (beat_valid),
       .beat_o           (beat),
       .beat_desc_o      (beat_desc),
-      .beat_err_o       (beat_err)
+      .beat_err_o       (beat_err),
+      .comb_word_o      (comb_word),
+      .comb_hit_i       (comb_hit),
+      .comb_rd_valid_o  (comb_rd_valid),
+      .comb_rd_row_o    (comb_rd_row),
+      .comb_rd_data_i   (comb_rd_data),
+      .comb_done_o      (comb_done)
   );
 
   brc_hdd #(
@@ -164,29 +233,65 @@ module brc_top
   );
 
   brc_sched #(
+      .P         (P),
       .OBUF_SLOTS(OBUF_SLOTS),
       .SOFT_EN   (SOFT_EN)
   ) u_sched (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .time_i         (time_now),
-      .slot_avail_o   (slot_avail),
-      .slot_tag_o     (slot_tag),
-      .slot_take_i    (slot_take),
-      .slot_desc_i    (slot_desc),
-      .word_end_i     (word_end),
-      .word_end_job_i (word_end_job),
-      .word_end_time_i(word_end_time),
-      .verdict_valid_i(verdict_valid),
-      .verdict_i      (verdict),
-      .rel_valid_o    (rel_valid),
-      .rel_ready_i    (rel_ready),
-      .rel_o          (rel),
-      .out_done_i     (out_done),
-      .out_done_slot_i(out_done_slot),
-      .record_valid_o (record_valid),
-      .record_o       (record),
-      .final_evt_o    (final_evt)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .time_i                (time_now),
+      .slot_avail_o          (slot_avail),
+      .slot_tag_o            (slot_tag),
+      .slot_take_i           (slot_take),
+      .slot_desc_i           (slot_desc),
+      .word_end_i            (word_end),
+      .word_end_job_i        (word_end_job),
+      .word_end_time_i       (word_end_time),
+      .verdict_valid_i       (verdict_valid),
+      .verdict_i             (verdict),
+      .rel_valid_o           (rel_valid),
+      .rel_ready_i           (rel_ready),
+      .rel_o                 (rel),
+      .out_done_i            (out_done),
+      .out_done_slot_i       (out_done_slot),
+      .retain_valid_i        (retain_valid),
+      .retain_job_i          (retain_job),
+      .retain_slot_i         (retain_slot),
+      .soft_final_valid_o    (soft_final_valid),
+      .soft_final_job_o      (soft_final_job),
+      .soft_final_corrected_o(soft_final_corrected),
+      .admit_valid_o         (admit_valid),
+      .admit_o               (admit),
+      .rec_done_valid_i      (rec_done_valid),
+      .rec_done_job_i        (rec_done_job),
+      .reenc_start_valid_o   (reenc_start_valid),
+      .reenc_start_o         (reenc_start),
+      .reenc_start_ready_i   (reenc_start_ready),
+      .reenc_done_valid_i    (reenc_done_valid),
+      .reenc_done_job_i      (reenc_done_job),
+      .interp_load_free_i    (interp_load_free),
+      .interp_start_valid_o  (interp_start_valid),
+      .interp_start_o        (interp_start),
+      .interp_start_ready_i  (interp_start_ready),
+      .interp_done_valid_i   (interp_done_valid),
+      .interp_done_job_i     (interp_done_job),
+      .dec_valid_i           (dec_valid),
+      .dec_i                 (dec),
+      .dec_ready_o           (dec_ready),
+      .corr_start_valid_o    (corr_start_valid),
+      .corr_start_o          (corr_start),
+      .corr_start_ready_i    (corr_start_ready),
+      .corr_result_valid_i   (corr_result_valid),
+      .corr_result_i         (corr_result),
+      .commit_go_o           (commit_go),
+      .commit_job_o          (commit_job),
+      .commit_done_valid_i   (commit_done_valid),
+      .commit_done_i         (commit_done),
+      .abort_valid_o         (abort_valid),
+      .abort_job_o           (abort_job),
+      .record_valid_o        (record_valid),
+      .record_o              (record),
+      .final_evt_o           (final_evt)
   );
 
   brc_obuf #(
@@ -201,6 +306,12 @@ module brc_top
       .rel_i           (rel),
       .out_done_o      (out_done),
       .out_done_slot_o (out_done_slot),
+      .cm_rd_valid_i   (cm_rd_valid),
+      .cm_rd_slot_i    (cm_rd_slot),
+      .cm_rd_row_i     (cm_rd_row),
+      .cm_rd_data_o    (cm_rd_data),
+      .cm_wr_valid_i   (cm_wr_valid),
+      .cm_wr_i         (cm_wr),
       .m_tvalid_o      (dec_out_valid),
       .m_tready_i      (m_dec_tready_i),
       .m_tdata_o       (m_dec_tdata_o),
@@ -208,32 +319,245 @@ module brc_top
       .m_tlast_o       (m_dec_tlast_o)
   );
 
+  // Soft-decision path
+  if (SOFT_EN) begin : g_soft
+    logic                 rec_rd_valid_reenc;
+    brc_rec_rd_t          rec_rd_reenc;
+    logic                 rec_rd_valid_corr;
+    brc_rec_rd_t          rec_rd_corr;
+    brc_rec_row_t [  1:0] rec_rd_data;
+    logic                 pt_wr_valid;
+    brc_point_t           pt_wr;
+    logic         [P-1:0] snap_valid;
+    logic         [P-1:0] snap_ready;
+    brc_snap_t    [P-1:0] snap;
+    logic         [P-1:0] stop;
+    logic                 interp_start_fire;
+
+    assign interp_start_fire = interp_start_valid && interp_start_ready;
+
+    brc_sel u_sel (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .verdict_valid_i (verdict_valid),
+        .verdict_i       (verdict),
+        .p2_valid_i      (p2_valid),
+        .p2_i            (p2_beat),
+        .admit_valid_i   (admit_valid),
+        .admit_i         (admit),
+        .rec_done_valid_o(rec_done_valid),
+        .rec_done_job_o  (rec_done_job),
+        .rec_rd_valid_i  ({rec_rd_valid_corr, rec_rd_valid_reenc}),
+        .rec_rd_i        ({rec_rd_corr, rec_rd_reenc}),
+        .rec_rd_data_o   (rec_rd_data),
+        .abort_valid_i   (abort_valid),
+        .abort_job_i     (abort_job)
+    );
+
+    brc_reenc u_reenc (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .start_valid_i (reenc_start_valid),
+        .start_ready_o (reenc_start_ready),
+        .start_i       (reenc_start),
+        .rec_rd_valid_o(rec_rd_valid_reenc),
+        .rec_rd_o      (rec_rd_reenc),
+        .rec_rd_data_i (rec_rd_data[0]),
+        .pt_wr_valid_o (pt_wr_valid),
+        .pt_wr_o       (pt_wr),
+        .done_valid_o  (reenc_done_valid),
+        .done_job_o    (reenc_done_job),
+        .abort_valid_i (abort_valid),
+        .abort_job_i   (abort_job)
+    );
+
+    brc_interp #(
+        .P(P)
+    ) u_interp (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .pt_wr_valid_i(pt_wr_valid),
+        .pt_wr_i      (pt_wr),
+        .load_done_i  (reenc_done_valid),
+        .load_job_i   (reenc_done_job),
+        .load_free_o  (interp_load_free),
+        .start_valid_i(interp_start_valid),
+        .start_ready_o(interp_start_ready),
+        .start_i      (interp_start),
+        .done_valid_o (interp_done_valid),
+        .done_job_o   (interp_done_job),
+        .snap_valid_o (snap_valid),
+        .snap_ready_i (snap_ready),
+        .snap_o       (snap),
+        .stop_i       (stop),
+        .abort_valid_i(abort_valid),
+        .abort_job_i  (abort_job)
+    );
+
+    brc_psel #(
+        .P(P)
+    ) u_psel (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .job_start_i  (interp_start_fire),
+        .job_i        (interp_start),
+        .snap_valid_i (snap_valid),
+        .snap_ready_o (snap_ready),
+        .snap_i       (snap),
+        .stop_o       (stop),
+        .dec_valid_o  (dec_valid),
+        .dec_ready_i  (dec_ready),
+        .dec_o        (dec),
+        .abort_valid_i(abort_valid),
+        .abort_job_i  (abort_job)
+    );
+
+    brc_corr u_corr (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_n),
+        .start_valid_i      (corr_start_valid),
+        .start_ready_o      (corr_start_ready),
+        .start_i            (corr_start),
+        .dec_i              (dec),
+        .rec_rd_valid_o     (rec_rd_valid_corr),
+        .rec_rd_o           (rec_rd_corr),
+        .rec_rd_data_i      (rec_rd_data[1]),
+        .result_valid_o     (corr_result_valid),
+        .result_o           (corr_result),
+        .commit_go_i        (commit_go),
+        .commit_job_i       (commit_job),
+        .cm_rd_valid_o      (cm_rd_valid),
+        .cm_rd_slot_o       (cm_rd_slot),
+        .cm_rd_row_o        (cm_rd_row),
+        .cm_rd_data_i       (cm_rd_data),
+        .cm_wr_valid_o      (cm_wr_valid),
+        .cm_wr_o            (cm_wr),
+        .commit_done_valid_o(commit_done_valid),
+        .commit_done_o      (commit_done),
+        .abort_valid_i      (abort_valid),
+        .abort_job_i        (abort_job)
+    );
+  end else begin : g_no_soft
+    // Hold every soft-path input of the scheduler and the store idle
+    assign rec_done_valid     = 1'b0;
+    assign rec_done_job       = '0;
+    assign reenc_start_ready  = 1'b0;
+    assign reenc_done_valid   = 1'b0;
+    assign reenc_done_job     = '0;
+    assign interp_load_free   = 1'b0;
+    assign interp_start_ready = 1'b0;
+    assign interp_done_valid  = 1'b0;
+    assign interp_done_job    = '0;
+    assign dec_valid          = 1'b0;
+    assign dec                = '0;
+    assign corr_start_ready   = 1'b0;
+    assign corr_result_valid  = 1'b0;
+    assign corr_result        = '0;
+    assign commit_done_valid  = 1'b0;
+    assign commit_done        = '0;
+    assign cm_rd_valid        = 1'b0;
+    assign cm_rd_slot         = '0;
+    assign cm_rd_row          = '0;
+    assign cm_wr_valid        = 1'b0;
+    assign cm_wr              = '0;
+
+    // The scheduler's soft requests have no receiver in this build
+    logic unused_soft;
+    assign unused_soft = ^{admit_valid, admit, reenc_start_valid, reenc_start, interp_start_valid,
+                           interp_start, dec_ready, corr_start_valid, corr_start, commit_go,
+                           commit_job, abort_valid, abort_job, cm_rd_data};
+  end
+
   brc_csr #(
       .P         (P),
       .OBUF_SLOTS(OBUF_SLOTS),
       .SOFT_EN   (SOFT_EN),
       .COMBINE_EN(COMBINE_EN)
   ) u_csr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .prdata_o      (prdata_o),
-      .pready_o      (apb_ready),
-      .pslverr_o     (pslverr_o),
-      .profiles_o    (profiles),
-      .time_o        (time_now),
-      .dec_boundary_i(dec_boundary),
-      .enc_boundary_i(1'b1),
-      .record_valid_i(record_valid),
-      .record_i      (record),
-      .final_evt_i   (final_evt),
-      .irq_o         (irq)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (apb_ready),
+      .pslverr_o         (pslverr_o),
+      .profiles_o        (profiles),
+      .time_o            (time_now),
+      .dec_boundary_i    (dec_boundary),
+      .enc_boundary_i    (enc_boundary),
+      .record_valid_i    (record_valid),
+      .record_i          (record),
+      .final_evt_i       (final_evt),
+      .slot_status_i     (slot_status),
+      .slot_cmd_o        (slot_cmd),
+      .combine_mismatch_i(combine_mismatch),
+      .irq_o             (irq)
+  );
+
+  // LLR retention and combining
+  if (COMBINE_EN) begin : g_combine
+    brc_combine #(
+        .SOFT_EN(SOFT_EN)
+    ) u_combine (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_n),
+        .take_i                (slot_take),
+        .word_i                (comb_word),
+        .hit_o                 (comb_hit),
+        .rd_valid_i            (comb_rd_valid),
+        .rd_row_i              (comb_rd_row),
+        .rd_data_o             (comb_rd_data),
+        .done_i                (comb_done),
+        .verdict_valid_i       (verdict_valid),
+        .verdict_i             (verdict),
+        .p2_valid_i            (p2_valid),
+        .p2_i                  (p2_beat),
+        .admit_valid_i         (admit_valid),
+        .admit_i               (admit),
+        .soft_final_valid_i    (soft_final_valid),
+        .soft_final_job_i      (soft_final_job),
+        .soft_final_corrected_i(soft_final_corrected),
+        .retain_valid_o        (retain_valid),
+        .retain_job_o          (retain_job),
+        .retain_slot_o         (retain_slot),
+        .cmd_i                 (slot_cmd),
+        .status_o              (slot_status),
+        .mismatch_o            (combine_mismatch)
+    );
+  end else begin : g_no_combine
+    logic unused_combine;
+
+    assign comb_hit = 1'b0;
+    assign comb_rd_data = '0;
+    assign retain_valid = 1'b0;
+    assign retain_job = '0;
+    assign retain_slot = '0;
+    assign slot_status = '0;
+    assign combine_mismatch = 1'b0;
+    assign unused_combine   = ^{comb_word, comb_rd_valid, comb_rd_row, comb_done, slot_cmd,
+                                soft_final_valid, soft_final_job, soft_final_corrected};
+  end
+
+  brc_enc u_enc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .profiles_i(profiles),
+      .boundary_o(enc_boundary),
+      .s_tvalid_i(s_enc_tvalid_i),
+      .s_tready_o(enc_in_ready),
+      .s_tdata_i (s_enc_tdata_i),
+      .s_tuser_i (s_enc_tuser_i),
+      .s_tlast_i (s_enc_tlast_i),
+      .m_tvalid_o(enc_out_valid),
+      .m_tready_i(m_enc_tready_i),
+      .m_tdata_o (m_enc_tdata_o),
+      .m_tuser_o (m_enc_tuser_o),
+      .m_tlast_o (m_enc_tlast_o)
   );
 
   // Gate the handshakes with the synchronized reset. A unit whose reset saw no edge in
@@ -242,13 +566,8 @@ module brc_top
   assign m_dec_tvalid_o = dec_out_valid && rst_n;
   assign pready_o       = apb_ready && rst_n;
   assign irq_o          = irq && rst_n;
-
-  // Encoder ports stay idle until the encoder is instantiated
-  assign s_enc_tready_o = 1'b0;
-  assign m_enc_tvalid_o = 1'b0;
-  assign m_enc_tdata_o  = '0;
-  assign m_enc_tuser_o  = '0;
-  assign m_enc_tlast_o  = 1'b0;
+  assign s_enc_tready_o = enc_in_ready && rst_n;
+  assign m_enc_tvalid_o = enc_out_valid && rst_n;
 
   // Check output handshake
   `BRC_ASSERT(a_dec_out_hold, m_dec_tvalid_o && !m_dec_tready_i |=> m_dec_tvalid_o && $stable
@@ -256,7 +575,9 @@ module brc_top
               clk_i, rst_n)
 
   // Ports stay closed until the units leave reset
-  `BRC_ASSERT(a_closed_in_reset, !rst_n |-> !s_dec_tready_o && !m_dec_tvalid_o && !pready_o, clk_i,
-              rst_ni)
+  `BRC_ASSERT(
+      a_closed_in_reset,
+      !rst_n |-> !s_dec_tready_o && !m_dec_tvalid_o && !pready_o && !s_enc_tready_o && !m_enc_tvalid_o,
+      clk_i, rst_ni)
 
 endmodule : brc_top
