@@ -87,6 +87,16 @@ package brc_tb_pkg;
     READY_TOGGLE
   } brc_ready_e;
 
+  // What a test requires of a word that fails the hard verdict
+  typedef enum int {
+    SOFT_ANY,
+    SOFT_ADMIT,
+    SOFT_RESULT,
+    SOFT_EXPIRE,
+    SOFT_NOT_ADMITTED,
+    SOFT_INTEGRITY
+  } brc_soft_need_e;
+
   // Profile as the testbench believes it is applied
   typedef struct {
     int n;
@@ -159,6 +169,8 @@ package brc_tb_pkg;
     endfunction
   endclass
 
+  typedef class brc_out_word;
+
   // One codeword on its way through the block
   class brc_word;
     int id;
@@ -176,6 +188,19 @@ package brc_tb_pkg;
     int inj_erasures;
     bit within_capability;
     bit cw_is_codeword;
+    int rx_hard[512];
+    int rx_erased[512];
+
+    // Soft path: possible outcomes, the model's soft decode and what the test requires
+    bit soft_possible;
+    brc_soft_need_e soft_need;
+    bit soft_known;
+    int soft_rc;
+    int soft_word[512];
+    int soft_tv;
+    int soft_err_count;
+    int soft_eta_job;
+    bit integrity_any_data;
 
     // Expected result
     brc_outcome_e exp_outcome;
@@ -186,6 +211,9 @@ package brc_tb_pkg;
     int model_word[512];
     int exp_sym[$];
     bit exp_era[$];
+    bit exp_soft;
+    int exp_tv;
+    brc_out_word out;
 
     // Timing
     longint t_first_in;
@@ -213,6 +241,17 @@ package brc_tb_pkg;
       exp_err_count = 0;
       exp_rho = 0;
       model_rc = 0;
+      soft_possible = 0;
+      soft_need = SOFT_ANY;
+      soft_known = 0;
+      soft_rc = 0;
+      soft_tv = -1;
+      soft_err_count = 0;
+      soft_eta_job = 0;
+      integrity_any_data = 0;
+      exp_soft = 0;
+      exp_tv = 0;
+      out = null;
       t_first_in = -1;
       t_last_in = -1;
       t_last_out = -1;
@@ -222,6 +261,9 @@ package brc_tb_pkg;
       foreach (cw[i]) cw[i] = 0;
       foreach (llr[i]) llr[i] = 0;
       foreach (model_word[i]) model_word[i] = 0;
+      foreach (rx_hard[i]) rx_hard[i] = 0;
+      foreach (rx_erased[i]) rx_erased[i] = 0;
+      foreach (soft_word[i]) soft_word[i] = 0;
     endfunction
 
     function string describe();
@@ -237,6 +279,54 @@ package brc_tb_pkg;
           inj_erasures,
           shape.name()
       );
+    endfunction
+
+    // Expected symbols in wire order, message first
+    function void set_expected(int word[512], bit all_erased);
+      int lowest;
+      lowest = prof.out_parity ? 0 : (n - k);
+      exp_sym.delete();
+      exp_era.delete();
+      for (int i = n - 1; i >= lowest; i--) begin
+        exp_sym.push_back(word[i]);
+        if (exp_outcome == OUTCOME_UNCORRECTABLE)
+          exp_era.push_back(all_erased || rx_erased[i] != 0);
+        else exp_era.push_back(1'b0);
+      end
+    endfunction
+
+    // Run the model's soft decoder once, on first use
+    function void soft_model();
+      int tv;
+      int err;
+      int eta_job;
+      if (soft_known) return;
+      soft_rc =
+          brc_model_soft_decode(n, k, prof.eta, prof.thresh, llr, soft_word, tv, err, eta_job);
+      soft_tv = tv;
+      soft_err_count = err;
+      soft_eta_job = eta_job;
+      soft_known = 1;
+    endfunction
+
+    // Test vector of an index: the ranked positions whose mask bit is set take their second
+    // symbol
+    function void test_vector(int index, output int vector[512]);
+      int hard[512];
+      int rel[512];
+      int weak_bit[512];
+      int erased[512];
+      int pos[48];
+      int rank[48];
+      int mask;
+      brc_model_metrics(n, prof.thresh, llr, hard, rel, weak_bit, erased);
+      void'(brc_model_unreliable_set(n, k, prof.eta, prof.thresh, llr, pos, rank));
+      mask   = index ^ (index >> 1);
+      vector = hard;
+      for (int j = 0; j < n - k; j++) begin
+        if (pos[j] >= 0 && rank[j] >= 0 && mask[rank[j]])
+          vector[pos[j]] = hard[pos[j]] ^ (1 << weak_bit[pos[j]]);
+      end
     endfunction
   endclass
 
@@ -274,6 +364,7 @@ package brc_tb_pkg;
     int irq_source;
     int urgency;
     int race;
+    int soft_path;
 
     // Plain tallies, printed at the end because not every simulator reports covergroups
     int hit_err[25];
@@ -289,6 +380,7 @@ package brc_tb_pkg;
     int hit_irq[IRQ_W];
     int hit_urgency[URG_CASES];
     int hit_race[RACES];
+    int hit_soft[8];
 
     covergroup cg;
       cp_err: coverpoint err_count iff (kind == COV_WORD) {bins count[] = {[0 : 24]};}
@@ -304,6 +396,9 @@ package brc_tb_pkg;
       }
       cp_reason: coverpoint reason iff (kind == COV_WORD) {bins reason[] = {[0 : 7]};}
       x_outcome_reason: cross cp_outcome, cp_reason;
+      cp_soft: coverpoint soft_path iff (kind == COV_WORD) {
+        bins hard_only = {0}; bins admitted = {1};
+      }
       cp_profile: coverpoint profile iff (kind == COV_WORD) {bins profile[] = {[0 : 3]};}
       cp_fill: coverpoint fill iff (kind == COV_WORD) {bins fill[] = {[0 : 3]};}
       cp_backpressure: coverpoint backpressure iff (kind == COV_WORD) {bins seen = {1};}
@@ -348,6 +443,7 @@ package brc_tb_pkg;
       foreach (hit_irq[i]) hit_irq[i] = 0;
       foreach (hit_urgency[i]) hit_urgency[i] = 0;
       foreach (hit_race[i]) hit_race[i] = 0;
+      foreach (hit_soft[i]) hit_soft[i] = 0;
       kind = COV_WORD;
       hit_era_exact48 = 0;
       hit_era_over = 0;
@@ -365,7 +461,9 @@ package brc_tb_pkg;
       fill = (4 - (w.n % 4)) % 4;
       backpressure = saw_backpressure;
       shape = int'(w.shape);
+      soft_path = w.exp_soft;
       cg.sample();
+      if (w.exp_soft) hit_soft[reason]++;
 
       if (w.exp_outcome != OUTCOME_UNCORRECTABLE && err_count <= 24) hit_err[err_count]++;
       if (erasures == 48) hit_era_exact48++;
@@ -436,6 +534,9 @@ package brc_tb_pkg;
           "cover: output backpressure seen %0d, shapes normal %0d early tlast %0d missing tlast %0d",
           hit_backpressure, hit_shape[0], hit_shape[1], hit_shape[2]);
       $display("cover: records held only %0d, dropped %0d", hit_dropped[0], hit_dropped[1]);
+      $display("cover: soft path corrected %0d, soft failed %0d, integrity %0d, expired %0d",
+               hit_soft[REASON_NONE], hit_soft[REASON_SOFT_FAILED], hit_soft[REASON_INTEGRITY],
+               hit_soft[REASON_EXPIRED]);
       $display(
           "cover: irq sources rec_avail %0d rec_drop %0d length %0d uncorrectable %0d applied %0d",
           hit_irq[IRQ_REC_AVAIL], hit_irq[IRQ_REC_DROP], hit_irq[IRQ_LENGTH],
@@ -458,11 +559,13 @@ package brc_tb_pkg;
     brc_tb_profile_t prof[PROFILES];
     int next_id;
     int next_tag;
+    bit soft_build;
 
     function new(brc_rng rng);
       this.rng = rng;
-      next_id  = 0;
+      next_id = 0;
       next_tag = 0;
+      soft_build = 0;
       reset_profiles();
     endfunction
 
@@ -642,7 +745,6 @@ package brc_tb_pkg;
       int err_count;
       int rho;
       int received;
-      int lowest;
       bit all_erased;
 
       brc_model_metrics(w.n, w.prof.thresh, w.llr, hard, rel, weakest, erased);
@@ -668,6 +770,10 @@ package brc_tb_pkg;
 
       w.exp_rho = rho;
       w.exp_err_count = 0;
+      w.exp_soft = 0;
+      w.exp_tv = 0;
+      w.soft_possible = 0;
+      w.soft_known = 0;
       all_erased = 0;
       word_out = hard;
 
@@ -699,24 +805,18 @@ package brc_tb_pkg;
             word_out = hard;
           end
           default: begin
+            // Not admitted unless the soft path takes it; the scoreboard settles which
             w.exp_outcome = OUTCOME_UNCORRECTABLE;
             w.exp_reason = REASON_NOT_ADMITTED;
             word_out = hard;
+            w.soft_possible = soft_build && w.prof.soft_en && (rho <= w.n - w.k - 2);
           end
         endcase
       end
       w.model_word = word_out;
-
-      // Output order is the wire order, message first
-      lowest = w.prof.out_parity ? 0 : (w.n - w.k);
-      w.exp_sym.delete();
-      w.exp_era.delete();
-      for (int i = w.n - 1; i >= lowest; i--) begin
-        w.exp_sym.push_back(word_out[i]);
-        if (w.exp_outcome == OUTCOME_UNCORRECTABLE)
-          w.exp_era.push_back(all_erased || erased[i] != 0);
-        else w.exp_era.push_back(1'b0);
-      end
+      w.rx_hard = hard;
+      w.rx_erased = erased;
+      w.set_expected(word_out, all_erased);
     endfunction
   endclass
 
@@ -732,6 +832,13 @@ package brc_tb_pkg;
     bit saw_backpressure;
     int max_report;
 
+    // Soft outcomes of words that failed the hard verdict with the soft path possible
+    int soft_corrected;
+    int soft_failed;
+    int soft_expired;
+    int soft_integrity;
+    int soft_not_admitted;
+
     function new(brc_cov cov);
       this.cov = cov;
       errors = 0;
@@ -740,6 +847,26 @@ package brc_tb_pkg;
       saw_backpressure = 0;
       max_report = 8;
       foreach (tally[i]) tally[i] = 0;
+      clear_soft();
+    endfunction
+
+    function void clear_soft();
+      soft_corrected = 0;
+      soft_failed = 0;
+      soft_expired = 0;
+      soft_integrity = 0;
+      soft_not_admitted = 0;
+    endfunction
+
+    function string soft_summary();
+      return $sformatf(
+          "soft corrected %0d, soft failed %0d, expired %0d, integrity %0d, not admitted %0d",
+          soft_corrected,
+          soft_failed,
+          soft_expired,
+          soft_integrity,
+          soft_not_admitted
+      );
     endfunction
 
     function void fail(string text);
@@ -769,6 +896,7 @@ package brc_tb_pkg;
 
     function void count_outcome(brc_word w);
       if (w.exp_outcome == OUTCOME_CLEAN) tally[CNT_HARD_CLEAN]++;
+      else if (w.exp_outcome == OUTCOME_CORRECTED && w.exp_soft) tally[CNT_SOFT_CORRECTED]++;
       else if (w.exp_outcome == OUTCOME_CORRECTED) tally[CNT_HARD_CORRECTED]++;
       else begin
         case (w.exp_reason)
@@ -784,6 +912,103 @@ package brc_tb_pkg;
       end
     endfunction
 
+    // Settle what a word that failed the hard verdict must look like, from whether the port
+    // shows it admitted. Admission, expiry and completion depend on timing, so any of them is
+    // accepted unless the test requires one; the result itself must match the model.
+    function void resolve_soft(brc_word w, brc_out_word o);
+      string where;
+      if (!w.soft_possible) return;
+      where = w.describe();
+      if (!o.side.path.soft_dec) begin
+        soft_not_admitted++;
+        if (w.soft_need inside {SOFT_ADMIT, SOFT_RESULT, SOFT_EXPIRE, SOFT_INTEGRITY})
+          fail($sformatf(
+               "%s: left with reason %s and no soft decode, the test requires admission",
+               where,
+               o.side.reason.name()
+               ));
+        return;
+      end
+      w.exp_soft = 1;
+      if (w.soft_need == SOFT_NOT_ADMITTED)
+        fail($sformatf("%s: admitted to the soft path, the test requires it not to be", where));
+      w.soft_model();
+      w.exp_outcome = OUTCOME_UNCORRECTABLE;
+      w.exp_err_count = 0;
+      w.exp_tv = 0;
+      w.model_word = w.rx_hard;
+      case (o.side.reason)
+        REASON_EXPIRED: begin
+          soft_expired++;
+          w.exp_reason = REASON_EXPIRED;
+          if (w.soft_need inside {SOFT_RESULT, SOFT_INTEGRITY})
+            fail($sformatf("%s: expired, the test requires the soft result", where));
+        end
+        REASON_INTEGRITY: begin
+          soft_integrity++;
+          w.exp_reason = REASON_INTEGRITY;
+          if (w.soft_need != SOFT_INTEGRITY)
+            fail($sformatf("%s: reason INTEGRITY with no read-back fault forced", where));
+        end
+        default: begin
+          if (w.soft_rc == 1) begin
+            w.exp_outcome = OUTCOME_CORRECTED;
+            w.exp_reason = REASON_NONE;
+            w.exp_err_count = w.soft_err_count;
+            w.exp_tv = w.soft_tv;
+            w.model_word = w.soft_word;
+          end else begin
+            w.exp_reason = REASON_SOFT_FAILED;
+          end
+          if (o.side.reason == REASON_SOFT_FAILED) soft_failed++;
+          else if (o.side.outcome == OUTCOME_CORRECTED) soft_corrected++;
+          if (w.soft_need == SOFT_EXPIRE)
+            fail($sformatf(
+                 "%s: finished (reason %s), the test requires expiry", where, o.side.reason.name()
+                 ));
+          if (w.soft_need == SOFT_INTEGRITY)
+            fail($sformatf(
+                 "%s: finished (reason %s), the test requires an integrity fault",
+                 where,
+                 o.side.reason.name()
+                 ));
+        end
+      endcase
+      w.set_expected(w.model_word, w.exp_reason == REASON_INTEGRITY);
+    endfunction
+
+    // A soft result lies within (n - k - rho) / 2 non-erased positions of its chosen vector.
+    // Symbols that the port does not show come from the model, which the port matched.
+    function void check_soft_distance(brc_word w, brc_out_word o, string where);
+      int vector[512];
+      int result[512];
+      int distance;
+      int limit;
+      if (w.exp_tv < 0 || w.exp_tv >= (1 << w.soft_eta_job)) begin
+        fail($sformatf(
+             "%s: chosen index %0d outside the %0d test vectors",
+             where,
+             w.exp_tv,
+             1 << w.soft_eta_job
+             ));
+        return;
+      end
+      w.test_vector(w.exp_tv, vector);
+      result = w.soft_word;
+      for (int j = 0; j < o.sym.size() && j < w.n; j++) result[w.n-1-j] = o.sym[j];
+      distance = 0;
+      for (int i = 0; i < w.n; i++) if (!w.rx_erased[i] && result[i] != vector[i]) distance++;
+      limit = (w.n - w.k - w.exp_rho) / 2;
+      if (distance > limit)
+        fail($sformatf(
+             "%s: soft result %0d symbols from test vector %0d, limit %0d",
+             where,
+             distance,
+             w.exp_tv,
+             limit
+             ));
+    endfunction
+
     function void check(brc_out_word o);
       brc_word w;
       int stream;
@@ -791,6 +1016,7 @@ package brc_tb_pkg;
       int mismatches;
       int syn[48];
       int full[512];
+      bit skip_data;
       string where;
 
       stream = int'(o.side.stream);
@@ -836,6 +1062,8 @@ package brc_tb_pkg;
       w.latency = int'(o.t_last - w.t_last_in);
       where = w.describe();
       compared++;
+      w.out = o;
+      resolve_soft(w, o);
 
       // Sideband
       if (o.side.outcome != w.exp_outcome)
@@ -844,7 +1072,8 @@ package brc_tb_pkg;
       if (o.side.reason != w.exp_reason)
         fail($sformatf(
              "%s: reason %s, expected %s", where, o.side.reason.name(), w.exp_reason.name()));
-      if (o.side.path != 2'b00) fail($sformatf("%s: path %b, expected hard", where, o.side.path));
+      if (o.side.path != {1'b0, w.exp_soft})
+        fail($sformatf("%s: path %b, expected %b", where, o.side.path, {1'b0, w.exp_soft}));
       if (int'(o.side.err_count) != w.exp_err_count)
         fail($sformatf("%s: err_count %0d, expected %0d", where, o.side.err_count, w.exp_err_count
              ));
@@ -853,9 +1082,11 @@ package brc_tb_pkg;
       if (o.sym.size() != w.exp_sym.size()) begin
         fail($sformatf("%s: %0d symbols out, expected %0d", where, o.sym.size(), w.exp_sym.size()));
       end
+      // A forced read-back fault may leave any data in the store
+      skip_data  = w.exp_reason == REASON_INTEGRITY && w.integrity_any_data;
       mismatches = 0;
       for (int j = 0; j < o.sym.size() && j < w.exp_sym.size(); j++) begin
-        if (o.sym[j] != w.exp_sym[j] || o.era[j] != w.exp_era[j]) begin
+        if ((o.sym[j] != w.exp_sym[j] && !skip_data) || o.era[j] != w.exp_era[j]) begin
           mismatches++;
           if (mismatches <= max_report)
             fail($sformatf(
@@ -904,6 +1135,9 @@ package brc_tb_pkg;
           end
         end
       end
+
+      if (w.exp_soft && o.side.outcome == OUTCOME_CORRECTED && w.exp_outcome == OUTCOME_CORRECTED)
+        check_soft_distance(w, o, where);
 
       // Deadline, counted from the last input beat with tready high
       if (check_deadline && w.latency > w.prof.deadline)

@@ -1,4 +1,5 @@
 -f rtl/brc.f
++incdir+dv/top
 dv/macros/fakeram7_128x64.sv
 dv/macros/fakeram7_2048x39.sv
 dv/macros/fakeram7_256x256.sv
@@ -17,3 +18,4 @@ dv/top/brc_dec_in_if.sv
 dv/top/brc_dec_out_if.sv
 dv/top/brc_apb_if.sv
 dv/top/tb_brc_top.sv
++define+BRC_TB_COMMIT_RDATA=dut.cm_rd_data

@@ -41,3 +41,26 @@ top_hard_b2b_hardnc_BUILD := hardnc
 TOP_EVENT_TESTS := deadline5 deadline5_ready70 records irq counters mixed_deadline \
                    same_cycle_release
 $(foreach t,$(TOP_EVENT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
+
+# Soft path
+TOP_SOFT_TESTS := soft_latency soft_interval deadline5_soft soft_ties soft_erasures soft_expire_iter \
+                  soft_expire_sweep soft_apply soft_queue_full soft_saturate soft_reset_mid \
+                  soft_integrity soft_dr17 soft_single_stream
+$(foreach t,$(TOP_SOFT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
+
+# Chase agreement: the simulation writes every word's LLRs and result, and the brute-force
+# check reads them
+TOP_CHASE_WORDS := $(SIM_LOG_DIR)/top_chase.words
+TESTS += top_chase
+top_chase_TB := dv/top/tb.f
+top_chase_TOP := tb_brc_top
+top_chase_ARGS := +test=chase +seed=1 +chase_out=$(TOP_CHASE_WORDS)
+top_chase_C := dv/model/brc_model.c
+
+PYTESTS += top_chase_check
+top_chase_check_CMD := $(PYTHON) dv/model/py/rtl_chase_check.py --words $(TOP_CHASE_WORDS)
+
+# Run the check after the simulation whenever both are selected
+ifneq ($(filter top_chase,$(or $(TESTS_ONLY),top_chase)),)
+$(SIM_RESULT_DIR)/top_chase_check: $(SIM_RESULT_DIR)/top_chase
+endif

@@ -1,0 +1,636 @@
+// Top-level testbench steps
+
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic apply_reset(int cycles);
+  #(HALF_PERIOD / 2);
+  rst_n = 1'b0;
+  repeat (cycles) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+endtask
+
+function automatic int code_reg(brc_tb_profile_t prof);
+  return (prof.n & 'h3FF) | ((prof.k & 'h3FF) << 16);
+endfunction
+
+function automatic int soft_reg(brc_tb_profile_t prof);
+  return (prof.eta & 'hF) | ((prof.thresh & 'hF) << 8);
+endfunction
+
+function automatic int flags_reg(brc_tb_profile_t prof);
+  return int'(prof.enable) | (int'(prof.soft_en) << 1) | (int'(prof.retain) << 2) |
+        (int'(prof.out_parity) << 3);
+endfunction
+
+// Write a profile's shadow copy
+task automatic write_shadow(int profile, brc_tb_profile_t prof);
+  int base;
+  base = REG_SHADOW + REG_PROFILE_STRIDE * profile;
+  apb.write(base + PROF_CODE, code_reg(prof));
+  apb.write(base + PROF_SOFT, soft_reg(prof));
+  apb.write(base + PROF_DEADLINE, prof.deadline);
+  apb.write(base + PROF_GUARD, prof.guard);
+  apb.write(base + PROF_BUDGET, prof.budget);
+  apb.write(base + PROF_FLAGS, flags_reg(prof));
+endtask
+
+// Active copy as the build and the limits make it
+function automatic brc_tb_profile_t active_of(brc_tb_profile_t prof);
+  brc_tb_profile_t active;
+  active = prof;
+  if (!SOFT_EN) active.soft_en = 0;
+  if (!COMBINE_EN) active.retain = 0;
+  if (!tb_profile_legal(prof)) active.enable = 0;
+  return active;
+endfunction
+
+// Compare one register set of a profile
+task automatic check_profile_regs(int base, brc_tb_profile_t prof, string what, output bit same);
+  int value;
+  same = 1;
+  apb.read(base + PROF_CODE, value);
+  if ((value & 'h03FF_03FF) != code_reg(prof)) same = 0;
+  apb.read(base + PROF_SOFT, value);
+  if ((value & 'h0F0F) != soft_reg(prof)) same = 0;
+  apb.read(base + PROF_DEADLINE, value);
+  if (value != prof.deadline) same = 0;
+  apb.read(base + PROF_FLAGS, value);
+  if ((value & 'hF) != flags_reg(prof)) same = 0;
+endtask
+
+// Shadow write, APPLY, then wait for the active copy
+task automatic program_profile(int profile, brc_tb_profile_t prof);
+  brc_tb_profile_t expected;
+  bit same;
+  int value;
+  write_shadow(profile, prof);
+  check_profile_regs(REG_SHADOW + REG_PROFILE_STRIDE * profile, prof, "shadow", same);
+  if (!same) sb.fail($sformatf("profile %0d shadow reads back wrong", profile));
+  apb.write(REG_CTRL, 1);
+  wait_apply();
+  expected = active_of(prof);
+
+  // A refused profile keeps its old active fields with ENABLE cleared
+  if (!tb_profile_legal(prof)) begin
+    expected = stim.prof[profile];
+    expected.enable = 0;
+  end
+  check_profile_regs(REG_ACTIVE + REG_PROFILE_STRIDE * profile, expected, "active", same);
+  if (!same) sb.fail($sformatf("profile %0d active copy not updated after APPLY", profile));
+  apb.read(REG_STATUS, value);
+  if (value[1] != !tb_profile_legal(prof))
+    sb.fail($sformatf(
+            "STATUS refused bit %0d after APPLY of (%0d,%0d), expected %0d",
+            value[1],
+            prof.n,
+            prof.k,
+            !tb_profile_legal(
+                prof
+            )
+            ));
+  stim.prof[profile] = expected;
+  $display("[%0d] profile %0d applied: (%0d,%0d) threshold %0d deadline %0d enable %0d parity %0d",
+           tb_cycle, profile, prof.n, prof.k, prof.thresh, prof.deadline, prof.enable,
+           prof.out_parity);
+endtask
+
+// Wait for a pending APPLY to take effect
+task automatic wait_apply();
+  int value;
+  int polls;
+  polls = 0;
+  do begin
+    apb.read(REG_CTRL, value);
+    polls++;
+  end while (value[0] && polls < 2000);
+  if (value[0]) sb.fail("APPLY still pending after 2000 reads");
+endtask
+
+task automatic show_identity();
+  int id;
+  int build;
+  int expected;
+  apb.read(REG_ID, id);
+  apb.read(REG_BUILD, build);
+  $display("[%0d] ID 0x%08h BUILD 0x%08h (SOFT_EN %0d COMBINE_EN %0d)", tb_cycle, id, build,
+           SOFT_EN, COMBINE_EN);
+  expected = (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
+        (int'(COMBINE_EN) << 17);
+  if (id != 32'h4252_0100) sb.fail($sformatf("ID reads 0x%08h", id));
+  if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
+endtask
+
+// Active profiles must be the reset values
+task automatic check_reset_profiles();
+  bit same;
+  for (int p = 0; p < PROFILES; p++) begin
+    check_profile_regs(REG_ACTIVE + REG_PROFILE_STRIDE * p, active_of(stim.prof[p]), "active",
+                       same);
+    if (!same) sb.fail($sformatf("profile %0d active copy differs from its reset value", p));
+    check_profile_regs(REG_SHADOW + REG_PROFILE_STRIDE * p, stim.prof[p], "shadow", same);
+    if (!same) sb.fail($sformatf("profile %0d shadow copy differs from its reset value", p));
+  end
+endtask
+
+// Wait until every expected word is out, then for strays
+task automatic drain(longint limit);
+  longint start;
+  start = tb_cycle;
+  while (sb.outstanding() > 0 && tb_cycle - start < limit) @(posedge clk);
+  wait_cycles(300);
+  $display("[%0d] drained: %0d words checked, %0d outstanding", tb_cycle, sb.compared,
+           sb.outstanding());
+  sb.report_pending();
+endtask
+
+task automatic check_counters();
+  int value;
+
+  // Let the last words' slots be freed, which is when they are counted
+  wait_cycles(64);
+  for (int i = 0; i < COUNTERS; i++) begin
+    apb.read(REG_COUNTER + 4 * i, value);
+    if (value != sb.tally[i])
+      sb.fail($sformatf("counter %0d reads %0d, expected %0d", i, value, sb.tally[i]));
+  end
+
+  // Any write clears a counter
+  apb.write(REG_COUNTER + 4 * CNT_HARD_CORRECTED, 0);
+  apb.read(REG_COUNTER + 4 * CNT_HARD_CORRECTED, value);
+  if (value != 0) sb.fail($sformatf("HARD_CORRECTED reads %0d after a write", value));
+  $display(
+      "[%0d] counters: clean %0d corrected %0d length %0d profile %0d erasures %0d not admitted %0d",
+      tb_cycle, sb.tally[CNT_HARD_CLEAN], sb.tally[CNT_HARD_CORRECTED], sb.tally[CNT_UNC_LENGTH],
+      sb.tally[CNT_UNC_PROFILE], sb.tally[CNT_UNC_ERASURES], sb.tally[CNT_UNC_NOT_ADMITTED]);
+endtask
+
+// Completion records: one per word without a passing hard verdict, 16 held, the rest dropped
+task automatic check_records();
+  int status;
+  int data[3];
+  int uncorrectable;
+  int held;
+  int found;
+  logic [95:0] bits;
+  brc_record_t record;
+  brc_word w;
+
+  uncorrectable = 0;
+  foreach (sb.done[i]) if (makes_record(sb.done[i])) uncorrectable++;
+  apb.read(REG_REC_STATUS, status);
+  held = (uncorrectable > 16) ? 16 : uncorrectable;
+  if ((status & 'hFF) != held || ((status >> 16) & 'hFFFF) != uncorrectable - held)
+    sb.fail(
+        $sformatf(
+        "REC_STATUS 0x%08h, expected %0d held and %0d dropped", status, held, uncorrectable - held
+        ));
+  apb.read(REG_IRQ_STATUS, status);
+  if (status[IRQ_REC_AVAIL] != (held > 0)) sb.fail("IRQ_STATUS REC_AVAIL wrong");
+  if (status[IRQ_REC_DROP] != (uncorrectable > 16)) sb.fail("IRQ_STATUS REC_DROP wrong");
+
+  for (int r = 0; r < held; r++) begin
+    for (int j = 0; j < 3; j++) apb.read(REG_REC_DATA0 + 4 * j, data[j]);
+    apb.write(REG_REC_POP, 1);
+    bits   = {data[2], data[1], data[0]};
+    record = bits[RECORD_W-1:0];
+    found  = -1;
+    foreach (sb.done[i]) begin
+      w = sb.done[i];
+      if (found < 0 && w.stream == int'(record.stream) && w.tag == int'(record.tag)) found = i;
+    end
+    if (found < 0) begin
+      sb.fail($sformatf(
+              "record for stream %0d tag 0x%04h matches no word", record.stream, record.tag));
+      continue;
+    end
+    w = sb.done[found];
+    if (record.outcome != w.exp_outcome || record.reason != w.exp_reason ||
+          record.path != {1'b0, w.exp_soft} || int'(record.err_count) != w.exp_err_count ||
+          int'(record.tv_index) != w.exp_tv || record.retained)
+      sb.fail($sformatf(
+              "%s: record outcome %0d reason %0d path %b err %0d tv %0d retained %0d",
+              w.describe(),
+              record.outcome,
+              record.reason,
+              record.path,
+              record.err_count,
+              record.tv_index,
+              record.retained
+              ));
+    // The slot is freed the cycle after the last output beat, or after pass 2 has written
+    // the last parity row when that is later
+    if (int'(record.latency) < w.latency + 1 || int'(record.latency) > w.latency + 9 + ceil4(
+            w.n - w.k
+        ))
+      sb.fail($sformatf(
+              "%s: record latency %0d, output latency %0d", w.describe(), record.latency, w.latency
+              ));
+    if (w.exp_reason != REASON_PROFILE && int'(record.erasures) != w.exp_rho)
+      sb.fail($sformatf(
+              "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
+  end
+  apb.read(REG_REC_STATUS, status);
+  if ((status & 'hFF) != 0) sb.fail($sformatf("REC_STATUS 0x%08h after popping", status));
+  $display("[%0d] records: %0d uncorrectable words, %0d records read", tb_cycle, uncorrectable,
+           held);
+endtask
+
+// Wait for the input to be ready once, so that a back-to-back run starts clean
+task automatic wait_input_ready();
+  int waited;
+  waited = 0;
+  while (!in_if.tready && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!in_if.tready) sb.fail("s_dec_tready never rose after reset");
+endtask
+
+task automatic send_all(brc_word words[$]);
+  foreach (words[i]) begin
+    if (det.abort) break;
+    det.send(words[i]);
+    if (i % 16 == 15) $display("[%0d] sent %0d of %0d words", tb_cycle, i + 1, words.size());
+  end
+endtask
+
+// Word of profile 0 with errors and erasures
+function automatic brc_word make_word(int stream, int profile, int errors, int erasures);
+  brc_word w;
+  w = stim.new_word(stream, profile);
+  stim.inject(w, errors, erasures);
+  stim.predict(w);
+  return w;
+endfunction
+
+// Random mix of error and erasure counts over a profile
+function automatic brc_word random_word(int stream, int profile);
+  int parity;
+  int errors;
+  int erasures;
+  int kind;
+  brc_word w;
+  parity = stim.prof[profile].n - stim.prof[profile].k;
+  kind   = rng.range(0, 99);
+  if (kind < 20) begin
+    errors   = 0;
+    erasures = 0;
+  end else if (kind < 60) begin
+    errors   = rng.range(1, parity / 2);
+    erasures = 0;
+  end else if (kind < 80) begin
+    erasures = rng.range(1, parity);
+    errors   = rng.range(0, (parity - erasures) / 2);
+  end else begin
+    errors   = rng.range(parity / 2 + 1, parity);
+    erasures = rng.range(0, 3);
+  end
+  w = stim.new_word(stream, profile);
+  stim.inject(w, errors, erasures);
+  if (rng.chance(5)) stim.make_ties(w, rng.range(2, 30), stim.prof[profile].thresh);
+  stim.predict(w);
+  return w;
+endfunction
+
+
+// Interrupt output edges; irq_o changes at the edge before the one that samples it
+longint irq_rose_at = -1;
+longint irq_fell_at = -1;
+logic   irq_seen = 1'b0;
+always @(posedge clk) begin
+  if (irq === 1'b1 && irq_seen !== 1'b1) irq_rose_at = tb_cycle - 1;
+  if (irq !== 1'b1 && irq_seen === 1'b1) irq_fell_at = tb_cycle - 1;
+  irq_seen = irq;
+end
+
+// Record FIFO as the specification describes it
+brc_word rec_model[$];
+int rec_model_dropped = 0;
+
+function automatic void model_push(brc_word w);
+  if (rec_model.size() >= REC_DEPTH) begin
+    if (rec_model_dropped < 65535) rec_model_dropped++;
+  end else begin
+    rec_model.push_back(w);
+  end
+endfunction
+
+function automatic void model_pop();
+  if (rec_model.size() > 0) void'(rec_model.pop_front());
+endfunction
+
+// Push and pop in one cycle: a FIFO full at the start drops the push, an empty one ignores
+// the pop
+function automatic void model_push_pop(brc_word w);
+  bit full;
+  full = rec_model.size() >= REC_DEPTH;
+  model_pop();
+  if (full) begin
+    if (rec_model_dropped < 65535) rec_model_dropped++;
+  end else begin
+    rec_model.push_back(w);
+  end
+endfunction
+
+function automatic bit makes_record(brc_word w);
+  return w.exp_outcome == OUTCOME_UNCORRECTABLE || w.exp_reason != REASON_NONE || w.exp_soft;
+endfunction
+
+// Push the records of finished words in the order their slots were freed
+function automatic void model_push_done(brc_word words[$]);
+  brc_word ordered[$];
+  foreach (words[i])
+  if (makes_record(words[i]) && words[i].t_last_out >= 0) ordered.push_back(words[i]);
+  ordered.sort(w) with (w.t_last_out);
+  foreach (ordered[i]) model_push(ordered[i]);
+endfunction
+
+// Wait for the rising edge with the given number
+task automatic wait_edge(longint target);
+  do @(posedge clk); while (tb_cycle < target);
+endtask
+
+// Place an APB write so that its access phase ends at the given edge
+task automatic write_at(longint target, int addr, int data);
+  if (tb_cycle > target - 3)
+    sb.fail($sformatf("testbench: write to 0x%03h for edge %0d placed too late", addr, target));
+  wait_edge(target - 2);
+  apb.write(addr, data);
+  if (apb.last_access != target)
+    sb.fail($sformatf(
+            "testbench: write to 0x%03h ended at edge %0d, not %0d", addr, apb.last_access, target
+            ));
+endtask
+
+// Place an APB read so that its setup phase ends at the given edge
+task automatic read_at(longint target, int addr, output int data);
+  wait_edge(target - 1);
+  apb.read(addr, data);
+  if (apb.last_access != target + 1)
+    sb.fail(
+        $sformatf(
+        "testbench: read of 0x%03h set up at edge %0d, not %0d", addr, apb.last_access - 1, target
+        ));
+endtask
+
+// Wait until every accepted word has left
+task automatic wait_idle(int extra = 8);
+  longint start;
+  start = tb_cycle;
+  while (sb.outstanding() > 0 && tb_cycle - start < 20000) @(posedge clk);
+  if (sb.outstanding() > 0) sb.report_pending();
+  wait_cycles(extra);
+endtask
+
+// Profile on the hard path only, so that a failed word is never admitted
+task automatic hard_profile(int profile, int n, int k, int deadline, int guard, bit parity,
+                            bit enable = 1);
+  brc_tb_profile_t prof;
+  prof = stim.prof[0];
+  prof.n = n;
+  prof.k = k;
+  prof.deadline = deadline;
+  prof.guard = guard;
+  prof.soft_en = 0;
+  prof.out_parity = parity;
+  prof.enable = enable;
+  program_profile(profile, prof);
+endtask
+
+// Word that fails the hard verdict (not admitted)
+function automatic brc_word failing_word(int stream, int profile);
+  brc_word w;
+  int parity;
+  parity = stim.prof[profile].n - stim.prof[profile].k;
+  do begin
+    w = make_word(stream, profile, rng.range(parity / 2 + 2, parity), 0);
+  end while (w.exp_outcome != OUTCOME_UNCORRECTABLE);
+  return w;
+endfunction
+
+function automatic brc_word early_last_word(int stream, int profile, int beats);
+  brc_word w;
+  w = stim.new_word(stream, profile);
+  w.shape = SHAPE_EARLY_LAST;
+  w.shape_beats = beats;
+  stim.inject(w, 2, 1);
+  stim.predict(w);
+  return w;
+endfunction
+
+function automatic brc_word missing_last_word(int stream, int profile, int extra_beats);
+  brc_word w;
+  w = stim.new_word(stream, profile);
+  w.shape = SHAPE_MISSING_LAST;
+  w.shape_beats = extra_beats;
+  stim.inject(w, 1, 2);
+  stim.predict(w);
+  return w;
+endfunction
+
+// Within the hard decoder's reach, clean a fifth of the time
+function automatic brc_word passing_word(int stream, int profile);
+  int parity;
+  int erasures;
+  parity = stim.prof[profile].n - stim.prof[profile].k;
+  if (rng.chance(20)) return make_word(stream, profile, 0, 0);
+  erasures = rng.chance(30) ? rng.range(1, parity / 2) : 0;
+  return make_word(stream, profile, rng.range(1, (parity - erasures) / 2), erasures);
+endfunction
+
+function automatic void shuffle_words(ref brc_word words[$]);
+  brc_word held;
+  int j;
+  for (int i = words.size() - 1; i > 0; i--) begin
+    j = rng.range(0, i);
+    held = words[i];
+    words[i] = words[j];
+    words[j] = held;
+  end
+endfunction
+
+// Read the head record
+task automatic read_record(output brc_record_t record);
+  int data[3];
+  logic [95:0] bits;
+  for (int j = 0; j < 3; j++) apb.read(REG_REC_DATA0 + 4 * j, data[j]);
+  if (data[2][31:RECORD_W-64] != 0)
+    sb.fail($sformatf("REC_DATA2 unused bits read 0x%08h", data[2]));
+  bits   = {data[2], data[1], data[0]};
+  record = bits[RECORD_W-1:0];
+endtask
+
+// Compare one record with its word
+function automatic void check_record(brc_record_t record, brc_word w);
+  int low;
+  int high;
+  string seen;
+  seen = $sformatf(
+      "stream %0d tag 0x%04h outcome %0d reason %0d path %b err %0d erasures %0d tv %0d retained %0d latency %0d",
+      record.stream,
+      record.tag,
+      record.outcome,
+      record.reason,
+      record.path,
+      record.err_count,
+      record.erasures,
+      record.tv_index,
+      record.retained,
+      record.latency
+  );
+  if (int'(record.stream) != w.stream || int'(record.tag) != w.tag) begin
+    sb.fail($sformatf("record order: head is %s, expected %s", seen, w.describe()));
+    return;
+  end
+  if (record.outcome != w.exp_outcome || record.reason != w.exp_reason ||
+        record.path != {1'b0, w.exp_soft} || int'(record.err_count) != w.exp_err_count ||
+        int'(record.tv_index) != w.exp_tv || record.retained)
+    sb.fail($sformatf(
+            "%s: record %s, expected outcome %0d reason %0d err %0d",
+            w.describe(),
+            seen,
+            w.exp_outcome,
+            w.exp_reason,
+            w.exp_err_count
+            ));
+  if (w.exp_reason != REASON_PROFILE && int'(record.erasures) != w.exp_rho)
+    sb.fail($sformatf(
+            "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
+
+  // The slot is freed the cycle after the last output beat; without parity output pass 2
+  // may still be writing parity rows then, which the hard-path bound covers
+  low  = w.latency + 1;
+  high = w.prof.out_parity ? low : ((low > HARD_LATENCY_MAX + 1) ? low : HARD_LATENCY_MAX + 1);
+  if (int'(record.latency) < low || int'(record.latency) > high)
+    sb.fail($sformatf(
+            "%s: record latency %0d, expected %0d..%0d (last input %0d, last output %0d)",
+            w.describe(),
+            record.latency,
+            low,
+            high,
+            w.t_last_in,
+            w.t_last_out
+            ));
+endfunction
+
+// Check REC_STATUS against the model, then pop every record and compare it
+task automatic pop_all_records(string where);
+  int status;
+  brc_record_t record;
+  apb.read(REG_REC_STATUS, status);
+  if ((status & 'hFF) != rec_model.size() || ((status >> 16) & 'hFFFF) != rec_model_dropped)
+    sb.fail($sformatf(
+            "%s: REC_STATUS 0x%08h, expected %0d held and %0d dropped",
+            where,
+            status,
+            rec_model.size(),
+            rec_model_dropped
+            ));
+  while (rec_model.size() > 0) begin
+    read_record(record);
+    check_record(record, rec_model[0]);
+    apb.write(REG_REC_POP, 1);
+    model_pop();
+  end
+
+  // Drain what the model does not hold, so that one miss does not spread to later checks
+  apb.read(REG_REC_STATUS, status);
+  for (int extra = 0; (status & 'hFF) != 0 && extra < REC_DEPTH; extra++) begin
+    read_record(record);
+    sb.fail($sformatf(
+            "%s: extra record stream %0d tag 0x%04h after the expected ones",
+            where,
+            record.stream,
+            record.tag
+            ));
+    apb.write(REG_REC_POP, 1);
+    apb.read(REG_REC_STATUS, status);
+  end
+  rec_model_dropped = (status >> 16) & 'hFFFF;
+endtask
+
+// Send words on the current settings and push their records into the model
+task automatic run_words(brc_word words[$]);
+  send_all(words);
+  wait_idle();
+  model_push_done(words);
+endtask
+
+// Latency distribution of a run
+task automatic report_distribution(string name, brc_word words[$]);
+  int lat_min;
+  int lat_max;
+  longint total;
+  int count;
+  int slack_min;
+  int bucket;
+  int hist[8];
+  int edges[8] = '{0, 128, 192, 224, 256, 384, 512, 1024};
+  string line;
+  lat_min = 1 << 30;
+  lat_max = -1;
+  slack_min = 1 << 30;
+  total = 0;
+  count = 0;
+  foreach (hist[i]) hist[i] = 0;
+  foreach (words[i]) begin
+    if (words[i].t_last_out < 0) continue;
+    count++;
+    total += words[i].latency;
+    if (words[i].latency < lat_min) lat_min = words[i].latency;
+    if (words[i].latency > lat_max) lat_max = words[i].latency;
+    if (words[i].prof.deadline - words[i].latency < slack_min)
+      slack_min = words[i].prof.deadline - words[i].latency;
+    bucket = 0;
+    for (int b = 0; b < 8; b++) if (words[i].latency >= edges[b]) bucket = b;
+    hist[bucket]++;
+  end
+  if (count == 0) return;
+  $display("%s: latency over %0d words min %0d mean %0.1f max %0d, least deadline slack %0d", name,
+           count, lat_min, real'(total) / count, lat_max, slack_min);
+  line = "";
+  for (int b = 0; b < 8; b++) begin
+    if (b < 7) line = {line, $sformatf(" [%0d,%0d):%0d", edges[b], edges[b+1], hist[b])};
+    else line = {line, $sformatf(" [%0d,..):%0d", edges[b], hist[b])};
+  end
+  $display("%s: histogram%s", name, line);
+endtask
+
+// Urgency case of each word when it joined its stream
+function automatic void sample_urgency(brc_word words[$]);
+  brc_word w;
+  brc_word x;
+  int shortest;
+  int longest;
+  bit at_leave;
+  bit at_free;
+  int urgency_case;
+  foreach (words[i]) begin
+    w = words[i];
+    if (w.t_last_in < 0 || w.t_last_out < 0) continue;
+    shortest = 1 << 30;
+    longest  = -1;
+    at_leave = 0;
+    at_free  = 0;
+    foreach (words[j]) begin
+      x = words[j];
+      if (j == i || x.stream != w.stream || x.t_last_in < 0 || x.t_last_in >= w.t_last_in) continue;
+      if (x.t_last_out == w.t_last_in) at_leave = 1;
+      if (x.t_last_out + 1 == w.t_last_in) at_free = 1;
+      if (x.t_last_out < w.t_last_in) continue;
+      if (x.prof.deadline < shortest) shortest = x.prof.deadline;
+      if (x.prof.deadline > longest) longest = x.prof.deadline;
+    end
+    if (longest < 0) urgency_case = URG_JOIN_EMPTY;
+    else if (w.prof.deadline < shortest) urgency_case = URG_SHORT_BEHIND_LONG;
+    else if (w.prof.deadline > longest) urgency_case = URG_LONG_BEHIND_SHORT;
+    else urgency_case = URG_EQUAL;
+    cov.sample_urgency(urgency_case);
+    if (at_leave) cov.sample_urgency(URG_JOIN_AT_LEAVE);
+    if (at_free) cov.sample_urgency(URG_JOIN_AT_FREE);
+  end
+endfunction
+
