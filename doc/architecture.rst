@@ -63,22 +63,24 @@ Rates and budgets
 The figures are for (458, 410), η = 10 and P = 8 at 333 MHz. Cycle counts run
 from the word's last input beat unless noted.
 
-============================================  ==============  ==============
-Item                                          Budget          Target
-============================================  ==============  ==============
-Input word time                               115 cycles      no stall
-Hard path, last input to last output beat     223 [#m]_       ≤ 256
+============================================  ================  ==============
+Item                                          Budget            Target
+============================================  ================  ==============
+Input word time                               115 cycles        no stall
+Hard path, last input to last output beat     229 [#m]_         ≤ 256
 Selection done                                245
-Re-encoding                                   ≤ 1,000
-Interpolation and selection                   ≤ 4,573
-Correction and commit                         ≤ 1,199
-Soft path, last input to last output beat     ≤ 7,128         ≤ 8,500
-Interval between soft jobs                    ≤ 4,556         ≤ 5,100
+Re-encoding                                   ≤ 1,000 (604)
+Interpolation and selection                   ≤ 4,573 (4,557)
+Correction and commit                         ≤ 1,199 (1,176)
+Soft path, last input to last output beat     ≤ 7,128 (6,696)   ≤ 8,500
+Interval between soft jobs                    ≤ 4,556 (4,527)   ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
-============================================  ==============  ==============
+============================================  ================  ==============
 
-.. [#m] Measured by ``make test`` (top_hard_b2b). The other budgets are design
-   figures; the units of the soft path are not built yet.
+.. [#m] Measured by ``make test`` (top_hard_b2b); 223 in the builds without
+   the soft path. Figures in parentheses are the worst seen by ``make test``
+   (reenc_basic, interp_worst, corr_latency, top_soft_latency and
+   top_soft_interval). The others are design figures.
 
 The interpolation figure holds for every input. Each backward-forward
 iteration covers the N + 2 coefficients that the partner polynomial can reach

@@ -5,7 +5,7 @@ The architecture was reviewed before any design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in the middle of traffic, and its budgets recomputed. Each finding below
 came with a failing case, and the architecture and the interface specification
-carry the fix. A covering test marked "not yet written" is planned but does not
+carry the fix. A covering test described as not written yet is planned but does not
 exist yet.
 
 Findings
@@ -28,8 +28,9 @@ Findings
      - brc_psel keeps double-buffered snapshots of q0 and q1. The passing pair
        is copied into a tagged buffer owned by brc_corr before brc_interp takes
        the next job.
-     - Soft decode passing at a later index of a nonzero engine with the next
-       job waiting, checked against the model (not yet written)
+     - interp_llr, interp_b2b and interp_dec_stall (passes at later indices
+       of nonzero engines with the next job loaded and the decision held),
+       corr_basic, top_soft_latency
    * - DR-2
      - A job expires in the cycle of a stage handoff (psel decision, CORR to
        COMMIT, or waiting in the second point buffer). Its slot is reused and
@@ -38,8 +39,9 @@ Findings
      - READY state, job tags with a generation count, handoffs granted in the
        cycle expiry is evaluated with expiry winning, stale results and writes
        dropped, abort clears brc_psel.
-     - Directed expiry at every handoff with immediate slot reuse, and the
-       formal exactly-once proof (not yet written)
+     - sched_soft_expiry (each handoff swept around the expiry with slot
+       reuse), the bounded soft task of make formal-sched, interp_abort,
+       corr_abort, reenc_abort, sel_abort
    * - DR-3
      - At (458, 410) with η = 10 and ρ = 42 only six non-erased unreliable
        positions exist, yet the engines flip mask bits 6 to 9. A wrong word can
@@ -47,8 +49,7 @@ Findings
      - high
      - η_job = min(η, n − k − ρ) in the job record, the model and the latency
        formula.
-     - Soft jobs with ρ from n − k − η + 1 to n − k − 2 against the model (not
-       yet written)
+     - interp_small_eta and reenc_rho against the model, top_soft_erasures
    * - DR-4
      - The commit overwrites the received word and the recheck fails
        afterwards. The received word is lost and no undo fits the budget.
@@ -56,8 +57,8 @@ Findings
      - The corrected word's syndromes are checked before any write. The
        read-back check during the commit only raises an integrity fault with
        every symbol erased.
-     - brc_corr unit test of the pre-commit check, and a top-level test that
-       forces a read-back fault (not yet written)
+     - corr_check and corr_fail (nothing written on a failed check),
+       corr_integrity, top_soft_integrity
    * - DR-5
      - OUT_PARITY with back-to-back input leaves no output slack, so each soft
        job costs about 345 cycles that are never recovered and the input
@@ -85,8 +86,7 @@ Findings
      - high
      - Per-profile SOFT_BUDGET. Only jobs that can still finish are dispatched,
        and admission applies the same test behind the queue.
-     - 5% deadline run reporting soft-corrected words and expiries after
-       dispatch (not yet written)
+     - sched_soft_saturate, top_deadline5_soft, top_soft_saturate
    * - DR-8
      - At (200, 152) back to back, pass 2 reads a one-port word buffer while a
        later word writes it. At (458, 410) the margin is zero. A one-port store
@@ -103,32 +103,33 @@ Findings
        not a true bound.
      - medium
      - Snapshot accepted every ⌈n/18⌉ cycles with latency overlapped. The
-       formula uses max(d + 5, ⌈n/18⌉) and d = 25, and tests report the largest
-       degree.
-     - Soft-latency measurement at (458, 410) and at n = 512, n − k = 48
-       (not yet written)
+       formula uses max(d, ⌈n/18⌉) with the iteration length d of DR-16, and
+       tests report the largest degree.
+     - interp_worst and interp_pace512 (29 cycles a snapshot at n = 512),
+       top_soft_latency
    * - DR-10
      - A single stream carrying all traffic brings 67 words during one soft
        job, more than 64 slots, and the input stalls.
      - medium
      - Four-slot reserve with early expiry of the oldest pending soft job. The
        stream-mix assumption is stated.
-     - Single-stream run with soft failures: no stall, exactly once, in order
-       (not yet written)
+     - sched_soft_reserve (1,500 back-to-back words on one stream, no cycle
+       without a free slot), top_soft_single_stream
    * - DR-11
      - A failed word takes combine slot 2 and its record is dropped at a full
        FIFO. Firmware never learns of the slot, which is lost until reset.
      - medium
      - Per-slot state readable over APB and a free command.
-     - Fill the record FIFO, retain, then find and free the slot over APB
-       (not yet written)
+     - Slot status and free command in combine_basic and csr_basic. The
+       top-level case with a full record FIFO is not written yet
    * - DR-12
      - An encoder beat in the first cycle after reset meets a generator that
        is only built on APPLY.
      - medium
      - The encoder builds profile 0 after reset and holds tready low until it
        is ready.
-     - Encoder beat offered in the first cycle after reset (not yet written)
+     - enc_basic, enc_backpressure and enc_shapes offer a message in the first
+       cycle after reset. The top-level case is not written yet
    * - DR-13
      - A stream's only word is released in the cycle a new word of the stream
        takes the slot just freed, and the list links the word to itself.
@@ -142,16 +143,15 @@ Findings
        word of another profile can be ahead in the stream.
      - medium
      - The guard covers one maximum-length word ahead.
-     - Mixed-profile streams on the hard path (top_mixed_deadline). Expiry
-       behind a long word waits for the soft path (not yet written)
+     - Mixed-profile streams on the hard path (top_mixed_deadline), and
+       sched_soft_behind (a short-deadline word behind a pending soft job)
    * - DR-15
      - The re-encoder needs about 8,300 multiplications in 1,000 cycles and the
        corrector about 5,900 in 600. The reference's seven-multiplier
        re-encoder takes 4,608 cycles.
      - medium
      - Shared erasure-decoder core with about 16 multipliers a cycle.
-     - brc_reenc and brc_corr unit tests measuring ≤ 1,000 and ≤ 1,200
-       cycles at (458, 410) (not yet written)
+     - reenc_basic (604 cycles), corr_latency (1,176 cycles), corr_512
 
 Second review
 -------------
@@ -185,9 +185,8 @@ same way.
        minus the output time of that word and all words ahead of it, as a
        running minimum reset when the stream empties. Output choice and expiry
        use it.
-     - sched_effective_deadline and top_mixed_deadline on the hard path. The
-       case with words held by a soft job waits for the soft path (not yet
-       written)
+     - sched_effective_deadline and top_mixed_deadline on the hard path, and
+       sched_soft_behind with words held by a soft job
    * - SR-3
      - A retained slot's word is still in the soft path when firmware frees
        and re-arms it, or a late soft completion of an older job frees a slot
@@ -196,8 +195,68 @@ same way.
      - A slot is PENDING while its word's soft outcome is open. Firmware free
        and arm are refused then, and the automatic free acts only when the
        stored job tag matches.
-     - Combine test with a firmware command during the soft job and a stale
-       completion (not yet written)
+     - combine_basic (commands refused while PENDING, automatic free with a
+       matching and a stale tag). A top-level combine test is not written
+       yet
+
+Soft-path review
+----------------
+
+The interpolator's iteration was found wrong while the landed specification
+was read, and the architecture was changed. The changed soft-path plan was then
+reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-16
+     - The two polynomials form a reduced basis whose weighted degrees add up
+       to N − 1, so the partner of the minimal polynomial can reach x-degree
+       N + 1. One coefficient a cycle then needs up to 54 cycles an iteration,
+       and the specification's 30-cycle iteration was neither a bound nor
+       within 5,100 cycles a job. Truncating the partner breaks later
+       backward steps.
+     - high
+     - Two coefficients of each of the four component polynomials a cycle
+       over ⌈(N + 2)/2⌉ pairs, ⌈(N + 2)/2⌉ + 4 cycles an iteration for any
+       input, storage for N + 2 coefficients.
+     - interp_partner (largest partner x-degree 48 at N = 48, every snapshot
+       against the model's from-scratch interpolation), interp_worst (4,525
+       cycles, job interval 4,527)
+   * - DR-17
+     - (458, 410), DEADLINE 8,500, guard 283: a job arriving 5,100 cycles
+       after another is refused, because admission charges the job in the
+       interpolators its whole SOFT_BUDGET.
+     - high
+     - Jobs ahead are charged only their time in the interpolators, the new
+       job its whole SOFT_BUDGET, and with an idle engine the start counts
+       from the end of its own selection and re-encoding.
+     - sched_soft_dr17 (12 jobs 5,100 cycles apart, all admitted and
+       corrected), top_soft_dr17
+   * - DR-18
+     - The passing index is known only after the last root counts of every
+       lower engine. Waiting for it before the next job starts puts about 42
+       cycles into the job interval.
+     - high
+     - brc_interp takes the next job at its last iteration, and the decided
+       snapshot stays tagged in brc_psel until brc_corr takes it.
+     - interp_b2b and interp_dec_stall (next job running while the decision
+       waits), interp_worst (next job 2 cycles after the last iteration)
+   * - DR-19
+     - On a stream that never empties, the stream urgency keeps its first
+       value while time runs on, so after about 4,300 cycles no failed word is
+       admitted and the stream wins every output choice.
+     - high
+     - Each word keeps its key, and the urgency is recomputed from the words
+       still in the stream plus the beats that have left.
+     - sched_soft_dr19 (5,000 words on one stream, corrections to the end),
+       top_soft_single_stream
 
 Register block
 --------------

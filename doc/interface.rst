@@ -199,7 +199,8 @@ zero data and a zero erasure flag. ``m_dec_tlast_o`` is high on the last beat.
 
 For a corrected word the symbols are the decoded codeword. For a clean word they
 equal the hard decisions. For an uncorrectable word they are the hard decisions
-of the received word (zero for missing symbols of a short word).
+of the received word (zero for missing symbols of a short word), except with
+reason integrity, where they are the word as the commit wrote it.
 
 Output tuser
 ~~~~~~~~~~~~

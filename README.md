@@ -3,21 +3,24 @@
 Boracite-RS is a Reed-Solomon codec IP block for run-time GF(2^10) codes of up
 to 512 symbols with up to 48 parity symbols, written in SystemVerilog for the
 read channel of a tape drive. Every codeword crosses a four-symbol-a-cycle
-errors-and-erasures hard decoder with constant latency and leaves in its
-stream's order, corrected or marked uncorrectable with its erasure flags. The
-low-complexity Chase soft decoder, LLR combining and the encoder are specified
-but not built yet (see Known issues).
+errors-and-erasures hard decoder with constant latency. A word that the hard
+decoder fails can be decoded again by a low-complexity Chase (LCC)
+soft-decision engine under a deadline, and every word leaves in its stream's
+order, corrected or marked uncorrectable with its erasure flags. The block also
+holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
+that a re-read of the same block is added into.
 
 ```
  s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store) --> m_dec (40b AXI-S)
-                          |  skid,        |  syndromes,   |
-                          |  profile,     |  BM, Chien,   +--> soft path and combining (not built)
-                          |  metrics      |  Forney,
-                          v               v  verdict
-                      brc_sched (job table, stream lists, deadline order, records)
+                          ^  metrics,    |  syndromes,    |          ^
+                          |  combine     |  BM, Chien,    +--> brc_sel --> brc_reenc --> brc_interp (P engines)
+                          |  add         |  verdict       |                                 |
+                     brc_combine <-------+----------------+                              brc_psel
+                     (4 LLR slots)       v                                                  |
+                          brc_sched (jobs, admission, deadlines, expiry, release) <---> brc_corr --> store commit
                           ^
- APB4 --> brc_csr (profiles, APPLY, time base, counters, record FIFO, irq)
- s_enc, m_enc: idle until the encoder is built
+ APB4 --> brc_csr (profiles, APPLY, counters, records, combine slots, irq)
+ s_enc (40b AXI-S) --> brc_enc (generator built in hardware) --> m_enc (40b AXI-S)
 ```
 
 ## Features
@@ -31,20 +34,31 @@ but not built yet (see Known issues).
   Berlekamp-Massey for errors and erasures, 8-parallel Chien search and Forney
   with the error pattern's syndromes rechecked before any symbol is written.
   Latency is constant per profile.
-* 64-slot codeword store with cut-through output, data-only or full-codeword
-  output, per-lane erasure flags and per-word outcome, reason, path and error
-  count.
-* Scheduler with per-stream in-order release, earliest effective deadline
-  first among streams, and completion records read over APB.
+* LCC soft decoder: streaming selection of the n − k least reliable positions,
+  re-encoding by erasure decoding with the coordinate transform, P (default
+  eight) interpolation engines that run Kötter's forward algorithm for their
+  first test vector and one unified backward-forward iteration for each further
+  vector, two coefficient pairs a cycle, 18-lane Chien root counters per engine
+  choosing the lowest passing test vector, and a corrector that checks the
+  result before one commit pass writes it back with a read-back syndrome check.
+* Scheduler with a four-deep soft queue, admission against the deadline, expiry
+  and abort of the unit holding a job, per-stream in-order release with the
+  stream's urgency, and completion records read over APB.
+* Four retained LLR slots that firmware arms for a re-read, added in with
+  saturation before the symbol metrics.
+* Systematic encoder at four symbols a cycle whose generators are built in
+  hardware after reset and after a profile change.
 * Builds: full (`SOFT_EN=1 COMBINE_EN=1`, default), hard-only
   (`SOFT_EN=0 COMBINE_EN=1`) and hard-only without combining
   (`SOFT_EN=0 COMBINE_EN=0`).
 
 The ports, registers, code format and every rule a verifier needs are in
 [doc/interface.rst](doc/interface.rst). [doc/architecture.rst](doc/architecture.rst)
-describes the units and budgets, and [doc/design_review.rst](doc/design_review.rst)
-keeps the review of the architecture with the test that covers each finding.
-The software register header is [sw/brc_regs.h](sw/brc_regs.h).
+describes the units and budgets, [doc/soft_path.rst](doc/soft_path.rst) the
+soft-path units, their handshakes and the backward-forward step, and
+[doc/design_review.rst](doc/design_review.rst) keeps the review of the
+architecture with the test that covers each finding. The software register
+header is [sw/brc_regs.h](sw/brc_regs.h).
 
 ## Layout of the repository
 
@@ -52,9 +66,9 @@ The software register header is [sw/brc_regs.h](sw/brc_regs.h).
 | --- | --- |
 | `rtl/` | RTL by unit, the file list `rtl/brc.f` and the lint waivers |
 | `dv/model/` | C reference model over DPI, with its self-test and the Python field-library and brute-force Chase checks |
-| `dv/top/` | top-level testbench |
+| `dv/top/` | top-level testbench and its scenarios |
 | `dv/unit/` | unit testbenches |
-| `dv/formal/` | formal proofs of the scheduler |
+| `dv/formal/` | formal proofs of the scheduler and the selector's sorter |
 | `dv/macros/` | simulation models of the PDK's RAM macros |
 | `syn/` | timing constraints and the layout configuration |
 | `scripts/` | table generator, mutant runner, coverage report |
@@ -64,7 +78,9 @@ The software register header is [sw/brc_regs.h](sw/brc_regs.h).
 
 You need Verilator, slang, SymbiYosys and Python 3 with the packages in
 `dv/model/py/requirements.txt`. `.ci/run` installs the Python packages into a
-virtual environment under `build/` and runs the CI steps.
+virtual environment under `build/` and runs the CI steps: `make lint`,
+`make test`, `make elab`, `make formal`, `make sim-alt-all` and
+`make mutants-ci`.
 
 | Command | What it does |
 | --- | --- |
@@ -72,7 +88,7 @@ virtual environment under `build/` and runs the CI steps.
 | `make test TESTS_ONLY=top_hard_b2b` | one test |
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | synthesis design-rule check of the three builds (latches, loops, undriven and multiply driven nets) |
-| `make formal` | scheduler proofs |
+| `make formal` | scheduler and sorter proofs |
 | `make coverage` | line, branch and cover-point coverage over all tests |
 | `make mutants` | the mutant table in `dv/mutants.tsv` against its tests |
 | `make synth` | full-size synthesis for ASAP7 at 333 MHz (needs `FLOW_HOME`) |
@@ -90,58 +106,55 @@ the specification's.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 223 for every word, 0 to 24 errors and erasure mixes | `make test` (top_hard_b2b) |
+| Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path) | `make test` (top_hard_b2b) |
 | Input stalls, (458, 410) back to back | none | 0 | `make test` (top_hard_b2b) |
-| Hard-path latency with OUT_PARITY, 10% idle input | ≤ 256 | 235 | `make test` (top_hard_parity) |
-| Deadline run, 2,000 words over 32 streams, 5.3% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
-| Brute-force Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +10 ps worst setup slack, 187,057 cells (22,932 registers), 48,335 µm² | `make synth` |
+| Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,696 (6,798 at (512, 464)) | `make test` (top_soft_latency) |
+| Interval between soft jobs, saturated queue | ≤ 5,100 | 4,527 | `make test` (top_soft_interval, interp_worst) |
+| Interpolation, start to last snapshot, (458, 410), η = 10, P = 8 | ≤ 5,075 | 4,525 | `make test` (interp_worst) |
+| Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
+| Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
+| Correction and commit, (458, 410) | ≤ 1,199 | 1,176 | `make test` (corr_latency) |
+| Deadline run with the soft engine, 32 streams, 5% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5_soft) |
+| Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
+| Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
+| Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
+| Encoder, back-to-back (458, 410) | one codeword every 115 cycles | 115 | `make test` (enc_basic) |
 | Lint, three builds | clean | clean | `make lint` |
-| Design-rule check, three builds | clean | clean | `make elab` |
-| Scheduler exactly-once, stream order, release within 11 cycles (4 slots) | proved | proved by k-induction | `make formal` |
-| Mutants drawn so far (16 of 30, over the built units) | all killed | 16 killed | `make mutants-ci` |
-| Line and branch coverage of `rtl/` over all simulation tests | ≥ 90% | 99.4% of lines, 98.7% of branches; 73 of 95 covergroup bins | `make coverage` |
-| Every simulation test in the second simulator | all pass | 52 passed | `make sim-alt-all` |
-| Layout of the reduced build (P = 2, OBUF_SLOTS = 8), 283.6 µm square, 26 RAM macros | all nets routed, no DRC violation | 0 unrouted, 0 violations | `make pnr` |
-| Setup and hold worst slack after layout, slow (WC) and fast (BC) corners, 3.0 ns | no negative slack | WC setup +321 ps, hold +93 ps; BC setup +1,406 ps, hold +7 ps | `make pnr` |
-| Routed netlist against the RTL | equivalent | equivalent (control rule off, see Known issues) | `make pnr` |
-| Gate-level `hard_b2b` on the synthesized netlist, and control outputs after a reset from unknown state | pass, all known | pass, all known | `make pnr` |
+| Design-rule check, three builds | clean | see the CI log | `make elab` |
+| Scheduler exactly-once, stream order, release within 11 cycles (4 slots); soft jobs exactly once and in order (bounded, depth 18) | proved | proved | `make formal` |
+| Selector sorter keeps exactly the best entries in order (capacity 4) | proved | proved by k-induction | `make formal` |
+| Mutants (30, over every unit) | all killed | see the CI log | `make mutants-ci` |
+| Synthesis of each new unit on its own, ASAP7 slow corner, 3.0 ns | no negative slack | +145 ps (brc_interp, P = 2) to +1,128 ps (brc_psel); brc_corr +275 ps after one fix | unit synthesis runs with `tools/synth.tcl`, not a make target |
 
 ## Known issues
 
-* The soft-decision path (brc_sel, brc_reenc, brc_interp, brc_psel,
-  brc_corr) is not built. Every word the hard decoder fails leaves as
-  uncorrectable with reason not admitted, so the soft-path targets (8,500
-  cycles, a job every 5,100 cycles, 99% Chase agreement of the RTL) are unmet.
-* With the backward-forward degree bound of 25 that the specification uses, the
-  soft engine's worst-case job interval at (458, 410), η = 10, P = 8 is 5,227
-  cycles, above the 5,100-cycle target. It meets the target only at degree 24.
-* Combining (brc_combine) is not built. The combine-slot registers at 0x300
-  return pslverr, and the COMBINE_MISMATCH counter and the combine interrupt
-  never change.
-* The encoder (brc_enc) is not built. `s_enc_tready` stays low and `m_enc`
-  never sends.
-* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8, about
-  145,000 cells after synthesis). The full-size design is synthesized and
-  timed by `make synth` but not laid out. The equivalence check of the routed
-  netlist runs with its clock-and-reset control rule off, because with the
-  rule on it finds no partner in the RTL for the reset synchronizer's output
-  flop and gives no answer, so glitches on clocks and resets are not looked
-  for. The gate-level test runs on the synthesized netlist without timing, not
-  on the routed one. Hold at the fast corner has only a few picoseconds to
-  spare, and hold repair adds about 20,000 buffers.
+* The full-size design with the soft path has not been synthesized or timed
+  as a whole (`make synth`). Each new unit was synthesized on its own with the
+  same script and constraints, with internal port budgets of 300 ps.
+* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The layout
+  figures of the last release were taken before the soft path, the encoder and
+  combining were built, and `make pnr` has not been run since. The equivalence
+  check of the routed netlist runs with its clock-and-reset control rule off,
+  because with the rule on it finds no partner in the RTL for the reset
+  synchronizer's output flop and gives no answer.
+* Coverage is measured by `make coverage` but is not part of CI, and it has not
+  been measured since the soft path was built.
+* brc_sel has one sorted array and one record writer. A failed word whose
+  pass 2 starts while the previous candidate's array still waits for the writer
+  gets no record, and its soft job expires. This needs a long-code candidate
+  followed by two short-code candidates within about 12 cycles (sel_overload).
+* brc_psel keeps the state of two jobs. With short codes and a busy corrector
+  a third job can be started, and its engines wait until a decision is taken.
+* No test drives the partner polynomial to x-degree N + 1: the largest seen is
+  N (interp_partner).
+* Top-level tests of the encoder and of combining (two failed reads combined
+  into one that decodes, saturation, length mismatch, commands against the
+  automatic free, combining with the soft path) are not written; both units are
+  tested by their unit testbenches only.
+* The single-stream soft run (top_soft_single_stream) admits few jobs: with the
+  urgency rule 65 of 75 failures on one full-rate stream are refused, because
+  the stream's backlog leaves no slack for a 6,700-cycle job.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
-* Coverage is measured by `make coverage` but is not part of CI yet. Of the
-  95 covergroup bins, 22 are missed: the soft-path reasons (soft failed,
-  integrity, expired) cannot occur without the soft path, and most of the
-  outcome-by-reason cross is impossible by definition (a clean word has no
-  reason) but is not yet marked as ignored.
-* Only 16 of the 30 mutants are drawn, over the units built so far. The rest
-  are drawn as the remaining units land.
-* `.ci/run` took 10.5 minutes on a clean clone on an 8-core machine, just
-  above the ten-minute aim. The mutant runs (3.5 minutes) and the formal
-  proofs (2 minutes) take the most time, and a 2-core machine takes longer.
-* Formal proofs cover the scheduler only, at four slots with soft decoding
-  off. The order between streams is left free in the proof and is checked by
-  the scheduler's unit tests.
+* The scheduler's soft proof is bounded at depth 18 and does not reach a
+  complete soft job. Admission and expiry decisions are left free in it.
