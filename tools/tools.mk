@@ -80,10 +80,12 @@ synth:
 	@cat $(SYNTH_DIR)/summary.txt
 
 # One test in the second simulator, four-state from unknown initial values
+SIM_ALT_CACHE ?= $(SIM_ALT_DIR)/cache
+
 sim-alt:
 	@if [ -z "$(TEST)" ] || [ -z "$($(TEST)_TB)" ]; then \
 	  echo "sim-alt: TEST=name must name a test of dv/*/*/test.mk"; exit 1; fi
-	@mkdir -p $(SIM_ALT_DIR)/cache
+	@mkdir -p $(SIM_ALT_CACHE)
 	@top=$($(TEST)_TOP); build=$(or $($(TEST)_BUILD),full); \
 	gparams="$(call tb_params,$($(TEST)_TOP),$(or $($(TEST)_BUILD),full))"; \
 	seed=$(or $(patsubst +seed=%,%,$(filter +seed=%,$($(TEST)_ARGS))),1); \
@@ -91,23 +93,35 @@ sim-alt:
 	echo "sim-alt: $(TEST) ($$top, $$build, seed $$seed)"; \
 	rc=0; \
 	timeout $(TEST_TIMEOUT) $(POPPY) sim -f $($(TEST)_TB) $($(TEST)_C) +incdir+rtl/include \
-	  --top $$top $$gparams --seed $$seed --timescale 1ns/1ps --cache $(SIM_ALT_DIR)/cache \
+	  --top $$top $$gparams --seed $$seed --timescale 1ns/1ps --cache $(SIM_ALT_CACHE) \
 	  $($(TEST)_ARGS) > $$log 2>&1 || rc=$$?; \
 	if [ $$rc -ne 0 ]; then echo "sim-alt: $(TEST) FAIL exit code $$rc (log in $$log)"; exit 1; fi; \
 	if ! grep -qE '^PASS\b' $$log; then echo "sim-alt: $(TEST) FAIL no PASS line (log in $$log)"; exit 1; fi; \
 	echo "sim-alt: $(TEST) PASS"
 
-# Every simulation test in the second simulator, one after another
+# Every simulation test in the second simulator, JOBS at a time. Each test keeps
+# its own compile cache, so parallel runs never write one cache together.
 SIM_ALT_TESTS = $(filter-out $(PYTESTS),$(TESTS))
+SIM_ALT_RESULT_DIR = $(SIM_ALT_DIR)/results
+
+$(SIM_ALT_RESULT_DIR)/%: FORCE
+	@mkdir -p $(SIM_ALT_RESULT_DIR)
+	@if $(MAKE) --no-print-directory sim-alt TEST=$* SIM_ALT_CACHE=$(SIM_ALT_DIR)/cache/$* \
+	     > /dev/null 2>&1; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "sim-alt: $* $$(cat $@)"
+
+sim-alt-run: $(addprefix $(SIM_ALT_RESULT_DIR)/,$(SIM_ALT_TESTS))
 
 sim-alt-all:
+	@rm -rf $(SIM_ALT_RESULT_DIR)
+	@$(MAKE) --no-print-directory -j $(JOBS) sim-alt-run
 	@passed=0; failed=0; \
 	for t in $(SIM_ALT_TESTS); do \
-	  if $(MAKE) --no-print-directory sim-alt TEST=$$t > /dev/null 2>&1; then \
-	    printf '%-30s PASS\n' $$t; passed=$$((passed + 1)); \
-	  else \
-	    printf '%-30s FAIL (log in $(SIM_ALT_DIR)/%s.log)\n' $$t $$t; failed=$$((failed + 1)); \
-	  fi; \
+	  result=$$(cat $(SIM_ALT_RESULT_DIR)/$$t 2>/dev/null || echo "FAIL no result"); \
+	  case "$$result" in \
+	    PASS) printf '%-30s PASS\n' $$t; passed=$$((passed + 1)) ;; \
+	    *) printf '%-30s %s (log in $(SIM_ALT_DIR)/%s.log)\n' $$t "$$result" $$t; failed=$$((failed + 1)) ;; \
+	  esac; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	if [ $$failed -gt 0 ] || [ $$passed -eq 0 ]; then exit 1; fi
