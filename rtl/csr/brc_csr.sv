@@ -493,12 +493,22 @@ module brc_csr
     count_inc[CNT_COMBINE_MISMATCH] = COMBINE_EN && combine_mismatch_i;
   end
 
-  always_comb begin
-    count_clear = '0;
-    if (wr_en && addr_is_counter) begin
-      count_clear[addr_counter] = 1'b1;
+  // Decode the counter to clear in the setup phase, where the address is already stable, so
+  // the input port's delay never reaches the counters' increment logic
+  logic [COUNTERS-1:0] clear_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_sel_q <= '0;
+    end else if (sample) begin
+      clear_sel_q <= '0;
+      if (pwrite_i && mapped && (pstrb_i != '0) && addr_is_counter) begin
+        clear_sel_q[addr_counter] <= 1'b1;
+      end
     end
   end
+
+  assign count_clear = access ? clear_sel_q : '0;
 
   // An event in the clearing cycle counts, so the counter restarts at one
   for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
