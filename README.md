@@ -124,13 +124,18 @@ the specification's.
 | Scheduler exactly-once, stream order, release within 11 cycles (4 slots); soft jobs exactly once and in order (bounded, depth 18) | proved | proved | `make formal` |
 | Selector sorter keeps exactly the best entries in order (capacity 4) | proved | proved by k-induction | `make formal` |
 | Mutants (30, over every unit) | all killed | see the CI log | `make mutants-ci` |
-| Synthesis of each new unit on its own, ASAP7 slow corner, 3.0 ns | no negative slack | +145 ps (brc_interp, P = 2) to +1,128 ps (brc_psel); brc_corr +275 ps after one fix | unit synthesis runs with `tools/synth.tcl`, not a make target |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +71 ps worst setup slack, 714,433 cells (98,123 registers), 129,125 µm² | `make synth` |
 
 ## Known issues
 
-* The full-size design with the soft path has not been synthesized or timed
-  as a whole (`make synth`). Each new unit was synthesized on its own with the
-  same script and constraints, with internal port budgets of 300 ps.
+* Full-size synthesis meets 3.0 ns with 71 ps to spare (`make synth`), but the
+  tool trades spare time for area, and the design has not been laid out at
+  full size.
+* The design-rule check (`make elab`) passes but warns that 15 array reads in
+  brc_era_core, brc_interp_walk, brc_interp_pipe and brc_corr have indices
+  wide enough to pass the end of their arrays. The indices stay in range by the
+  units' sequencing, not by their width, and the reads were not reviewed one
+  by one.
 * `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The layout
   figures of the last release were taken before the soft path, the encoder and
   combining were built, and `make pnr` has not been run since. The equivalence
