@@ -154,7 +154,11 @@ the specification's.
   written) and m023 (the backward flag of an interpolator pass, survived
   interp_random). Until they are killed, the rows of brc_reenc, brc_interp and
   brc_psel (m017, m018, m020, m021, m023, m028) are run by `make mutants` but
-  not by `make mutants-ci`, so CI runs 24 of the 30 rows.
+  not by `make mutants-ci`. The rows of brc_corr (m024, m025, m026, m031) are
+  left out of CI too, because m026 (the Chien position counter's start value)
+  ran for minutes without an answer and may end on the wall-clock limit, which
+  is not a kill; corr_512 needs a cycle watchdog that catches it. CI runs 20 of
+  the 30 rows.
 * brc_sel has one sorted array and one record writer. A failed word whose
   pass 2 starts while the previous candidate's array still waits for the writer
   gets no record, and its soft job expires. This needs a long-code candidate
