@@ -19,6 +19,9 @@ package brc_soft_pkg;
   localparam int ENGINE_W = 3;
   localparam int PSEL_LANES = 18;
 
+  // Cycles from a soft candidate to its admission decision
+  localparam int ADMIT_STAGES = 5;
+
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [REC_W-1:0] rec_idx_t;
 

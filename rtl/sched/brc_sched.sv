@@ -314,10 +314,10 @@ module brc_sched
     end
   end
 
-  // Finish a word that is not a soft candidate as late as a refused candidate, so the
-  // hard-path latency stays the same whatever the verdict. Verdicts come at least four
-  // cycles apart, so each stage holds at most one.
-  localparam int FINAL_DELAY = 6;
+  // Finish a word that is not a soft candidate as late as a refused candidate, one cycle
+  // after its admission decision, so the hard-path latency stays the same whatever the
+  // verdict. Verdicts come at least four cycles apart, so each stage holds at most one.
+  localparam int FINAL_DELAY = ADMIT_STAGES + 1;
 
   logic  late_final;
   slot_t late_slot;

@@ -766,9 +766,9 @@ module brc_sched_soft
 
 `ifndef BRC_NO_ASSERT
   // Tags aborted in this and the last cycle, whose late messages are dropped
-  brc_job_tag_t       abort_last_q;
-  logic               abort_last_valid_q;
-  logic         [4:0] cand_delay_q;
+  brc_job_tag_t                    abort_last_q;
+  logic                            abort_last_valid_q;
+  logic         [ADMIT_STAGES-1:0] cand_delay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -778,7 +778,7 @@ module brc_sched_soft
     end else begin
       abort_last_valid_q <= abort_valid_o;
       abort_last_q       <= abort_job_o;
-      cand_delay_q       <= {cand_delay_q[3:0], cand_valid_i};
+      cand_delay_q       <= {cand_delay_q[ADMIT_STAGES-2:0], cand_valid_i};
     end
   end
 
@@ -846,7 +846,7 @@ module brc_sched_soft
 
   // Candidates far enough apart for the queue state to settle, one decision each
   `BRC_ASSERT(a_cand_spacing, !(cand_valid_i && (a2_valid_q || a3_valid_q)), clk_i, rst_ni)
-  `BRC_ASSERT(a_admit_timing, admit_valid_o == cand_delay_q[4], clk_i, rst_ni)
+  `BRC_ASSERT(a_admit_timing, admit_valid_o == cand_delay_q[ADMIT_STAGES-1], clk_i, rst_ni)
   `BRC_ASSERT(a_alloc_free, (alloc_pick & ~is_free) == '0, clk_i, rst_ni)
 
   // Stage occupancy
