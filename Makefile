@@ -29,7 +29,7 @@ PNR_PARAMS := -GP=2 -GOBUF_SLOTS=8
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: help lint test test-run cov-run list-tests sim-alt elab synth pnr coverage formal \
+.PHONY: help lint test test-run coverage-report list-tests sim-alt elab synth pnr coverage formal \
         mutants mutants-ci format clean tool-versions sim-alt-all FORCE
 
 help:
@@ -38,11 +38,13 @@ help:
 	@echo "  test         all tests (TESTS_ONLY=name runs one)"
 	@echo "  sim-alt      one test in the second simulator (TEST=name)"
 	@echo "  sim-alt-all  every simulation test in the second simulator"
+	@echo "  sim-alt-ci   one test of each testbench and build in the second simulator"
 	@echo "  elab         design rule check of every build in synthesis"
 	@echo "  synth        full-size synthesis with area and slack reports"
 	@echo "  mutants      mutant table run (see scripts/mutants.py)"
 	@echo "  mutants-ci   mutant rows of the units in dv/mutants_units.txt"
-	@echo "  coverage     line and branch coverage of rtl/ over all tests, and cover points"
+	@echo "  coverage     all tests, then line and branch coverage of rtl/ and cover points"
+	@echo "  coverage-report  coverage from the data of the last test run"
 	@echo "  pnr          layout of the reduced build (PNR_PARAMS) with sign-off checks, equivalence"
 	@echo "               of the routed netlist, a gate-level test and a reset from unknown state"
 	@echo "  formal       formal proofs"
@@ -112,18 +114,28 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
                        --build-jobs $(JOBS) -CFLAGS -O1 +incdir+rtl/include
 
-# Coverage builds. The coverage target runs the rules below again with
-# COVERAGE=1 and its own SIM_DIR, so these builds never replace the ordinary
-# ones. Each test writes its points to its own file, and a test that ends in
-# $fatal still writes them through dv/coverage_fatal.cpp.
+# Every test build collects line, branch and cover-point data unless COVERAGE=0.
+# Each test writes its points to its own file, and a test that ends in $fatal
+# still writes them through dv/coverage_fatal.cpp.
 #
 # The counters that coverage adds keep the simulator from splitting
 # combinational blocks, so it reports loops that are not in the design.
 # Lint runs without them and still catches real loops.
+COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT -CFLAGS -DVL_USER_FATAL
-$(foreach t,$(filter-out $(PYTESTS),$(TESTS)),$(eval $(t)_C += dv/coverage_fatal.cpp))
-$(foreach t,$(filter-out $(PYTESTS),$(TESTS)),$(eval $(t)_ARGS += +verilator+coverage+file+$(SIM_DIR)/logs/$(t).dat))
+COV_C := dv/coverage_fatal.cpp
+cov_args = +verilator+coverage+file+$(SIM_LOG_DIR)/$(1).dat
+endif
+
+# Compiler cache for the simulator's C++, shared by every build of this tree
+# and by the mutant copies below it
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 test_build = $(or $($(1)_BUILD),full)
@@ -148,7 +160,7 @@ $(SIM_DIR)/$(1)/build.status: FORCE
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
 	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
-	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) \
+	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) $(COV_C) \
 	     $(foreach c,$(3),-CFLAGS -I$(CURDIR)/$(dir $(c))) \
 	     > $(SIM_LOG_DIR)/build_$(1).log 2>&1; then \
 	  echo ok > $$@; \
@@ -167,7 +179,8 @@ $(SIM_RESULT_DIR)/$(1): $(SIM_DIR)/$(call test_key,$(1))/build.status FORCE
 	  echo "FAIL $$$$(cat $$<)" > $$@; \
 	else \
 	  rc=0; \
-	  timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(call test_key,$(1))/sim $($(1)_ARGS) \
+	  rm -f $(SIM_LOG_DIR)/$(1).dat; \
+	  timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(call test_key,$(1))/sim $($(1)_ARGS) $(call cov_args,$(1)) \
 	    +verilator+seed+$(call test_seed,$(1)) +verilator+rand+reset+2 \
 	    > $$$$log 2>&1 || rc=$$$$?; \
 	  if [ $$$$rc -eq 124 ]; then echo "FAIL timeout after $(TEST_TIMEOUT) s" > $$@; \
@@ -234,25 +247,32 @@ mutants-ci:
 # ---------------------------------------------------------------------------
 # Coverage
 #
-# Line and branch coverage of rtl/ and the testbench cover points, over every
-# simulation test. Exclusions, each with its reason, are in COV_EXCLUSIONS.
+# Line and branch coverage of rtl/ and the testbench cover points, from the data
+# that the last test run wrote. Exclusions, each with its reason, are in
+# COV_EXCLUSIONS. The coverage target runs the tests first; coverage-report only
+# reads what the last run of make test left.
 
 COV_DIR := $(BUILD_DIR)/cov
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
 COV_MIN ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-cov-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_SIM_TESTS))
-
 coverage:
+	@rc=0; $(MAKE) --no-print-directory test || rc=$$?; \
+	$(MAKE) --no-print-directory coverage-report || rc=1; \
+	exit $$rc
+
+coverage-report:
+	@if [ "$(COVERAGE)" != 1 ]; then echo "coverage: COVERAGE=0 builds write no data"; exit 1; fi
 	@if [ -z "$(RUN_SIM_TESTS)" ]; then echo "coverage: no simulation test found"; exit 1; fi
-	@rm -rf $(COV_DIR)/results $(COV_DIR)/annotated $(COV_DIR)/merged.dat $(COV_DIR)/coverage.txt
-	@mkdir -p $(COV_DIR)/logs
-	@find $(COV_DIR)/logs -name '*.dat' -delete
-	@echo "coverage: building and running $(words $(RUN_SIM_TESTS)) tests in $(COV_DIR)"
-	@$(MAKE) --no-print-directory -j $(JOBS) cov-run COVERAGE=1 SIM_DIR=$(COV_DIR) || true
-	@dats="$$(find $(COV_DIR)/logs -name '*.dat' | sort)"; \
-	if [ -z "$$dats" ]; then echo "coverage: no test wrote coverage data"; exit 1; fi; \
+	@rm -rf $(COV_DIR)
+	@mkdir -p $(COV_DIR)
+	@dats=""; missing=""; \
+	for t in $(RUN_SIM_TESTS); do \
+	  if [ -f $(SIM_LOG_DIR)/$$t.dat ]; then dats="$$dats $(SIM_LOG_DIR)/$$t.dat"; else missing="$$missing $$t"; fi; \
+	done; \
+	if [ -z "$$dats" ]; then echo "coverage: no test wrote coverage data; run make test first"; exit 1; fi; \
+	if [ -n "$$missing" ]; then echo "coverage: no data from:$$missing"; fi; \
 	echo "coverage: merging $$(echo $$dats | wc -w) data files"; \
 	if ! $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1; then \
 	  cat $(COV_DIR)/merge.log; echo "coverage: merge FAILED"; exit 1; fi; \
@@ -260,9 +280,9 @@ coverage:
 	     $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1; then \
 	  cat $(COV_DIR)/annotate.log; echo "coverage: annotation FAILED"; exit 1; fi
 	@$(PYTHON) scripts/coverage_report.py --data $(COV_DIR)/merged.dat \
-	  --exclusions $(COV_EXCLUSIONS) --results $(COV_DIR)/results --data-dir $(COV_DIR)/logs \
+	  --exclusions $(COV_EXCLUSIONS) --results $(SIM_RESULT_DIR) --data-dir $(SIM_LOG_DIR) \
 	  --tests "$(RUN_SIM_TESTS)" --known-issues $(KNOWN_ISSUES) --min $(COV_MIN) \
-	  --annotated $(COV_DIR)/annotated --build-root $(COV_DIR) --out $(COV_DIR)/coverage.txt
+	  --annotated $(COV_DIR)/annotated --build-root $(SIM_DIR) --out $(COV_DIR)/coverage.txt
 
 # ---------------------------------------------------------------------------
 # Formal proofs
