@@ -126,6 +126,16 @@ sim-alt-all:
 	echo "$$passed passed, $$failed failed"; \
 	if [ $$failed -gt 0 ] || [ $$passed -eq 0 ]; then exit 1; fi
 
+# One test of each testbench and build, and the top-level scenarios of each
+# feature, for the check of every landing
+SIM_ALT_KEYS = $(sort $(foreach t,$(SIM_ALT_TESTS),$(call test_key,$(t))))
+SIM_ALT_CI_EXTRA = top_soft_latency top_enc_loop top_combine_two_reads top_reg_reset_first
+SIM_ALT_CI_TESTS = $(sort $(foreach k,$(SIM_ALT_KEYS),$(firstword $(foreach t,$(SIM_ALT_TESTS),$(if $(filter $(k),$(call test_key,$(t))),$(t))))) \
+  $(filter $(SIM_ALT_CI_EXTRA),$(SIM_ALT_TESTS)))
+
+sim-alt-ci:
+	@$(MAKE) --no-print-directory sim-alt-all SIM_ALT_TESTS="$(SIM_ALT_CI_TESTS)"
+
 # Versions of the tools that the flow calls
 tool-versions:
 	@for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY); do \
@@ -167,7 +177,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gls pnr-reset
+.PHONY: sim-alt-ci pnr pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gls pnr-reset
 
 pnr:
 	@start=$$(date +%s); \
