@@ -112,7 +112,13 @@ endif
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                       --build-jobs $(JOBS) -CFLAGS -O1 +incdir+rtl/include
+                       --build-jobs $(JOBS) +incdir+rtl/include
+
+# C++ optimization of each testbench build. Compile time dominates the short unit
+# tests, so their builds use -O0, which takes about a third of the time of -O1.
+# The testbenches with long runs keep -O1.
+SIM_O1_TOPS := tb_brc_top tb_brc_interp tb_brc_hdd_core
+sim_opt = $(if $(filter $(1),$(SIM_O1_TOPS)),-O1,-O0)
 
 # Every test build collects line, branch and cover-point data unless COVERAGE=0.
 # Each test writes its points to its own file, and a test that ends in $fatal
@@ -158,7 +164,8 @@ $(SIM_DIR)/$(1)/build.status: FORCE
 	@echo "build: $(1)"
 	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(BUILDS))" ]; then \
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(basename $(1)) \
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -CFLAGS $(call sim_opt,$(basename $(1))) \
+	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
 	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) $(COV_C) \
 	     $(foreach c,$(3),-CFLAGS -I$(CURDIR)/$(dir $(c))) \
