@@ -47,9 +47,9 @@ module brc_combine
     output logic                                 mismatch_o
 );
 
-  // Words between their take and their verdict: the input row, the hard decoder's word buffer
-  // and its queue for pass 2 hold at most about ten
-  localparam int WORDS_IN_FLIGHT = 16;
+  // Words between their take and their verdict, queued in the hard decoder, open in it, or
+  // waiting at its start
+  localparam int WORDS_IN_FLIGHT = brc_hdd_word_pkg::WORDS_PENDING + 2;
   localparam int WORD_COUNT_W = $clog2(WORDS_IN_FLIGHT + 1);
   localparam int ROW_BITS = $bits(brc_llr_row_t);
   localparam int SLOT_ROWS = ROWS_MAX;

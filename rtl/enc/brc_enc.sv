@@ -239,7 +239,10 @@ module brc_enc
 
   assign hold_write = hold_valid_q && !out_full && (hold_q.last || (par_left_q == '0));
   assign par_write = !merge_q && (par_left_q != '0) && !out_full;
-  assign par_free_next = (par_left_q == '0) || (par_write && (par_left_q <= PAR_W'(LANES)));
+  // A last message beat written with all of the remaining parity frees the parity too, so a
+  // one-beat codeword can follow in the next cycle
+  assign par_free_next = (par_left_q == '0) || (par_write && (par_left_q <= PAR_W'(LANES))) ||
+                         (hold_write && hold_q.last && (par_take == par_left_q));
   assign in_advance = in_valid_q && (!hold_valid_q || hold_write) && (!in_q.last || par_free_next);
   assign in_free = !in_valid_q || in_advance;
 
@@ -259,7 +262,7 @@ module brc_enc
           out_beat.sym[lane]        = hold_q.sym[lane];
           out_beat.lane_valid[lane] = 1'b1;
         end else if (hold_q.last && (PAR_W'(lane) - PAR_W'(hold_q.count) < par_left_q)) begin
-          out_beat.sym[lane]        = par_head[2'(lane_cnt_t'(lane) - hold_q.count)];
+          out_beat.sym[lane]        = par_head[2'(lane_cnt_t'(lane)-hold_q.count)];
           out_beat.lane_valid[lane] = 1'b1;
         end
       end
@@ -378,6 +381,13 @@ module brc_enc
   `BRC_ASSERT(a_out_hold, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) && $stable
                           (m_tuser_o) && $stable(m_tlast_o), clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_ready_known, s_tready_o, clk_i, rst_ni)
+
+  // Source holds a stalled beat
+  m_in_hold :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   s_tvalid_i && !s_tready_o |=> s_tvalid_i && $stable(
+      {s_tdata_i, s_tuser_i, s_tlast_i}
+  ));
   `BRC_ASSERT_KNOWN(a_valid_known, m_tvalid_o, clk_i, rst_ni)
 
 endmodule : brc_enc

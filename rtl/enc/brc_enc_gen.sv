@@ -174,4 +174,23 @@ module brc_enc_gen
               rst_ni)
   `BRC_ASSERT_KNOWN(a_ready_known, ready_o, clk_i, rst_ni)
 
+`ifndef BRC_NO_ASSERT
+  // Count the cycles of one build, which must end within 1,024
+  localparam int BUILD_LIMIT = 1024;
+
+  logic [$clog2(BUILD_LIMIT):0] build_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_cycles_q <= '0;
+    end else if (ready_o) begin
+      build_cycles_q <= '0;
+    end else if (build_cycles_q != '1) begin
+      build_cycles_q <= build_cycles_q + 1'b1;
+    end
+  end
+
+  `BRC_ASSERT(a_build_limit, 32'(build_cycles_q) < BUILD_LIMIT, clk_i, rst_ni)
+`endif
+
 endmodule : brc_enc_gen

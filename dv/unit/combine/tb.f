@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/brc_pkg.sv
 rtl/pkg/brc_soft_pkg.sv
+rtl/hdd/brc_hdd_word_pkg.sv
 rtl/combine/brc_combine_pkg.sv
 rtl/common/brc_fifo.sv
 rtl/common/brc_ram_1rw.sv
