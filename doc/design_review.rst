@@ -126,8 +126,8 @@ Findings
      - An encoder beat in the first cycle after reset meets a generator that
        is only built on APPLY.
      - medium
-     - The encoder builds profile 0 after reset and holds tready low until it
-       is ready.
+     - The encoder builds the generator of every enabled profile after reset
+       and holds tready low until it is ready.
      - enc_basic, enc_backpressure and enc_shapes offer a message in the first
        cycle after reset. The top-level case is not written yet
    * - DR-13

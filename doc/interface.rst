@@ -629,7 +629,8 @@ stream and tag is added to the slot's LLRs bit by bit, saturating to the range
 −16 to 15, before its symbol metrics are formed. A word counts as later when its
 first beat leaves the two-beat input buffer after the arming write, so a beat
 that was already waiting in the buffer can match. The slot is PENDING while the
-combine reads it and FREE once the last summed row has left the input unit.
+combine reads it and FREE once its last row has been summed, which can be
+before that row leaves the input unit.
 The combined word carries path.combined and is counted in COMBINED. The sums,
 not the received LLRs, go on to the hard decoder, so a combined word that fails
 again is retained with its sums, in any free slot. Missing symbols of a short
@@ -637,8 +638,10 @@ combined word take the retained LLRs and stay erased, and fill symbols stay at
 +15.
 
 An armed slot whose retained word has a different n from the matching word's
-snapshot does no combine. The word is decoded alone, the slot returns to BUSY,
-COMBINE_MISMATCH counts and IRQ_COMBINE is set one cycle later. If two armed
+snapshot does no combine. The word is decoded alone and the slot returns to
+BUSY. If the word's first beat leaves the input buffer in cycle T, SLOT_STATE
+reads BUSY from T+1, COMBINE_MISMATCH counts and IRQ_STATUS bit 4 is set in
+T+2, and ``irq_o`` follows in T+3 when the source is enabled. If two armed
 slots name the same stream and tag, the lowest slot is used.
 
 Firmware can free a BUSY or ARMED slot and arm a BUSY or ARMED slot. Both
@@ -924,6 +927,8 @@ First beat taken matching an armed slot, and a    The combine (or the length mis
 firmware command to that slot                    the command is refused
 FREE command and retention taking that slot      The retention wins
 Slot leaves PENDING and a firmware command       Command refused
+Automatic free and a firmware command to that    Command refused, because the slot is PENDING at
+slot                                             the start of the cycle
 Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT is never aborted
 Two released streams with equal urgency          Lowest stream first
 Two ready jobs when brc_interp frees             Oldest that can still finish
