@@ -48,8 +48,9 @@ module brc_combine
 );
 
   // Words between their take and their verdict, queued in the hard decoder, open in it, or
-  // waiting at its start
-  localparam int WORDS_IN_FLIGHT = brc_hdd_word_pkg::WORDS_PENDING + 2;
+  // waiting at its start. The queue is rounded up to a power of two so that its pointers
+  // cannot address past its end.
+  localparam int WORDS_IN_FLIGHT = 2 ** $clog2(brc_hdd_word_pkg::WORDS_PENDING + 2);
   localparam int WORD_COUNT_W = $clog2(WORDS_IN_FLIGHT + 1);
   localparam int ROW_BITS = $bits(brc_llr_row_t);
   localparam int SLOT_ROWS = ROWS_MAX;
