@@ -12,7 +12,7 @@ module tb_brc_corr
   localparam int COEFS = 49;
   localparam int GF_ORDER = 1023;
   localparam int GF_POLY = 'h409;
-  localparam int RESULT_TIMEOUT = 4000;
+  localparam int DROP_QUIET = 1000;
   localparam int MAX_TRIES = 4000;
 
   // Job kinds
@@ -172,6 +172,35 @@ module tb_brc_corr
       $finish;
     end
   endfunction
+
+  // Corrector time of one word, commit included
+  function automatic int t_corr();
+    return code_n + (code_n + 3) / 4 + 626;
+  endfunction
+
+  // Watchdog on each wait for the DUT
+  // A wait that outlasts twice T_corr ends the test at once, so a stalled search fails in
+  // simulated cycles rather than on the wall-clock limit.
+  int    watch_since = -1;
+  string watch_for;
+
+  task automatic watch(input string what);
+    watch_since = cycle;
+    watch_for   = what;
+  endtask
+
+  task automatic unwatch();
+    watch_since = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (watch_since >= 0 && cycle - watch_since > 2 * t_corr()) begin
+      $display("[%0d] ERROR: no %s within %0d cycles (twice T_corr)", cycle, watch_for,
+               2 * t_corr());
+      $display("FAIL tb_brc_corr: watchdog, %0d errors before it", errors);
+      $fatal(1);
+    end
+  end
 
   // Field arithmetic written out again for the reference
   function automatic void gf_build();
@@ -498,25 +527,20 @@ module tb_brc_corr
   task automatic inject_check_fault(input corr_job j);
     int row;
     row = $urandom_range(j.parity - 1, 0);
+    watch("record row to fault");
     while (!(dut.row_valid_q && int'(dut.row_index_q) == row)) @(negedge clk);
+    unwatch();
     fault_syn = rec_rd_data.syndrome ^ sym_t'(1 << $urandom_range(SYM_W - 1, 0));
     force dut.u_check.ld_syn_i = fault_syn;
     @(negedge clk);
     release dut.u_check.ld_syn_i;
   endtask
 
-  // Wait for a result at the negative edge, or give up
-  task automatic wait_result(output bit seen);
-    int limit;
-    limit = cycle + RESULT_TIMEOUT;
-    seen  = 1'b0;
-    while (cycle < limit) begin
-      @(negedge clk);
-      if (results.size() != 0) begin
-        seen = 1'b1;
-        return;
-      end
-    end
+  // Wait for a result at the negative edge
+  task automatic wait_result();
+    watch("result");
+    do @(negedge clk); while (results.size() == 0);
+    unwatch();
   endtask
 
   task automatic pulse_abort(input brc_job_tag_t tag);
@@ -540,7 +564,9 @@ module tb_brc_corr
     start_valid = 1'b1;
     start = j.info;
     dec = j.decision;
+    watch("start ready");
     while (!start_ready) @(negedge clk);
+    unwatch();
     @(negedge clk);
     start_valid = 1'b0;
     start = brc_soft_job_t'({$urandom, $urandom});
@@ -574,7 +600,6 @@ module tb_brc_corr
 
   // Run one job through start, result and commit
   task automatic run_job(input corr_job j);
-    bit               seen;
     brc_corr_result_t res;
     brc_job_tag_t     wrong;
     int               latency;
@@ -624,18 +649,14 @@ module tb_brc_corr
         if (!start_ready) fail($sformatf("job %0d: not ready after reset", j.index));
       end
       $display("[%0d] job %0d %s after %0d cycles", cycle, j.index, KIND_NAME[j.kind], wait_cycles);
-      repeat (RESULT_TIMEOUT / 4) @(negedge clk);
+      repeat (DROP_QUIET) @(negedge clk);
       if (results.size() != 0 || words_written != 0)
         fail($sformatf("job %0d: activity after drop", j.index));
       return;
     end
 
     if (j.kind == KIND_CHECK_FAULT) inject_check_fault(j);
-    wait_result(seen);
-    if (!seen) begin
-      fail($sformatf("job %0d: no result", j.index));
-      return;
-    end
+    wait_result();
     res = results.pop_front();
     if (res.job != j.info.job) fail($sformatf("job %0d: result tag %0h", j.index, res.job));
     if (res.ok != j.expect_ok)
@@ -688,7 +709,9 @@ module tb_brc_corr
     commit_open = 1'b1;
     pulse_go(j.info.job);
     if (!b2b) pulse_abort(j.info.job);
+    watch("commit done");
     while (dones.size() == 0) @(negedge clk);
+    unwatch();
     commit_open = 1'b0;
     if (dones[0].job != j.info.job) fail($sformatf("job %0d: commit done tag", j.index));
     if (dones[0].integrity_ok != (j.kind != KIND_CORRUPT)) begin
@@ -790,9 +813,8 @@ module tb_brc_corr
     if (latency_count != 0) begin
       $display(
           "tb_brc_corr: start to commit done at (%0d,%0d): max %0d, mean %0d cycles over %0d jobs (T_corr %0d)",
-          code_n, code_k, latency_max, int'(latency_sum / latency_count), latency_count,
-          code_n + (code_n + 3) / 4 + 626);
-      if (budget != 0 && latency_max > code_n + (code_n + 3) / 4 + 626) begin
+          code_n, code_k, latency_max, int'(latency_sum / latency_count), latency_count, t_corr());
+      if (budget != 0 && latency_max > t_corr()) begin
         fail($sformatf("start to commit done %0d cycles exceeds T_corr", latency_max));
       end
     end

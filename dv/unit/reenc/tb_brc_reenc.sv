@@ -107,6 +107,25 @@ module tb_brc_reenc;
     end
   end
 
+  // Outputs stay quiet in reset, and no record read happens without a job
+  // The check starts at the first rising edge, because a reset that is low from time zero only
+  // acts there and the flops hold their random start values until then.
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
+  always @(negedge clk) begin
+    if (clocked && !rst_n
+        && (pt_wr_valid !== 1'b0 || done_valid !== 1'b0 || rec_rd_valid !== 1'b0)) begin
+      $display("ERROR output active in reset at cycle %0d", cycle);
+      errors++;
+    end
+    if (rst_n && rec_rd_valid && !have_current) begin
+      $display("ERROR record read with no job at cycle %0d", cycle);
+      errors++;
+    end
+  end
+
   // Field arithmetic of the testbench, from x^10 + x^3 + 1
   function automatic void gf_build();
     int x = 1;
