@@ -453,13 +453,16 @@ module brc_corr
     end
   end
 
-  assign rbar_wr     = out_valid_q;
-  assign rbar_change = out_value_q ^ rbar_hard_q[out_index_q];
+  assign rbar_wr = out_valid_q;
+  assign rbar_change = out_value_q ^
+      ((out_index_q < PAR_W'(PAR_MAX)) ? rbar_hard_q[out_index_q] : '0);
 
   always_comb begin
     dist_d    = dist_q;
     changed_d = changed_q;
     if (out_valid_q) begin
+      // Read without a guard, because the distance is on the way to the finish decision, the
+      // longest path of the unit. a_out_index holds the index in range.
       if (!rbar_erased_q[out_index_q] && out_value_q != rbar_tv_q[out_index_q]) begin
         dist_d = dist_q + 1'b1;
       end
@@ -716,6 +719,7 @@ module brc_corr
   `BRC_ASSERT(a_chien_idle, chien_start |-> !chien_busy, clk_i, rst_ni)
   `BRC_ASSERT(a_corr_in_chien, chien_corr_valid |-> state_q == CORR_CHIEN, clk_i, rst_ni)
   `BRC_ASSERT(a_out_in_range, out_valid_q |-> out_index_q < job_q.parity, clk_i, rst_ni)
+  `BRC_ASSERT(a_out_index, out_valid_q |-> out_index_q < PAR_W'(PAR_MAX), clk_i, rst_ni)
   `BRC_ASSERT(a_out_order, out_valid_q |-> out_index_q == rbar_avail_q, clk_i, rst_ni)
   `BRC_ASSERT(a_solve_v_match, solve_done && state_q == CORR_SOLVE |-> solve_v_coef == v_coef,
               clk_i, rst_ni)

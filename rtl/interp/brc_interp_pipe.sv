@@ -89,8 +89,8 @@ module brc_interp_pipe
 
   always_ff @(posedge clk_i) begin
     if (issue_valid_i) begin
-      pivot2_q <= coef_q[pass_i.pivot][issue_pair_i];
-      other2_q <= coef_q[!pass_i.pivot][issue_pair_i];
+      pivot2_q <= (issue_pair_i < pair_idx_t'(PAIRS)) ? coef_q[pass_i.pivot][issue_pair_i] : '0;
+      other2_q <= (issue_pair_i < pair_idx_t'(PAIRS)) ? coef_q[!pass_i.pivot][issue_pair_i] : '0;
     end
   end
 
@@ -270,6 +270,7 @@ module brc_interp_pipe
   `BRC_ASSERT(PipeNoInitInPass, init_i |-> !(ctl2_q.valid || ctl3_q.valid || ctl4_q.valid), clk_i,
               rst_ni)
   `BRC_ASSERT(PipeNoLoadInPass, (pow_load_i || acc_load_i) |-> !ctl4_q.valid, clk_i, rst_ni)
+  `BRC_ASSERT(PipeIssueIndex, issue_valid_i |-> issue_pair_i < pair_idx_t'(PAIRS), clk_i, rst_ni)
 
 `endif
 

@@ -38,11 +38,12 @@ module brc_interp_walk
 
   // Rank whose mask bit the next backward-forward step flips
   assign flip = trailing_zeros(index_q);
-  assign flip_set = mask_q[flip];
+  assign flip_set = (flip < ETA_W'(TV_W)) ? mask_q[flip] : 1'b0;
 
   // Forward points up to rank eta_job - 1 follow the mask, the others are hard
   assign fwd_second = (point_q < PTS_W'(TV_W)) && mask_q[point_q[ETA_W-1:0]];
-  assign fwd_y = fwd_second ? point_second_i[point_q] : point_hard_i[point_q];
+  assign fwd_y = (point_q < PTS_W'(PTS_MAX)) ?
+      (fwd_second ? point_second_i[point_q] : point_hard_i[point_q]) : '0;
 
   // Describe the next step
   always_comb begin
@@ -51,12 +52,12 @@ module brc_interp_walk
     if (kind_q == STEP_BF) begin
       step_o.point = PTS_W'(flip);
       step_o.a     = point_a_i[flip];
-      step_o.a_inv = point_a_inv_i[flip];
+      step_o.a_inv = (flip < ETA_W'(ETA_MAX)) ? point_a_inv_i[flip] : '0;
       step_o.y_old = flip_set ? point_second_i[flip] : point_hard_i[flip];
       step_o.y_new = flip_set ? point_hard_i[flip] : point_second_i[flip];
     end else begin
       step_o.point = point_q;
-      step_o.a     = point_a_i[point_q];
+      step_o.a     = (point_q < PTS_W'(PTS_MAX)) ? point_a_i[point_q] : '0;
       step_o.y_old = fwd_y;
       step_o.y_new = fwd_y;
     end
@@ -117,5 +118,9 @@ module brc_interp_walk
   `BRC_ASSERT(WalkFlipInRange, kind_q == STEP_BF |-> PTS_W'(flip) < points_q, clk_i, rst_ni)
   `BRC_ASSERT(WalkPointInRange, kind_q == STEP_FWD |-> point_q < points_q, clk_i, rst_ni)
   `BRC_ASSERT(WalkBackwardIndexNonzero, kind_q == STEP_BF |-> index_q != '0, clk_i, rst_ni)
+
+  // Index ranges of the point reads
+  `BRC_ASSERT(WalkFlipIndex, kind_q == STEP_BF |-> flip < ETA_W'(ETA_MAX), clk_i, rst_ni)
+  `BRC_ASSERT(WalkForwardIndex, kind_q == STEP_FWD |-> point_q < PTS_W'(PTS_MAX), clk_i, rst_ni)
 
 endmodule : brc_interp_walk

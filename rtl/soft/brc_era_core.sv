@@ -198,6 +198,11 @@ module brc_era_core
   sym_t                        final_value;
   sym_t                        final_vprime;
 
+  // Entry of one lane in a group of sixteen
+  function automatic logic [PAR_W-1:0] lane_entry(input logic [CHUNK_W-1:0] chunk, input int lane);
+    return PAR_W'(int'({chunk, {LANE_W{1'b0}}}) + lane);
+  endfunction
+
   assign clear = start_i || abort_i;
   assign ld_fire = ld_valid_i && (state_q == ST_FOLD);
   assign term_fire = term_valid_i && term_ready_o;
@@ -258,10 +263,10 @@ module brc_era_core
         token_emit.coef = omega_q[0];
       end else if (fs_step_q < STEP_W'(parity_q)) begin
         token_emit.kind = TOKEN_OMEGA;
-        token_emit.coef = omega_q[fs_step_q[PAR_W-1:0]];
+        token_emit.coef = (fs_step_q < STEP_W'(PAR_MAX)) ? omega_q[fs_step_q[PAR_W-1:0]] : '0;
       end else if (fs_step_q < fs_vp_end) begin
         token_emit.kind = TOKEN_VPRIME;
-        token_emit.coef = vpoly_q[fs_vindex_q];
+        token_emit.coef = (fs_vindex_q < PAR_W'(PAR_MAX + 1)) ? vpoly_q[fs_vindex_q] : '0;
       end else if (fs_step_q == fs_vp_end) begin
         token_emit.kind = TOKEN_DENOM;
       end else if (fs_step_q == fs_vp_end + STEP_W'(1)) begin
@@ -284,8 +289,8 @@ module brc_era_core
         end
         ST_LOCATOR: begin
           mul_a[t] = bcast_q;
-          if (int'({loc_chunk_q, {LANE_W{1'b0}}}) + t <= PAR_MAX) begin
-            mul_b[t] = vpoly_q[int'({loc_chunk_q, {LANE_W{1'b0}}})+t];
+          if (lane_entry(loc_chunk_q, t) < PAR_W'(PAR_MAX + 1)) begin
+            mul_b[t] = vpoly_q[lane_entry(loc_chunk_q, t)];
           end
         end
         ST_EVALUATOR: begin
@@ -373,8 +378,8 @@ module brc_era_core
         if (ld_fire) begin
           point_d[ld_index_i] = entry_point;
           value_d[ld_index_i] = ld_value_i;
-          syn_d[ld_index_i]   = syn_d[ld_index_i] ^ ld_syn_i;
-          loaded_d            = loaded_q + 1'b1;
+          syn_d[ld_index_i] = ld_syn_i ^ ((ld_index_i < PAR_W'(PAR_MAX)) ? syn_d[ld_index_i] : '0);
+          loaded_d = loaded_q + 1'b1;
         end
         if (term_fire) begin
           bank_point_d[bank_count_q[LANE_W-1:0]] = entry_point;
@@ -383,9 +388,10 @@ module brc_era_core
         end
 
         if (fold_run_q) begin
-          syn_d[fold_step_q-1'b1] = syn_d[fold_step_q-1'b1] ^ fold_sum;
-          lane_acc_d              = product;
-          fold_step_d             = fold_step_q + 1'b1;
+          syn_d[fold_step_q-1'b1] = fold_sum ^
+              ((fold_step_q - 1'b1 < PAR_W'(PAR_MAX)) ? syn_d[fold_step_q-1'b1] : '0);
+          lane_acc_d = product;
+          fold_step_d = fold_step_q + 1'b1;
           if (fold_last) begin
             fold_run_d = 1'b0;
           end
@@ -394,9 +400,11 @@ module brc_era_core
         // The new group's lanes load in the last step of the group before
         if (fold_start_load) begin
           for (int t = 0; t < ERA_LANES; t++) begin
-            lane_x_d[t] = point_q[int'({fold_group_q, {LANE_W{1'b0}}})+t];
-            lane_acc_d[t] = (int'({fold_group_q, {LANE_W{1'b0}}}) + t < int'(parity_q)) ?
-                value_q[int'({fold_group_q, {LANE_W{1'b0}}})+t] : '0;
+            lane_x_d[t] = (lane_entry(fold_group_q, t) < PAR_W'(PAR_MAX)) ?
+                point_q[lane_entry(fold_group_q, t)] : '0;
+            lane_acc_d[t] = (lane_entry(fold_group_q, t) >= parity_q) ?
+                '0 : (lane_entry(fold_group_q, t) < PAR_W'(PAR_MAX)) ?
+                value_q[lane_entry(fold_group_q, t)] : '0;
           end
           fold_group_d = fold_group_q + 1'b1;
         end else if (fold_start_bank) begin
@@ -435,7 +443,7 @@ module brc_era_core
       // reads the old coefficients below it.
       ST_LOCATOR: begin
         if (loc_issue_q) begin
-          bcast_d     = point_q[loc_factor_q];
+          bcast_d     = (loc_factor_q < PAR_W'(PAR_MAX)) ? point_q[loc_factor_q] : '0;
           loc_chunk_d = loc_issue_chunk_q;
           loc_valid_d = 1'b1;
           loc_issue_d = 1'b1;
@@ -469,19 +477,23 @@ module brc_era_core
       // Lane t of chunk c forms coefficient 16c + t of Omega(x) = T(x) Lambda(x) mod x^(n-k). The
       // syndromes shift through the lanes while lambda_j = v_(n-k-j) is broadcast.
       ST_EVALUATOR: begin
-        bcast_d = (eval_vindex >= 0) ? vpoly_q[eval_vindex[PAR_W-1:0]] : '0;
+        bcast_d = (eval_vindex < 0) ? '0 :
+            (eval_vindex[PAR_W-1:0] < PAR_W'(PAR_MAX + 1)) ? vpoly_q[eval_vindex[PAR_W-1:0]] : '0;
         if (eval_load_q) begin
           for (int t = 0; t < ERA_LANES; t++) begin
-            lane_acc_d[t] = syn_q[int'({eval_chunk_q, {LANE_W{1'b0}}})+t];
+            lane_acc_d[t] = (lane_entry(eval_chunk_q, t) < PAR_W'(PAR_MAX)) ?
+                syn_q[lane_entry(eval_chunk_q, t)] : '0;
             omega_d[int'({eval_chunk_q, {LANE_W{1'b0}}})+t] = '0;
           end
           eval_step_d = '0;
         end else begin
           for (int t = 0; t < ERA_LANES; t++) begin
-            omega_d[int'({eval_chunk_q, {LANE_W{1'b0}}})+t] =
-                omega_q[int'({eval_chunk_q, {LANE_W{1'b0}}})+t] ^ product[t];
+            omega_d[int'({eval_chunk_q, {LANE_W{1'b0}}})+t] = product[t] ^
+                ((lane_entry(eval_chunk_q, t) < PAR_W'(PAR_MAX)) ?
+                 omega_q[lane_entry(eval_chunk_q, t)] : '0);
           end
-          lane_acc_d[0] = (eval_tindex >= 0) ? syn_q[eval_tindex[PAR_W-1:0]] : '0;
+          lane_acc_d[0] = (eval_tindex < 0) ? '0 :
+              (eval_tindex[PAR_W-1:0] < PAR_W'(PAR_MAX)) ? syn_q[eval_tindex[PAR_W-1:0]] : '0;
           for (int t = 1; t < ERA_LANES; t++) begin
             lane_acc_d[t] = lane_acc_q[t-1];
           end
@@ -529,7 +541,7 @@ module brc_era_core
               lane_x_d[t]   = x_start_q;
               lane_y_d[t]   = gf_square(x_start_q);
               lane_acc_d[t] = token_q[t].coef;
-              lane_vp_d[t]  = vpoly_q[fs_top];
+              lane_vp_d[t]  = (fs_top < PAR_W'(PAR_MAX + 1)) ? vpoly_q[fs_top] : '0;
               active_d[t]   = (int'({token_q[t].round, {LANE_W{1'b0}}}) + t < int'(parity_q));
             end
             TOKEN_OMEGA: lane_acc_d[t] = product[t] ^ token_q[t].coef;
@@ -746,6 +758,31 @@ module brc_era_core
   `BRC_ASSERT_KNOWN(a_out_valid_known, out_valid_o, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_done_known, done_o, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_term_ready_known, term_ready_o, clk_i, rst_ni)
+
+  // Index ranges of the array reads
+  `BRC_ASSERT(a_load_index, ld_fire |-> ld_index_i < PAR_W'(PAR_MAX), clk_i, rst_ni)
+  `BRC_ASSERT(a_fold_index, fold_run_q |-> fold_step_q - 1'b1 < PAR_W'(PAR_MAX), clk_i, rst_ni)
+  `BRC_ASSERT(a_fold_group, fold_start_load |-> fold_group_q < CHUNK_W'(PAR_MAX / ERA_LANES),
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_locator_index,
+              (state_q == ST_LOCATOR) && loc_issue_q |-> loc_factor_q < PAR_W'(PAR_MAX), clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_evaluator_chunk,
+              state_q == ST_EVALUATOR |-> eval_chunk_q < CHUNK_W'(PAR_MAX / ERA_LANES), clk_i,
+              rst_ni)
+  `BRC_ASSERT(a_evaluator_vindex,
+              (state_q == ST_EVALUATOR) && (eval_vindex >= 0) |-> eval_vindex <= SIGNED_W'(PAR_MAX),
+              clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_evaluator_tindex,
+      (state_q == ST_EVALUATOR) && !eval_load_q && (eval_tindex >= 0) |-> eval_tindex < SIGNED_W'(PAR_MAX),
+      clk_i, rst_ni)
+  `BRC_ASSERT(a_omega_index, token_emit.kind == TOKEN_OMEGA |-> fs_step_q < STEP_W'(PAR_MAX),
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_vprime_index, token_emit.kind == TOKEN_VPRIME |-> fs_vindex_q <= PAR_W'(PAR_MAX),
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_forney_top, state_q == ST_FORNEY |-> fs_top <= PAR_W'(PAR_MAX), clk_i, rst_ni)
+
   `BRC_COVER(c_check_nonzero, done_o && check_q && !syn_zero_o, clk_i, rst_ni)
   `BRC_COVER(c_term_stall, term_valid_i && !term_ready_o, clk_i, rst_ni)
 
