@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into the mutant table and run them against their tests."""
+"""Draw one-line RTL mutants into the mutant table, run them against their tests, and prove
+the rows marked equivalent with eqy."""
 
 import argparse
 import concurrent.futures
@@ -8,6 +9,7 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -17,6 +19,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE_DEFAULT = ROOT / "dv" / "mutants.tsv"
 WAIVERS_DEFAULT = ROOT / "dv" / "mutants_waivers.txt"
 WORK_DEFAULT = ROOT / "build" / "mutants"
+EQUIV_DIR = ROOT / "dv" / "mutants_equiv"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 
 # Lines a mutant's text may move by edits above it and still be found
@@ -383,6 +386,51 @@ def run_test(tree, test, timeout, jobs):
     return outcome, elapsed
 
 
+def run_proof(tree, row, timeout, jobs):
+    # The job reads the unchanged design through gold/ and the mutated copy through gate/
+    started = time.monotonic()
+    job = EQUIV_DIR / f"{row['id']}.eqy"
+    if not job.exists():
+        return "no proof", f"{job.relative_to(ROOT)} does not exist", 0.0
+    folder = tree / "equiv"
+    folder.mkdir(parents=True, exist_ok=True)
+    for name, target in (("gold", ROOT / "rtl"), ("gate", tree.resolve() / "rtl"), ("jobs", EQUIV_DIR)):
+        (folder / name).symlink_to(target)
+    command = ["eqy", "-f", "-j", str(jobs), "-d", row["id"], f"jobs/{job.name}"]
+    print(f"mutants: {row['id']} proving with {job.relative_to(ROOT)}", flush=True)
+    try:
+        process = subprocess.Popen(
+            command,
+            cwd=folder,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            start_new_session=True,
+        )
+    except OSError as error:
+        return "proof error", f"cannot start eqy: {error}", 0.0
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        timed_out = False
+    except subprocess.TimeoutExpired:
+        # Stop the whole group, because eqy leaves its solvers running under make
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        timed_out = True
+    elapsed = time.monotonic() - started
+    (folder / "eqy.log").write_text(output)
+    if timed_out:
+        return "timeout", "eqy", elapsed
+    status = next(
+        (name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR") if (folder / row["id"] / name).exists()),
+        "no status",
+    )
+    if process.returncode == 0 and status == "PASS" and "DONE (PASS, rc=0)" in output:
+        return "equivalent", "eqy PASS", elapsed
+    state = {"FAIL": "not equivalent", "UNKNOWN": "undecided"}.get(status, "proof error")
+    return state, f"eqy {status}, exit {process.returncode}", elapsed
+
+
 def classify(outcome):
     if outcome == "PASS":
         return "survived"
@@ -393,6 +441,10 @@ def classify(outcome):
     if outcome == "FAIL no result":
         return "no result"
     return "killed"
+
+
+def is_equivalent(row):
+    return row["status"].split()[:1] == ["equivalent"]
 
 
 def run_row(row, work_root, timeout, jobs):
@@ -414,6 +466,9 @@ def run_row(row, work_root, timeout, jobs):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    if is_equivalent(row):
+        state, detail, elapsed = run_proof(tree, row, timeout, jobs)
+        return state, f"{detail} ({elapsed:.0f} s)"
     outcome, elapsed = run_test(tree, row["test"], timeout, jobs)
     return classify(outcome), f"{outcome} ({elapsed:.0f} s)"
 
@@ -449,7 +504,7 @@ def run(args):
     # Check that each test passes on the unchanged design
     baseline = {}
     known_tests = []
-    for test in sorted({row["test"] for row in rows}):
+    for test in sorted({row["test"] for row in rows if not is_equivalent(row)}):
         if test not in tests:
             baseline[test] = "unknown test"
             print(f"mutants: baseline {test}: unknown test")
@@ -470,7 +525,7 @@ def run(args):
             print(f"mutants: baseline {test}: {outcome} ({elapsed:.0f} s)")
 
     results = {}
-    runnable = [row for row in rows if baseline.get(row["test"]) == "PASS"]
+    runnable = [row for row in rows if is_equivalent(row) or baseline.get(row["test"]) == "PASS"]
     for row in rows:
         if row not in runnable:
             results[row["id"]] = ("no baseline", f"{row['test']}: {baseline.get(row['test'])}")
@@ -495,7 +550,7 @@ def run(args):
             state = "waived"
             detail = waivers[row["id"]]
         counts[state] = counts.get(state, 0) + 1
-        if state != "killed" and state != "waived":
+        if state not in ("killed", "waived", "equivalent"):
             failures += 1
         location = f"{row['file']}:{row['line']}"
         print(f"{row['id']:<6} {location:<36} {row['test']:<24} {state:<12} {detail}")
@@ -514,7 +569,7 @@ def main():
     parser.add_argument("--table", default=str(TABLE_DEFAULT))
     parser.add_argument("--waivers", default=str(WAIVERS_DEFAULT))
     parser.add_argument("--work", default=str(WORK_DEFAULT))
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test run in s")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test run or proof in s")
     parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--jobs", type=int, default=2, help="build jobs of each run")
     args = parser.parse_args()
