@@ -120,8 +120,9 @@ Findings
        FIFO. Firmware never learns of the slot, which is lost until reset.
      - medium
      - Per-slot state readable over APB and a free command.
-     - Slot status and free command in combine_basic and csr_basic. The
-       top-level case with a full record FIFO is not written yet
+     - Slot status and free command in combine_basic and csr_basic;
+       top_reg_dr11 fills the record FIFO with retained failures, drops
+       records, then finds and frees every slot from SLOT_STATE
    * - DR-12
      - An encoder beat in the first cycle after reset meets a generator that
        is only built on APPLY.
@@ -129,7 +130,8 @@ Findings
      - The encoder builds the generator of every enabled profile after reset
        and holds tready low until it is ready.
      - enc_basic, enc_backpressure and enc_shapes offer a message in the first
-       cycle after reset. The top-level case is not written yet
+       cycle after reset, as do top_enc_reset_first at the top and
+       top_reg_dr12, which also times the rebuild after each APPLY
    * - DR-13
      - A stream's only word is released in the cycle a new word of the stream
        takes the slot just freed, and the list links the word to itself.
@@ -196,8 +198,11 @@ same way.
        and arm are refused then, and the automatic free acts only when the
        stored job tag matches.
      - combine_basic (commands refused while PENDING, automatic free with a
-       matching and a stale tag). A top-level combine test is not written
-       yet
+       matching and a stale tag), top_combine_race (ARM and FREE swept around
+       the cycle the slot leaves PENDING and around the automatic free) and
+       top_combine_soft_autofree. A stale soft completion cannot be produced
+       from the ports, so the top-level test runs jobs that reuse a busy slot's
+       job ID with a later generation and checks that the slot stays BUSY
 
 Soft-path review
 ----------------

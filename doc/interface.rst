@@ -589,7 +589,8 @@ Bits        Field          Meaning
 44:35       erasures       ρ, including missing symbols of a short word
 54:45       tv_index       Chosen test-vector index, zero unless soft corrected
 56:55       retain_slot    Retained slot, valid when retained is set
-57          retained       The word's LLRs were retained
+57          retained       The word's LLRs stay in a slot; clear when the
+                           soft path corrected the word and freed the slot
 73:58       latency        Cycles from the last input beat, as for D, to the
                            slot free, saturating at 65,535
 ==========  =============  ===================================================
