@@ -110,15 +110,18 @@ else
 RUN_TESTS := $(TESTS)
 endif
 
+# Testbench tasks are not copied into every caller ahead of need, which cuts the
+# C++ of the top-level testbench by a fifth
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                       --build-jobs $(JOBS) +incdir+rtl/include
+                       -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include
 
-# C++ optimization of each testbench build. Compile time dominates the short unit
+# C++ optimization of each testbench build. Compile time dominates the short
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
-# The testbenches with long runs keep -O1.
-SIM_O1_TOPS := tb_brc_top tb_brc_interp tb_brc_hdd_core
-sim_opt = $(if $(filter $(1),$(SIM_O1_TOPS)),-O1,-O0)
+# The builds with long runs compile their evaluation code at -O1. Set-up code,
+# such as the registration of every coverage point, stays at -O0 in all builds.
+SIM_O1_BUILDS := tb_brc_top.full tb_brc_interp.full tb_brc_hdd_core.full
+sim_opt = $(foreach v,OPT_FAST OPT_GLOBAL,-MAKEFLAGS $(v)=$(if $(filter $(1),$(SIM_O1_BUILDS)),-O1,-O0))
 
 # Every test build collects line, branch and cover-point data unless COVERAGE=0.
 # Each test writes its points to its own file, and a test that ends in $fatal
@@ -129,7 +132,8 @@ sim_opt = $(if $(filter $(1),$(SIM_O1_TOPS)),-O1,-O0)
 # Lint runs without them and still catches real loops.
 COVERAGE ?= 1
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT -CFLAGS -DVL_USER_FATAL
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT -CFLAGS -DVL_USER_FATAL \
+                       dv/coverage_off.vlt
 COV_C := dv/coverage_fatal.cpp
 cov_args = +verilator+coverage+file+$(SIM_LOG_DIR)/$(1).dat
 endif
@@ -164,7 +168,7 @@ $(SIM_DIR)/$(1)/build.status: FORCE
 	@echo "build: $(1)"
 	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(BUILDS))" ]; then \
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -CFLAGS $(call sim_opt,$(basename $(1))) \
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
 	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
 	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) $(COV_C) \
