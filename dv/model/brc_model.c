@@ -1209,3 +1209,26 @@ int brc_model_channel(int seed, int kind, int snr_centi_db, int burst_param, int
     }
     return errors;
 }
+
+/* Combining: a retained word and its re-read, added bit by bit with saturation */
+void brc_model_combine(int n, const int *retained, const int *reread, int *sum)
+{
+    int sum_bits = n * SYM_BITS;
+    int value;
+    int t;
+
+    for (t = 0; t < BRC_MODEL_LLR_LEN; t++) {
+        if (t >= sum_bits) {
+            sum[t] = 0;
+            continue;
+        }
+        value = retained[t] + reread[t];
+        if (value < LLR_MIN) {
+            value = LLR_MIN;
+        }
+        if (value > LLR_MAX) {
+            value = LLR_MAX;
+        }
+        sum[t] = value;
+    }
+}

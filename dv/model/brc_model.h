@@ -37,6 +37,7 @@ int brc_model_soft_latency(int n, int k, int eta_job, int rho, int p);
 int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int out_parity);
 int brc_model_channel(int seed, int kind, int snr_centi_db, int burst_param, int n, int k,
                       const int *cw, int *llr);
+void brc_model_combine(int n, const int *retained, const int *reread, int *sum);
 
 /* Soft-path internals for unit testbenches */
 int brc_model_eta_job(int n, int k, int eta, int rho);

@@ -94,6 +94,14 @@ package brc_model_pkg;
     output int llr[5120]
   );
 
+  // Combining
+  import "DPI-C" function void brc_model_combine(
+    input  int n,
+    input  int retained[5120],
+    input  int reread[5120],
+    output int sum[5120]
+  );
+
   // Soft-path internals
   import "DPI-C" function int brc_model_eta_job(
     input int n,
