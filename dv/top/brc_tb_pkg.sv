@@ -202,6 +202,11 @@ package brc_tb_pkg;
     int soft_eta_job;
     bit integrity_any_data;
 
+    // Combining: the wire carries wire_llr and llr holds the sums that the decoder sees
+    bit combined;
+    bit wire_own;
+    int wire_llr[5120];
+
     // Expected result
     brc_outcome_e exp_outcome;
     brc_reason_e exp_reason;
@@ -249,6 +254,8 @@ package brc_tb_pkg;
       soft_err_count = 0;
       soft_eta_job = 0;
       integrity_any_data = 0;
+      combined = 0;
+      wire_own = 0;
       exp_soft = 0;
       exp_tv = 0;
       out = null;
@@ -264,11 +271,12 @@ package brc_tb_pkg;
       foreach (rx_hard[i]) rx_hard[i] = 0;
       foreach (rx_erased[i]) rx_erased[i] = 0;
       foreach (soft_word[i]) soft_word[i] = 0;
+      foreach (wire_llr[i]) wire_llr[i] = 0;
     endfunction
 
     function string describe();
       return $sformatf(
-          "word %0d stream %0d tag 0x%04h profile %0d (%0d,%0d) errors %0d erasures %0d shape %s",
+          "word %0d stream %0d tag 0x%04h profile %0d (%0d,%0d) errors %0d erasures %0d shape %s%s",
           id,
           stream,
           tag,
@@ -277,7 +285,8 @@ package brc_tb_pkg;
           k,
           inj_errors,
           inj_erasures,
-          shape.name()
+          shape.name(),
+          combined ? " combined" : ""
       );
     endfunction
 
@@ -735,6 +744,18 @@ package brc_tb_pkg;
       w.inj_erasures = -1;
     endfunction
 
+    // Re-read of a retained word: the wire keeps the word's own LLRs and the decoder sees their
+    // saturated sum with the retained ones
+    function void combine(brc_word w, int retained[5120]);
+      int sum[5120];
+      if (!w.wire_own) w.wire_llr = w.llr;
+      w.wire_own = 1;
+      brc_model_combine(w.n, retained, w.wire_llr, sum);
+      w.llr = sum;
+      w.combined = 1;
+      predict(w);
+    endfunction
+
     // Expected output from the model
     function void predict(brc_word w);
       int hard[512];
@@ -910,6 +931,7 @@ package brc_tb_pkg;
           default: ;
         endcase
       end
+      if (w.combined) tally[CNT_COMBINED]++;
     endfunction
 
     // Settle what a word that failed the hard verdict must look like, from whether the port
@@ -1072,8 +1094,8 @@ package brc_tb_pkg;
       if (o.side.reason != w.exp_reason)
         fail($sformatf(
              "%s: reason %s, expected %s", where, o.side.reason.name(), w.exp_reason.name()));
-      if (o.side.path != {1'b0, w.exp_soft})
-        fail($sformatf("%s: path %b, expected %b", where, o.side.path, {1'b0, w.exp_soft}));
+      if (o.side.path != {w.combined, w.exp_soft})
+        fail($sformatf("%s: path %b, expected %b", where, o.side.path, {w.combined, w.exp_soft}));
       if (int'(o.side.err_count) != w.exp_err_count)
         fail($sformatf("%s: err_count %0d, expected %0d", where, o.side.err_count, w.exp_err_count
              ));
@@ -1205,7 +1227,7 @@ package brc_tb_pkg;
       for (int lane = 0; lane < LANES; lane++) begin
         for (int b = 0; b < SYM_W; b++) begin
           pos = w.n - 1 - (first + lane);
-          if (lane < count && pos >= 0) value = w.llr[10*pos+b];
+          if (lane < count && pos >= 0) value = w.wire_own ? w.wire_llr[10*pos+b] : w.llr[10*pos+b];
           else if (random_idle_lanes) value = rng.range(-16, 15);
           else value = 0;
           data[LLR_W*(SYM_W*lane+b)+:LLR_W] = value[LLR_W-1:0];

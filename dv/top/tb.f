@@ -14,6 +14,7 @@ dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/model/brc_model_pkg.sv
 dv/top/brc_tb_pkg.sv
+dv/top/brc_tb_enc_pkg.sv
 dv/top/brc_dec_in_if.sv
 dv/top/brc_dec_out_if.sv
 dv/top/brc_apb_if.sv

@@ -133,14 +133,54 @@ module tb_brc_top;
   assert property (@(posedge clk) !rst_n |-> !s_enc_tready && !m_enc_tvalid)
   else $error("encoder tready or tvalid high during reset");
 
+  // Encoder scenarios take over the encoder port and its checks
+  bit enc_traffic = 1'b0;
+  brc_rng enc_rng = null;
+  int enc_ready_percent = 100;
+  int enc_burst_percent = 0;
+  int enc_ready_hold = 0;
+
   // Encoder output must stay quiet with no encoder input
   always @(posedge clk) begin
-    if (rst_n && m_enc_tvalid === 1'b1 && sb != null)
+    if (rst_n && !enc_traffic && m_enc_tvalid === 1'b1 && sb != null)
       sb.fail("m_enc: tvalid raised with no encoder input");
   end
 
-  // Encoder output ready wanders
-  always @(negedge clk) m_enc_tready <= (rng != null) ? rng.chance(50) : 1'b0;
+  // Encoder output ready wanders, or follows the encoder scenario's setting
+  always @(negedge clk) begin
+    if (!enc_traffic || enc_rng == null) begin
+      m_enc_tready <= (rng != null) ? rng.chance(50) : 1'b0;
+    end else if (enc_ready_hold > 0) begin
+      enc_ready_hold--;
+      m_enc_tready <= 1'b0;
+    end else if (enc_burst_percent > 0 && enc_rng.chance(enc_burst_percent)) begin
+      enc_ready_hold = enc_rng.range(8, 160);
+      m_enc_tready <= 1'b0;
+    end else begin
+      m_enc_tready <= enc_rng.chance(enc_ready_percent);
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Scenario start
+  //
+  // Every scenario waits for the start in a process of its own, so that the
+  // simulator compiles each one as a separate routine. One routine holding
+  // several scenarios takes the C++ compiler many times longer.
+
+  event test_start;
+  int   test_claims = 0;
+  bit   test_finished = 1'b0;
+
+`define BRC_TB_TEST(name, call) \
+  initial begin \
+    @(test_start); \
+    if (test_name == name) begin \
+      test_claims++; \
+      call; \
+      test_finished = 1'b1; \
+    end \
+  end
 
   // ------------------------------------------------------------------------
   // Steps and scenarios
@@ -149,218 +189,42 @@ module tb_brc_top;
   `include "brc_tb_hard_tests.svh"
   `include "brc_tb_event_tests.svh"
   `include "brc_tb_soft_tests.svh"
+  `include "brc_tb_enc_tests.svh"
+  `include "brc_tb_combine_tests.svh"
+  `include "brc_tb_reg_tests.svh"
 
-  // ------------------------------------------------------------------------
-  // Test groups
-  //
-  // Each group runs in a process of its own, so that the simulator compiles the
-  // scenarios as several smaller routines instead of one very large one.
-
-  event test_start;
-  int   test_claims = 0;
-  bit   test_finished = 1'b0;
-
-  initial begin
-    @(test_start);
-    case (test_name)
-      "hard_b2b": begin
-        test_claims++;
-        test_hard_b2b(0);
-        test_finished = 1'b1;
-      end
-      "hard_parity": begin
-        test_claims++;
-        test_hard_b2b(1);
-        test_finished = 1'b1;
-      end
-      "hard_mix": begin
-        test_claims++;
-        test_hard_mix();
-        test_finished = 1'b1;
-      end
-      "streams32": begin
-        test_claims++;
-        test_streams32();
-        test_finished = 1'b1;
-      end
-      "malformed": begin
-        test_claims++;
-        test_malformed();
-        test_finished = 1'b1;
-      end
-      "verdict_hole": begin
-        test_claims++;
-        test_verdict_hole();
-        test_finished = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  initial begin
-    @(test_start);
-    case (test_name)
-      "profile_rewrite": begin
-        test_claims++;
-        test_profile_rewrite();
-        test_finished = 1'b1;
-      end
-      "fill_root": begin
-        test_claims++;
-        test_fill_root();
-        test_finished = 1'b1;
-      end
-      "reset_mid": begin
-        test_claims++;
-        test_reset_mid();
-        test_finished = 1'b1;
-      end
-      "backpressure": begin
-        test_claims++;
-        test_backpressure();
-        test_finished = 1'b1;
-      end
-      "deadline5": begin
-        test_claims++;
-        test_deadline5();
-        test_finished = 1'b1;
-      end
-      "deadline5_ready70": begin
-        test_claims++;
-        test_deadline5_ready70();
-        test_finished = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  initial begin
-    @(test_start);
-    case (test_name)
-      "records": begin
-        test_claims++;
-        test_records();
-        test_finished = 1'b1;
-      end
-      "irq": begin
-        test_claims++;
-        test_irq();
-        test_finished = 1'b1;
-      end
-      "counters": begin
-        test_claims++;
-        test_counters();
-        test_finished = 1'b1;
-      end
-      "mixed_deadline": begin
-        test_claims++;
-        test_mixed_deadline();
-        test_finished = 1'b1;
-      end
-      "same_cycle_release": begin
-        test_claims++;
-        test_same_cycle_release();
-        test_finished = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  initial begin
-    @(test_start);
-    case (test_name)
-      "soft_latency": begin
-        test_claims++;
-        test_soft_latency();
-        test_finished = 1'b1;
-      end
-      "soft_interval": begin
-        test_claims++;
-        test_soft_interval();
-        test_finished = 1'b1;
-      end
-      "deadline5_soft": begin
-        test_claims++;
-        test_deadline5_soft();
-        test_finished = 1'b1;
-      end
-      "chase": begin
-        test_claims++;
-        test_chase();
-        test_finished = 1'b1;
-      end
-      "soft_ties": begin
-        test_claims++;
-        test_soft_ties();
-        test_finished = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  initial begin
-    @(test_start);
-    case (test_name)
-      "soft_erasures": begin
-        test_claims++;
-        test_soft_erasures();
-        test_finished = 1'b1;
-      end
-      "soft_expire_iter": begin
-        test_claims++;
-        test_soft_expire_iter();
-        test_finished = 1'b1;
-      end
-      "soft_expire_sweep": begin
-        test_claims++;
-        test_soft_expire_sweep();
-        test_finished = 1'b1;
-      end
-      "soft_apply": begin
-        test_claims++;
-        test_soft_apply();
-        test_finished = 1'b1;
-      end
-      "soft_queue_full": begin
-        test_claims++;
-        test_soft_queue_full();
-        test_finished = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  initial begin
-    @(test_start);
-    case (test_name)
-      "soft_saturate": begin
-        test_claims++;
-        test_soft_saturate();
-        test_finished = 1'b1;
-      end
-      "soft_reset_mid": begin
-        test_claims++;
-        test_soft_reset_mid();
-        test_finished = 1'b1;
-      end
-      "soft_integrity": begin
-        test_claims++;
-        test_soft_integrity();
-        test_finished = 1'b1;
-      end
-      "soft_dr17": begin
-        test_claims++;
-        test_soft_dr17();
-        test_finished = 1'b1;
-      end
-      "soft_single_stream": begin
-        test_claims++;
-        test_soft_single_stream();
-        test_finished = 1'b1;
-      end
-      default: ;
-    endcase
-  end
+  `BRC_TB_TEST("hard_b2b", test_hard_b2b(0))
+  `BRC_TB_TEST("hard_parity", test_hard_b2b(1))
+  `BRC_TB_TEST("hard_mix", test_hard_mix())
+  `BRC_TB_TEST("streams32", test_streams32())
+  `BRC_TB_TEST("malformed", test_malformed())
+  `BRC_TB_TEST("verdict_hole", test_verdict_hole())
+  `BRC_TB_TEST("profile_rewrite", test_profile_rewrite())
+  `BRC_TB_TEST("fill_root", test_fill_root())
+  `BRC_TB_TEST("reset_mid", test_reset_mid())
+  `BRC_TB_TEST("backpressure", test_backpressure())
+  `BRC_TB_TEST("deadline5", test_deadline5())
+  `BRC_TB_TEST("deadline5_ready70", test_deadline5_ready70())
+  `BRC_TB_TEST("records", test_records())
+  `BRC_TB_TEST("irq", test_irq())
+  `BRC_TB_TEST("counters", test_counters())
+  `BRC_TB_TEST("mixed_deadline", test_mixed_deadline())
+  `BRC_TB_TEST("same_cycle_release", test_same_cycle_release())
+  `BRC_TB_TEST("soft_latency", test_soft_latency())
+  `BRC_TB_TEST("soft_interval", test_soft_interval())
+  `BRC_TB_TEST("deadline5_soft", test_deadline5_soft())
+  `BRC_TB_TEST("chase", test_chase())
+  `BRC_TB_TEST("soft_ties", test_soft_ties())
+  `BRC_TB_TEST("soft_erasures", test_soft_erasures())
+  `BRC_TB_TEST("soft_expire_iter", test_soft_expire_iter())
+  `BRC_TB_TEST("soft_expire_sweep", test_soft_expire_sweep())
+  `BRC_TB_TEST("soft_apply", test_soft_apply())
+  `BRC_TB_TEST("soft_queue_full", test_soft_queue_full())
+  `BRC_TB_TEST("soft_saturate", test_soft_saturate())
+  `BRC_TB_TEST("soft_reset_mid", test_soft_reset_mid())
+  `BRC_TB_TEST("soft_integrity", test_soft_integrity())
+  `BRC_TB_TEST("soft_dr17", test_soft_dr17())
+  `BRC_TB_TEST("soft_single_stream", test_soft_single_stream())
 
   // ------------------------------------------------------------------------
   // Test sequence

@@ -64,3 +64,6 @@ top_chase_check_CMD := $(PYTHON) dv/model/py/rtl_chase_check.py --words $(TOP_CH
 ifneq ($(filter top_chase,$(or $(TESTS_ONLY),top_chase)),)
 $(SIM_RESULT_DIR)/top_chase_check: $(SIM_RESULT_DIR)/top_chase
 endif
+
+# Encoder, combining and register scenarios
+include $(sort $(wildcard dv/top/*_tests.mk))
