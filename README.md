@@ -76,24 +76,28 @@ header is [sw/brc_regs.h](sw/brc_regs.h).
 
 ## Building and testing
 
-You need Verilator, slang, SymbiYosys and Python 3 with the packages in
-`dv/model/py/requirements.txt`. `.ci/run` installs the Python packages into a
-virtual environment under `build/` and runs the CI steps: `make lint`,
-`make test`, `make elab`, `make formal`, `make sim-alt-all` and
+You need Verilator, slang, SymbiYosys with eqy, and Python 3 with the packages in
+`dv/model/py/requirements.txt`. ccache, when it is installed, caches the C++ of
+the simulation builds. `.ci/run` installs the Python packages into a virtual
+environment under `build/` and runs the CI steps: `make lint`, `make test`,
+`make coverage-report`, `make elab`, `make formal`, `make sim-alt-ci` and
 `make mutants-ci`.
 
 | Command | What it does |
 | --- | --- |
-| `make test` | every unit and top-level test and the Python checks; closes with "N passed, M failed" |
+| `make test` | every unit and top-level test and the Python checks, each writing coverage data; closes with "N passed, M failed" |
 | `make test TESTS_ONLY=top_hard_b2b` | one test |
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | synthesis design-rule check of the three builds (latches, loops, undriven and multiply driven nets) |
 | `make formal` | scheduler and sorter proofs |
-| `make coverage` | line, branch and cover-point coverage over all tests |
-| `make mutants` | the mutant table in `dv/mutants.tsv` against its tests |
+| `make coverage-report` | line, branch and cover-point coverage from the data of the last `make test` |
+| `make coverage` | `make test`, then `make coverage-report` |
+| `make mutants` | the mutant table in `dv/mutants.tsv` against its tests, and the eqy proofs of the rows marked equivalent |
+| `make mutants-ci` | the rows of the units listed in `dv/mutants_units.txt` |
 | `make synth` | full-size synthesis for ASAP7 at 333 MHz (needs `FLOW_HOME`) |
 | `make pnr` | layout of the reduced build (P = 2, OBUF_SLOTS = 8) with sign-off figures, equivalence of the routed netlist, a gate-level test and a reset from unknown state |
 | `make sim-alt TEST=name` | one test in the second simulator |
+| `make sim-alt-ci` | one test of each testbench and build, and the top-level soft, encoder, combining and register scenarios, in the second simulator |
 | `make sim-alt-all` | every simulation test in the second simulator |
 
 Set `PYTHON` to an interpreter that has galois when you run `make test`
@@ -118,47 +122,57 @@ the specification's.
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
-| Encoder, back-to-back (458, 410) | one codeword every 115 cycles | 115 | `make test` (enc_basic) |
+| Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
+| Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
+| Generator build after reset or an APPLY that changes n, k or ENABLE | ≤ 1,024 cycles with `s_enc_tready_o` low | at most 205 cycles | `make test` (top_enc_apply, top_reg_dr12) |
+| Combining of a re-read, full and hard-only builds | every combined word decodes as the model decodes the saturated sums | blocks whose two reads each fail decode once combined, on the hard path and on the soft path; sums at both ends of the LLR range exact | `make test` (top_combine_two_reads, top_combine_saturate and their `_hard` versions) |
 | Lint, three builds | clean | clean | `make lint` |
-| Design-rule check, three builds | clean | clean, with index-width warnings (see Known issues) | `make elab` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.8% of lines, 98.2% of branches; 103 of 111 cover properties and 81 of 97 covergroup bins hit | `make test`, then `make coverage-report` |
+| Design-rule check, three builds | clean | clean, with two index-width warnings in brc_corr (see Known issues) | `make elab` |
 | Scheduler exactly-once, stream order, release within 11 cycles (4 slots); soft jobs exactly once and in order (bounded, depth 18) | proved | proved | `make formal` |
 | Selector sorter keeps exactly the best entries in order (capacity 4) | proved | proved by k-induction | `make formal` |
-| Mutants (30, over every unit) | all killed, at most two waived | 26 killed; m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m017 and m023 survived; m019 did not build and was replaced by m031 | `make mutants` |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +71 ps worst setup slack, 714,433 cells (98,123 registers), 129,125 µm² | `make synth` |
+| Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017 proved equivalent by eqy; m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m023 and m028 survive (see Known issues); m019 did not build and was replaced by m031 | `make mutants` |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +6 ps worst setup slack (a scheduler record path), 715,902 cells, 129,108 µm² | `make synth` |
 
 ## Known issues
 
-* Full-size synthesis meets 3.0 ns with 71 ps to spare (`make synth`), but the
-  tool trades spare time for area, and the design has not been laid out at
+* Full-size synthesis meets 3.0 ns with 6 ps to spare (`make synth`), down
+  from 71 ps before the last changes, on a scheduler path from the finished
+  slot to the record. The tool trades spare time for area, so the margin moves
+  by tens of picoseconds between runs, and the design has not been laid out at
   full size.
-* The design-rule check (`make elab`) passes but warns that 15 array reads in
-  brc_era_core, brc_interp_walk, brc_interp_pipe and brc_corr have indices
-  wide enough to pass the end of their arrays. The indices stay in range by the
-  units' sequencing, not by their width, and the reads were not reviewed one
-  by one.
+* The design-rule check (`make elab`) passes but warns of two reads in
+  brc_corr (the erased flag and test-vector symbol at the current output
+  index) whose index is wider than the array. They are left unguarded because
+  they are on the unit's longest path, and an assertion checks the index range.
+  The other 13 such reads were reviewed one by one, guarded and given
+  assertions. One of them (the interpolator walk at the end of a 48-point job)
+  did read past the end, into registers that are reloaded before use.
 * `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The layout
   figures of the last release were taken before the soft path, the encoder and
   combining were built, and `make pnr` has not been run since. The equivalence
   check of the routed netlist runs with its clock-and-reset control rule off,
   because with the rule on it finds no partner in the RTL for the reset
   synchronizer's output flop and gives no answer.
-* Coverage is measured by `make coverage` but is not part of CI, and it has not
-  been measured since the soft path was built.
-* `.ci/run` takes about 25 minutes on a clean clone on an 8-core machine (lint
-  45 s, test about 7 minutes, formal about 4.5 minutes, second simulator
-  about 2.5 minutes, mutants about 8 minutes), well above the ten-minute aim,
-  and a 2-core machine takes much longer.
-* Two mutants survive and need new tests: m017 (the reset value of a
-  re-encoder pipeline valid, survived reenc_basic and reenc_reset; its row now
-  names top_soft_reset_mid, whose result was not known when this tree was
-  written) and m023 (the backward flag of an interpolator pass, survived
-  interp_random). Until they are killed, the rows of brc_reenc, brc_interp and
-  brc_psel (m017, m018, m020, m021, m023, m028) are run by `make mutants` but
-  not by `make mutants-ci`. The rows of brc_corr (m024, m025, m026, m031) are
-  left out of CI too, because m026 (the Chien position counter's start value)
-  ran for minutes without an answer and may end on the wall-clock limit, which
-  is not a kill; corr_512 needs a cycle watchdog that catches it. CI runs 20 of
-  the 30 rows.
+* `.ci/run` took 999 s (about 17 minutes) on a clean clone on an 8-core
+  machine, above the ten-minute aim: lint 44 s, test 482 s, coverage-report
+  3 s, elab 5 s, formal 282 s, sim-alt-ci 27 s, mutants-ci 135 s. It used
+  about 81 CPU-minutes in all, so a 2-core machine needs about 40 minutes or
+  more. Most of the test step is the C++ build of the testbenches; the
+  top-level testbench is built once for each of the three builds of the
+  design.
+* Two mutants survive: m023 (the backward flag of an interpolator pass, read
+  only by a simulation-only check of the pipeline's division) and m028 (the
+  reset value of brc_psel's pass buffer, read only where a pass flag that
+  resets to 0 is set in the same cycle as the buffer). Both are believed
+  equivalent, and an uncommitted yosys equivalence script proved m028 at
+  P = 2, but no eqy
+  job proves them yet: eqy rejects combinational loops that the SystemVerilog
+  front end builds from indexed writes in brc_interp_pipe, and the m028 job
+  gave a counterexample that looks like an artefact of how it cuts the design.
+  The rows of brc_interp and brc_psel (m018, m020, m023, m028) are therefore
+  run by `make mutants` but not by `make mutants-ci`, which runs the other 26
+  rows.
 * brc_sel has one sorted array and one record writer. A failed word whose
   pass 2 starts while the previous candidate's array still waits for the writer
   gets no record, and its soft job expires. This needs a long-code candidate
@@ -167,13 +181,22 @@ the specification's.
   a third job can be started, and its engines wait until a decision is taken.
 * No test drives the partner polynomial to x-degree N + 1: the largest seen is
   N (interp_partner).
-* Top-level tests of the encoder and of combining (two failed reads combined
-  into one that decodes, saturation, length mismatch, commands against the
-  automatic free, combining with the soft path) are not written; both units are
-  tested by their unit testbenches only.
 * The single-stream soft run (top_soft_single_stream) admits few jobs: with the
   urgency rule 65 of 75 failures on one full-rate stream are refused, because
   the stream's backlog leaves no slack for a 6,700-cycle job.
+* The encoder's top-level tests run with the decoder input idle, so no test
+  times an APPLY against an encoder message and a decoder word open together,
+  and none resets the block during encoder traffic with decoder words in
+  flight. No combining test uses a short combined word (missing symbols taking
+  the retained LLRs) or resets the block while a slot is PENDING.
+* Eight cover properties of the RTL are never hit: c_fail_radius,
+  c_check_term_stall (brc_corr), c_overflow (brc_corr_change), c_wait_ep and
+  c_wait_ring (brc_hdd_spacing), c_wait_behind_pop (brc_obuf),
+  c_start_after_done (brc_reenc) and c_stale_raise (brc_sched_order). The
+  testbench's outcome-by-reason cross counts 15 impossible pairs (clean or
+  corrected with a failure reason, uncorrectable without one) as missed,
+  because the simulator ignores `binsof` in ignore bins. See
+  `make coverage-report`.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
 * The scheduler's soft proof is bounded at depth 18 and does not reach a
