@@ -3,39 +3,28 @@
 TOP_TESTS := hard_b2b hard_parity hard_mix streams32 malformed verdict_hole fill_root \
              profile_rewrite reset_mid backpressure
 
-define TOP_TEST
-TESTS += top_$(1)
-top_$(1)_TB := dv/top/tb.f
-top_$(1)_TOP := tb_brc_top
-top_$(1)_ARGS := +test=$(1) +seed=$(2)
-top_$(1)_C := dv/model/brc_model.c
+# One test of a scenario: test name, scenario, seed and build
+define TOP_TEST_AS
+TESTS += $(1)
+$(1)_TB := dv/top/tb.f
+$(1)_TOP := tb_brc_top
+$(1)_ARGS := +test=$(2) +seed=$(3)
+$(1)_C := dv/model/brc_model.c
+$(1)_BUILD := $(4)
 endef
+
+# A scenario in the full build, named top_<scenario>
+TOP_TEST = $(call TOP_TEST_AS,top_$(1),$(1),$(2),full)
 
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 
 # Second seeds of the random scenarios
-TESTS += top_streams32_s2 top_verdict_hole_s2
-top_streams32_s2_TB := dv/top/tb.f
-top_streams32_s2_TOP := tb_brc_top
-top_streams32_s2_ARGS := +test=streams32 +seed=2
-top_streams32_s2_C := dv/model/brc_model.c
-top_verdict_hole_s2_TB := dv/top/tb.f
-top_verdict_hole_s2_TOP := tb_brc_top
-top_verdict_hole_s2_ARGS := +test=verdict_hole +seed=2
-top_verdict_hole_s2_C := dv/model/brc_model.c
+$(eval $(call TOP_TEST_AS,top_streams32_s2,streams32,2,full))
+$(eval $(call TOP_TEST_AS,top_verdict_hole_s2,verdict_hole,2,full))
 
 # Hard-only builds
-TESTS += top_hard_b2b_hard top_hard_b2b_hardnc
-top_hard_b2b_hard_TB := dv/top/tb.f
-top_hard_b2b_hard_TOP := tb_brc_top
-top_hard_b2b_hard_ARGS := +test=hard_b2b +seed=1
-top_hard_b2b_hard_C := dv/model/brc_model.c
-top_hard_b2b_hard_BUILD := hard
-top_hard_b2b_hardnc_TB := dv/top/tb.f
-top_hard_b2b_hardnc_TOP := tb_brc_top
-top_hard_b2b_hardnc_ARGS := +test=hard_b2b +seed=1
-top_hard_b2b_hardnc_C := dv/model/brc_model.c
-top_hard_b2b_hardnc_BUILD := hardnc
+$(eval $(call TOP_TEST_AS,top_hard_b2b_hard,hard_b2b,1,hard))
+$(eval $(call TOP_TEST_AS,top_hard_b2b_hardnc,hard_b2b,1,hardnc))
 
 # Deadlines, records, interrupts and counters
 TOP_EVENT_TESTS := deadline5 deadline5_ready70 records irq counters mixed_deadline \
