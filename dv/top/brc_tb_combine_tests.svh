@@ -1,19 +1,5 @@
 // Combining scenarios
 
-localparam int COMB_SLOT_BASE = 'h300;
-localparam int COMB_SLOT_STRIDE = 'h10;
-localparam int COMB_STATE_REG = 'h0;
-localparam int COMB_TAG_REG = 'h4;
-localparam int COMB_ARM_REG = 'h8;
-localparam int COMB_FREE_REG = 'hC;
-localparam int COMB_SLOTS = 4;
-
-// Slot states as SLOT_STATE reads them
-localparam int COMB_SLOT_IS_FREE = 0;
-localparam int COMB_SLOT_IS_BUSY = 1;
-localparam int COMB_SLOT_IS_PENDING = 2;
-localparam int COMB_SLOT_IS_ARMED = 3;
-
 // Slot of a record: not retained, or either way for a soft result, whose slot is freed
 localparam int COMB_NOT_RETAINED = -1;
 localparam int COMB_RETAINED_ANY = -2;
@@ -37,11 +23,11 @@ typedef struct {
 } comb_slot_view_t;
 
 // Slots as the testbench expects them
-brc_word comb_slot_word[COMB_SLOTS];
-bit comb_slot_armed[COMB_SLOTS];
-int comb_slot_arm_stream[COMB_SLOTS];
-int comb_slot_arm_tag[COMB_SLOTS];
-bit comb_slot_refused[COMB_SLOTS];
+brc_word comb_slot_word[SLOT_COUNT];
+bit comb_slot_armed[SLOT_COUNT];
+int comb_slot_arm_stream[SLOT_COUNT];
+int comb_slot_arm_tag[SLOT_COUNT];
+bit comb_slot_refused[SLOT_COUNT];
 bit comb_keep_records = 0;
 
 // Match edge of the race scenario, and the slot its re-read is retained in
@@ -51,15 +37,11 @@ int comb_race_match_slot = COMB_NOT_RETAINED;
 // ------------------------------------------------------------------------
 // Slot registers and model
 
-function automatic int comb_slot_reg(int slot, int offset);
-  return COMB_SLOT_BASE + COMB_SLOT_STRIDE * slot + offset;
-endfunction
-
 function automatic string comb_state_name(int state);
   case (state)
-    COMB_SLOT_IS_FREE: return "FREE";
-    COMB_SLOT_IS_BUSY: return "BUSY";
-    COMB_SLOT_IS_PENDING: return "PENDING";
+    SLOT_STATE_FREE: return "FREE";
+    SLOT_STATE_BUSY: return "BUSY";
+    SLOT_STATE_PENDING: return "PENDING";
     default: return "ARMED";
   endcase
 endfunction
@@ -90,8 +72,8 @@ endfunction
 task automatic comb_read_slot(int slot, output comb_slot_view_t view);
   int state;
   int tag;
-  apb.read(comb_slot_reg(slot, COMB_STATE_REG), state);
-  apb.read(comb_slot_reg(slot, COMB_TAG_REG), tag);
+  apb.read(slot_reg_addr(slot, SLOT_REG_STATE), state);
+  apb.read(slot_reg_addr(slot, SLOT_REG_TAG), tag);
   if ((state & 32'h7FFF_FE00) != 0)
     sb.fail($sformatf("SLOT_STATE %0d unused bits read 0x%08h", slot, state));
   if ((tag & 32'hFFFF_0000) != 0)
@@ -100,7 +82,7 @@ task automatic comb_read_slot(int slot, output comb_slot_view_t view);
 endtask
 
 function automatic void comb_slots_clear();
-  for (int s = 0; s < COMB_SLOTS; s++) begin
+  for (int s = 0; s < SLOT_COUNT; s++) begin
     comb_slot_word[s] = null;
     comb_slot_armed[s] = 0;
     comb_slot_arm_stream[s] = 0;
@@ -111,13 +93,13 @@ endfunction
 
 function automatic comb_slot_view_t comb_slot_expected(int slot);
   comb_slot_view_t view;
-  view.state = COMB_SLOT_IS_FREE;
+  view.state = SLOT_STATE_FREE;
   view.profile = 0;
   view.stream = 0;
   view.tag = 0;
   view.refused = comb_slot_refused[slot];
   if (comb_slot_word[slot] != null) begin
-    view.state = comb_slot_armed[slot] ? COMB_SLOT_IS_ARMED : COMB_SLOT_IS_BUSY;
+    view.state = comb_slot_armed[slot] ? SLOT_STATE_ARMED : SLOT_STATE_BUSY;
     view.profile = comb_slot_word[slot].profile;
     view.stream = comb_slot_armed[slot] ? comb_slot_arm_stream[slot] : comb_slot_word[slot].stream;
     view.tag = comb_slot_armed[slot] ? comb_slot_arm_tag[slot] : comb_slot_word[slot].tag;
@@ -131,7 +113,7 @@ task automatic comb_check_slots(string where);
   comb_slot_view_t expected;
   string line;
   line = "";
-  for (int s = 0; s < COMB_SLOTS; s++) begin
+  for (int s = 0; s < SLOT_COUNT; s++) begin
     comb_read_slot(s, view);
     expected = comb_slot_expected(s);
     if (view.state != expected.state || view.profile != expected.profile ||
@@ -154,7 +136,7 @@ task automatic comb_check_slots(string where);
 endtask
 
 function automatic int comb_lowest_free();
-  for (int s = 0; s < COMB_SLOTS; s++) if (comb_slot_word[s] == null) return s;
+  for (int s = 0; s < SLOT_COUNT; s++) if (comb_slot_word[s] == null) return s;
   return COMB_NOT_RETAINED;
 endfunction
 
@@ -166,7 +148,7 @@ function automatic bit comb_retains(brc_word w);
 endfunction
 
 function automatic int comb_armed_for(brc_word w);
-  for (int s = 0; s < COMB_SLOTS; s++)
+  for (int s = 0; s < SLOT_COUNT; s++)
   if (comb_slot_word[s] != null && comb_slot_armed[s] && comb_slot_arm_stream[s] == w.stream &&
       comb_slot_arm_tag[s] == w.tag)
     return s;
@@ -195,7 +177,7 @@ endfunction
 
 // Commands on a slot whose state is settled; ARM on a FREE slot is refused
 task automatic comb_fw_arm(int slot, int stream, int tag);
-  apb.write(comb_slot_reg(slot, COMB_ARM_REG), comb_arm_value(stream, tag));
+  apb.write(slot_reg_addr(slot, SLOT_REG_ARM), comb_arm_value(stream, tag));
   if (comb_slot_word[slot] == null) begin
     comb_slot_refused[slot] = 1;
   end else begin
@@ -207,14 +189,14 @@ task automatic comb_fw_arm(int slot, int stream, int tag);
 endtask
 
 task automatic comb_fw_free(int slot);
-  apb.write(comb_slot_reg(slot, COMB_FREE_REG), 32'hFFFF_FFFF);
+  apb.write(slot_reg_addr(slot, SLOT_REG_FREE), 32'hFFFF_FFFF);
   comb_slot_word[slot] = null;
   comb_slot_armed[slot] = 0;
   comb_slot_refused[slot] = 0;
 endtask
 
 task automatic comb_free_all_slots();
-  for (int s = 0; s < COMB_SLOTS; s++) comb_fw_free(s);
+  for (int s = 0; s < SLOT_COUNT; s++) comb_fw_free(s);
 endtask
 
 task automatic comb_expect_counter(int index, string name);
@@ -535,7 +517,7 @@ task automatic test_combine_two_reads();
            first.inj_errors, second.inj_errors, third.inj_errors);
   comb_reads(first, second, "combine_two_reads three reads");
   slot = -1;
-  for (int s = 0; s < COMB_SLOTS; s++) if (comb_slot_word[s] == second) slot = s;
+  for (int s = 0; s < SLOT_COUNT; s++) if (comb_slot_word[s] == second) slot = s;
   if (slot < 0) begin
     sb.fail("combine_two_reads: the failed sum was not retained");
   end else begin
@@ -872,8 +854,8 @@ task automatic test_combine_two_armed();
 
   // Free an armed slot: its name no longer matches
   slot = 0;
-  while (slot < COMB_SLOTS && comb_slot_word[slot] == null) slot++;
-  if (slot == COMB_SLOTS) begin
+  while (slot < SLOT_COUNT && comb_slot_word[slot] == null) slot++;
+  if (slot == SLOT_COUNT) begin
     sb.fail("combine_two_armed: no retained slot left to arm");
   end else begin
     dropped = comb_reread_of(comb_slot_word[slot], 12, 4);
@@ -916,7 +898,7 @@ task automatic test_combine_all_busy();
   out.set_mode(READY_ALWAYS);
 
   // Four failures take the four slots
-  for (int i = 0; i < COMB_SLOTS; i++)
+  for (int i = 0; i < SLOT_COUNT; i++)
     comb_send_checked(failing_word(1 + i, 0), $sformatf("combine_all_busy, failure %0d", i));
 
   // Further failures back to back on one stream are not retained, and every word leaves
@@ -946,7 +928,7 @@ task automatic test_combine_all_busy();
   foreach (fill[i]) comb_settle_word(fill[i], COMB_NOT_RETAINED);
   words.delete();
   expected_slot.delete();
-  for (int i = 0; i < COMB_SLOTS; i++) words.push_back(failing_word(8, 0));
+  for (int i = 0; i < SLOT_COUNT; i++) words.push_back(failing_word(8, 0));
   foreach (words[i]) begin
     slot = comb_lowest_free();
     comb_slot_word[slot] = words[i];
@@ -958,18 +940,18 @@ task automatic test_combine_all_busy();
   foreach (words[i]) comb_settle_word(words[i], expected_slot[i]);
   apb.read(REG_REC_STATUS, status);
   $display("[%0d] combine_all_busy: REC_STATUS 0x%08h with the FIFO full", tb_cycle, status);
-  if ((status & 'hFF) != REC_DEPTH || ((status >> 16) & 'hFFFF) != COMB_SLOTS)
+  if ((status & 'hFF) != REC_DEPTH || ((status >> 16) & 'hFFFF) != SLOT_COUNT)
     sb.fail($sformatf(
             "combine_all_busy: REC_STATUS 0x%08h, expected %0d held and %0d dropped",
             status,
             REC_DEPTH,
-            COMB_SLOTS
+            SLOT_COUNT
             ));
 
   // Firmware finds the slots without their records and frees them
-  for (int s = 0; s < COMB_SLOTS; s++) begin
+  for (int s = 0; s < SLOT_COUNT; s++) begin
     comb_read_slot(s, view);
-    if (view.state != COMB_SLOT_IS_BUSY) begin
+    if (view.state != SLOT_STATE_BUSY) begin
       sb.fail($sformatf(
               "combine_all_busy: slot %0d reads %s with its record dropped", s, comb_slot_text(view)
               ));
@@ -998,7 +980,7 @@ task automatic test_combine_all_busy();
     comb_check_combine_record(record, fill[i], COMB_NOT_RETAINED);
   end
   apb.read(REG_REC_STATUS, status);
-  if (status != (COMB_SLOTS << 16))
+  if (status != (SLOT_COUNT << 16))
     sb.fail($sformatf("combine_all_busy: REC_STATUS 0x%08h after popping", status));
   comb_keep_records = 0;
 
@@ -1039,16 +1021,16 @@ task automatic test_combine_reset();
   comb_fw_arm(1, 5, armed_tag);
   comb_fw_arm(2, 6, 16'h4321);
   comb_check_slots("combine_reset, before reset");
-  apb.read(comb_slot_reg(0, COMB_ARM_REG), value);
+  apb.read(slot_reg_addr(0, SLOT_REG_ARM), value);
   if (value != 0) sb.fail($sformatf("SLOT_ARM reads 0x%08h", value));
-  apb.read(comb_slot_reg(0, COMB_FREE_REG), value);
+  apb.read(slot_reg_addr(0, SLOT_REG_FREE), value);
   if (value != 0) sb.fail($sformatf("SLOT_FREE reads 0x%08h", value));
   in_flight = failing_word(3, 0);
   send_all('{in_flight});
   wait_cycles(60);
 
   // Reset, with a read of the armed slot's state in the first cycle after it
-  reset_with_access(0, comb_slot_reg(1, COMB_STATE_REG), 0, value);
+  reset_with_access(0, slot_reg_addr(1, SLOT_REG_STATE), 0, value);
   comb_slots_clear();
   if (value != 0)
     sb.fail($sformatf("SLOT_STATE 1 reads 0x%08h in the first cycle after reset", value));
@@ -1085,15 +1067,15 @@ task automatic comb_slot_access_at(longint reference, int offset, int action, in
   int data;
   value = 0;
   case (action)
-    COMB_ACT_READ: read_at(reference + offset, comb_slot_reg(slot, COMB_STATE_REG), value);
+    COMB_ACT_READ: read_at(reference + offset, slot_reg_addr(slot, SLOT_REG_STATE), value);
     COMB_ACT_ARM:
-    write_at(reference + offset, comb_slot_reg(slot, COMB_ARM_REG), comb_arm_value(stream, tag));
-    COMB_ACT_FREE: write_at(reference + offset, comb_slot_reg(slot, COMB_FREE_REG), 1);
+    write_at(reference + offset, slot_reg_addr(slot, SLOT_REG_ARM), comb_arm_value(stream, tag));
+    COMB_ACT_FREE: write_at(reference + offset, slot_reg_addr(slot, SLOT_REG_FREE), 1);
     default: begin
       wait_edge(reference + offset - 1);
       value = -1;
       do begin
-        apb.read(comb_slot_reg(slot, COMB_STATE_REG), data);
+        apb.read(slot_reg_addr(slot, SLOT_REG_STATE), data);
         if ((data & 'h3) == state) value = int'(apb.last_access - 1 - reference);
       end while (value < 0 && tb_cycle < reference + offset + 20000);
       if (value < 0)
@@ -1152,8 +1134,8 @@ task automatic comb_race_hard_transitions();
   int accepted_seen;
 
   base = failing_word(4, COMB_RACE_HARD_PROFILE);
-  comb_race_calibrate(base, 3, 0, COMB_SLOT_IS_PENDING, take);
-  comb_race_calibrate(base, take, 0, COMB_SLOT_IS_BUSY, busy);
+  comb_race_calibrate(base, 3, 0, SLOT_STATE_PENDING, take);
+  comb_race_calibrate(base, take, 0, SLOT_STATE_BUSY, busy);
 
   refused_seen  = 0;
   accepted_seen = 0;
@@ -1212,9 +1194,9 @@ task automatic comb_race_free_at_take();
   int slot;
 
   base = failing_word(4, COMB_RACE_HARD_PROFILE);
-  comb_race_calibrate(base, 3, 0, COMB_SLOT_IS_PENDING, take);
+  comb_race_calibrate(base, 3, 0, SLOT_STATE_PENDING, take);
   for (int offset = take - 3; offset <= take + 1; offset++) begin
-    for (int s = 0; s < COMB_SLOTS; s++)
+    for (int s = 0; s < SLOT_COUNT; s++)
     if (comb_slot_word[s] == null)
       comb_send_modeled(failing_word(24 + s, COMB_RACE_HARD_PROFILE), slot);
     w = comb_same_word(base);
@@ -1239,8 +1221,8 @@ task automatic comb_race_autofree();
   int value;
 
   base = soft_word_at(5, COMB_RACE_SOFT_PROFILE, 5);
-  comb_race_calibrate(base, 3, 0, COMB_SLOT_IS_PENDING, take);
-  comb_race_calibrate(base, take + 1, 0, COMB_SLOT_IS_FREE, freed);
+  comb_race_calibrate(base, 3, 0, SLOT_STATE_PENDING, take);
+  comb_race_calibrate(base, take + 1, 0, SLOT_STATE_FREE, freed);
   for (int action = COMB_ACT_ARM; action <= COMB_ACT_FREE; action++) begin
     for (int offset = freed - 2; offset <= freed + 1; offset++) begin
       if (action == COMB_ACT_ARM && offset > freed) continue;
@@ -1330,15 +1312,15 @@ task automatic comb_race_match();
   int slot;
 
   // Calibrate the ARMED to PENDING change against the first beat
-  comb_race_match_word(-4, COMB_ACT_POLL, COMB_SLOT_IS_PENDING, coarse, w);
+  comb_race_match_word(-4, COMB_ACT_POLL, SLOT_STATE_PENDING, coarse, w);
   comb_settle_word(w, comb_race_match_slot);
   comb_free_all_slots();
   seen_at = coarse;
   for (int offset = coarse - 2; offset < coarse; offset++) begin
-    comb_race_match_word(offset, COMB_ACT_READ, COMB_SLOT_IS_PENDING, value, w);
+    comb_race_match_word(offset, COMB_ACT_READ, SLOT_STATE_PENDING, value, w);
     comb_settle_word(w, comb_race_match_slot);
     comb_free_all_slots();
-    if ((value & 'h3) == COMB_SLOT_IS_PENDING && seen_at == coarse) seen_at = offset;
+    if ((value & 'h3) == SLOT_STATE_PENDING && seen_at == coarse) seen_at = offset;
   end
   comb_race_match_edge = seen_at;
   $display("[%0d] race: armed slot reads PENDING %0d cycles after the re-read's first beat",
@@ -1419,7 +1401,7 @@ task automatic test_combine_soft_autofree();
       while (result.t_last_in < 0) @(posedge clk);
       wait_cycles(200);
       comb_read_slot(0, view);
-      if (view.state != COMB_SLOT_IS_PENDING || view.stream != result.stream || view.tag != result.tag)
+      if (view.state != SLOT_STATE_PENDING || view.stream != result.stream || view.tag != result.tag)
         sb.fail($sformatf(
                 "combine_soft_autofree: slot 0 reads %s during the soft job", comb_slot_text(view)
                 ));

@@ -12,18 +12,7 @@ localparam int REG_PROFILE_MASK[REG_PROFILE_REGS] = '{
 localparam int REG_ID_VALUE = 'h4252_0100;
 localparam int REG_REC_DATA_WORDS = 3;
 localparam int REG_TIME_MASK = 'h00FF_FFFF;
-localparam int REG_SLOTS = 4;
-localparam int REG_SLOT_BASE = 'h300;
-localparam int REG_SLOT_STRIDE = 'h10;
-localparam int REG_SLOT_STATE = 'h0;
-localparam int REG_SLOT_TAG = 'h4;
-localparam int REG_SLOT_ARM = 'h8;
-localparam int REG_SLOT_FREE = 'hC;
 localparam int REG_SLOT_REFUSED = 31;
-localparam int REG_SLOT_IS_FREE = 0;
-localparam int REG_SLOT_IS_BUSY = 1;
-localparam int REG_SLOT_IS_PENDING = 2;
-localparam int REG_SLOT_IS_ARMED = 3;
 localparam int REG_GENERATOR_BUILD_MAX = 1024;
 localparam int REG_RESET_READY_EDGE = 3;
 
@@ -33,8 +22,8 @@ int reg_active[PROFILES][REG_PROFILE_REGS];
 int reg_status;
 int reg_irq_enable;
 int reg_irq_status;
-int reg_slot_word[REG_SLOTS];
-int reg_slot_tag[REG_SLOTS];
+int reg_slot_word[SLOT_COUNT];
+int reg_slot_tag[SLOT_COUNT];
 longint reg_time_origin;
 bit reg_time_known = 1'b0;
 int reg_wait_states = 0;
@@ -127,10 +116,6 @@ endfunction
 
 function automatic int reg_profile_addr(bit active, int profile, int index);
   return (active ? REG_ACTIVE : REG_SHADOW) + REG_PROFILE_STRIDE * profile + 4 * index;
-endfunction
-
-function automatic int reg_slot_addr(int slot, int offset);
-  return REG_SLOT_BASE + REG_SLOT_STRIDE * slot + offset;
 endfunction
 
 // ------------------------------------------------------------------------
@@ -252,17 +237,17 @@ task automatic reg_check_all(string where);
   end
   for (int i = 0; i < COUNTERS; i++)
     reg_read(REG_COUNTER + 4 * i, sb.tally[i], $sformatf("%s, counter %0d", where, i));
-  for (int s = 0; s < REG_SLOTS; s++) begin
+  for (int s = 0; s < SLOT_COUNT; s++) begin
     if (COMBINE_EN) begin
-      reg_read(reg_slot_addr(s, REG_SLOT_STATE), reg_slot_word[s], $sformatf(
+      reg_read(slot_reg_addr(s, SLOT_REG_STATE), reg_slot_word[s], $sformatf(
                "%s, SLOT_STATE %0d", where, s));
-      reg_read(reg_slot_addr(s, REG_SLOT_TAG), reg_slot_tag[s], $sformatf(
+      reg_read(slot_reg_addr(s, SLOT_REG_TAG), reg_slot_tag[s], $sformatf(
                "%s, SLOT_TAG %0d", where, s));
-      reg_read(reg_slot_addr(s, REG_SLOT_ARM), 0, $sformatf("%s, SLOT_ARM %0d", where, s));
-      reg_read(reg_slot_addr(s, REG_SLOT_FREE), 0, $sformatf("%s, SLOT_FREE %0d", where, s));
+      reg_read(slot_reg_addr(s, SLOT_REG_ARM), 0, $sformatf("%s, SLOT_ARM %0d", where, s));
+      reg_read(slot_reg_addr(s, SLOT_REG_FREE), 0, $sformatf("%s, SLOT_FREE %0d", where, s));
     end else begin
       for (int r = 0; r < 4; r++)
-      reg_read(reg_slot_addr(s, 4 * r), 0, $sformatf("%s, slot %0d without combining", where, s),
+      reg_read(slot_reg_addr(s, 4 * r), 0, $sformatf("%s, slot %0d without combining", where, s),
                1);
     end
   end
@@ -286,9 +271,9 @@ function automatic void reg_unmapped(ref int addrs[$]);
     addrs.push_back('h344);
     addrs.push_back('h3FC);
   end else begin
-    for (int s = 0; s < REG_SLOTS; s++)
-    for (int r = 0; r < 4; r++) addrs.push_back(reg_slot_addr(s, 4 * r));
-    addrs.push_back(reg_slot_addr(0, REG_SLOT_ARM) + 1);
+    for (int s = 0; s < SLOT_COUNT; s++)
+    for (int r = 0; r < 4; r++) addrs.push_back(slot_reg_addr(s, 4 * r));
+    addrs.push_back(slot_reg_addr(0, SLOT_REG_ARM) + 1);
   end
   addrs.push_back('h400);
   addrs.push_back('h800);
@@ -350,8 +335,8 @@ task automatic reg_slot_expect(int slot, int state, int profile, int stream, int
   int tag_read;
   int expected;
   expected = state | (profile << 2) | (stream << 4) | (int'(refused) << REG_SLOT_REFUSED);
-  apb.read(reg_slot_addr(slot, REG_SLOT_STATE), word);
-  apb.read(reg_slot_addr(slot, REG_SLOT_TAG), tag_read);
+  apb.read(slot_reg_addr(slot, SLOT_REG_STATE), word);
+  apb.read(slot_reg_addr(slot, SLOT_REG_TAG), tag_read);
   if (word != expected || tag_read != tag)
     sb.fail($sformatf(
             "%s: slot %0d SLOT_STATE 0x%08h SLOT_TAG 0x%08h, expected 0x%08h and 0x%08h",
@@ -365,7 +350,7 @@ task automatic reg_slot_expect(int slot, int state, int profile, int stream, int
 endtask
 
 task automatic reg_slot_expect_free(int slot, string where);
-  reg_slot_expect(slot, REG_SLOT_IS_FREE, 0, 0, 0, 0, where);
+  reg_slot_expect(slot, SLOT_STATE_FREE, 0, 0, 0, 0, where);
 endtask
 
 task automatic reg_slot_expect_word(int slot, int state, brc_word w, string where);
@@ -373,16 +358,16 @@ task automatic reg_slot_expect_word(int slot, int state, brc_word w, string wher
 endtask
 
 task automatic reg_slot_arm(int slot, int stream, int tag);
-  apb.write(reg_slot_addr(slot, REG_SLOT_ARM), (tag & 'hFFFF) | ((stream & 'h1F) << 16));
+  apb.write(slot_reg_addr(slot, SLOT_REG_ARM), (tag & 'hFFFF) | ((stream & 'h1F) << 16));
 endtask
 
 task automatic reg_slot_free(int slot);
-  apb.write(reg_slot_addr(slot, REG_SLOT_FREE), int'(rng.next32()));
+  apb.write(slot_reg_addr(slot, SLOT_REG_FREE), int'(rng.next32()));
 endtask
 
 task automatic reg_slot_state(int slot, output int state, output bit refused);
   int word;
-  apb.read(reg_slot_addr(slot, REG_SLOT_STATE), word);
+  apb.read(slot_reg_addr(slot, SLOT_REG_STATE), word);
   state   = word & 3;
   refused = (word >> REG_SLOT_REFUSED) & 1;
 endtask
@@ -552,9 +537,9 @@ task automatic test_reg_map();
   for (int p = 0; p < PROFILES; p++)
     for (int i = 0; i < REG_PROFILE_REGS; i++) read_only.push_back(reg_profile_addr(1, p, i));
   if (COMBINE_EN)
-    for (int s = 0; s < REG_SLOTS; s++) begin
-      read_only.push_back(reg_slot_addr(s, REG_SLOT_STATE));
-      read_only.push_back(reg_slot_addr(s, REG_SLOT_TAG));
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      read_only.push_back(slot_reg_addr(s, SLOT_REG_STATE));
+      read_only.push_back(slot_reg_addr(s, SLOT_REG_TAG));
     end
   foreach (read_only[i]) reg_write(read_only[i], 32'hFFFF_FFFF);
   foreach (read_only[i]) reg_write(read_only[i], int'(rng.next32()));
@@ -572,8 +557,8 @@ task automatic test_reg_map();
   reg_write(REG_CTRL, 1, 0, 4'b0000);
   reg_write(REG_REC_POP, 1, 0, 4'b0000);
   if (COMBINE_EN) begin
-    reg_write(reg_slot_addr(1, REG_SLOT_ARM), 'h0003_1234, 0, 4'b0000);
-    reg_write(reg_slot_addr(2, REG_SLOT_FREE), 1, 0, 4'b0000);
+    reg_write(slot_reg_addr(1, SLOT_REG_ARM), 'h0003_1234, 0, 4'b0000);
+    reg_write(slot_reg_addr(2, SLOT_REG_FREE), 1, 0, 4'b0000);
   end
   wait_cycles(4);
   reg_check_all("reg_map after writes without strobes");
@@ -656,7 +641,7 @@ endtask
 task automatic test_reg_slot_cmds();
   brc_word w;
   brc_word words[$];
-  brc_word held[REG_SLOTS];
+  brc_word held[SLOT_COUNT];
   int state;
   bit refused;
   bit saw_pending;
@@ -672,19 +657,19 @@ task automatic test_reg_slot_cmds();
   reg_retain_profile(3, 1, 0);
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
-  for (int s = 0; s < REG_SLOTS; s++) reg_slot_expect_free(s, "reset");
+  for (int s = 0; s < SLOT_COUNT; s++) reg_slot_expect_free(s, "reset");
 
   // ARM on FREE is refused, FREE on FREE accepted and clears REFUSED
   $display("[%0d] reg_slot_cmds: commands on FREE slots", tb_cycle);
   reg_slot_arm(0, 5, 'h1234);
-  reg_slot_expect(0, REG_SLOT_IS_FREE, 0, 0, 0, 1, "ARM on a FREE slot");
+  reg_slot_expect(0, SLOT_STATE_FREE, 0, 0, 0, 1, "ARM on a FREE slot");
   reg_slot_arm(2, 6, 'h2345);
-  reg_slot_expect(2, REG_SLOT_IS_FREE, 0, 0, 0, 1, "ARM on a FREE slot");
+  reg_slot_expect(2, SLOT_STATE_FREE, 0, 0, 0, 1, "ARM on a FREE slot");
   reg_slot_expect_free(1, "slot 1 after refusals on others");
   reg_slot_expect_free(3, "slot 3 after refusals on others");
   reg_slot_free(0);
   reg_slot_expect_free(0, "FREE on a refused FREE slot");
-  reg_slot_expect(2, REG_SLOT_IS_FREE, 0, 0, 0, 1, "slot 2 after FREE on slot 0");
+  reg_slot_expect(2, SLOT_STATE_FREE, 0, 0, 0, 1, "slot 2 after FREE on slot 0");
   reg_slot_free(2);
   reg_slot_expect_free(2, "FREE on a refused FREE slot");
   reg_slot_free(3);
@@ -696,7 +681,7 @@ task automatic test_reg_slot_cmds();
   words.push_back(make_word(5, 3, 0, 0));
   words.push_back(failing_word(6, 2));
   reg_run(words);
-  for (int s = 0; s < REG_SLOTS; s++) reg_slot_expect_free(s, "after words that are not retained");
+  for (int s = 0; s < SLOT_COUNT; s++) reg_slot_expect_free(s, "after words that are not retained");
 
   // A failed word: PENDING from its verdict, BUSY once it is final; commands meanwhile refused
   $display("[%0d] reg_slot_cmds: commands while the slot is PENDING", tb_cycle);
@@ -710,19 +695,19 @@ task automatic test_reg_slot_cmds();
       while (w.t_first_in < 0) @(posedge clk);
       do begin
         reg_slot_state(0, state, refused);
-      end while (state == REG_SLOT_IS_FREE && tb_cycle < w.t_first_in + 3000);
-      if (state == REG_SLOT_IS_PENDING) begin
+      end while (state == SLOT_STATE_FREE && tb_cycle < w.t_first_in + 3000);
+      if (state == SLOT_STATE_PENDING) begin
         saw_pending  = 1;
         pending_from = apb.last_access - 1;
         reg_slot_free(0);
         reg_slot_arm(0, 8, 'h7777);
         reg_slot_state(0, state, refused);
-        if (!refused || state == REG_SLOT_IS_FREE || state == REG_SLOT_IS_ARMED)
+        if (!refused || state == SLOT_STATE_FREE || state == SLOT_STATE_ARMED)
           sb.fail(
               $sformatf(
               "commands on a PENDING slot: state %0d REFUSED %0d, expected refusals", state, refused
               ));
-        while (state == REG_SLOT_IS_PENDING && tb_cycle < w.t_first_in + 5000)
+        while (state == SLOT_STATE_PENDING && tb_cycle < w.t_first_in + 5000)
         reg_slot_state(0, state, refused);
         pending_to = apb.last_access - 1;
       end else begin
@@ -735,17 +720,17 @@ task automatic test_reg_slot_cmds();
   $display("[%0d] reg_slot_cmds: slot 0 PENDING seen from %0d to %0d, input last beat %0d",
            tb_cycle, pending_from, pending_to, w.t_last_in);
   if (!saw_pending) sb.fail("slot 0 never read PENDING");
-  reg_slot_expect(0, REG_SLOT_IS_BUSY, 1, 7, w.tag, 1, "retained word after refused commands");
+  reg_slot_expect(0, SLOT_STATE_BUSY, 1, 7, w.tag, 1, "retained word after refused commands");
 
   // ARM a BUSY slot, ARM it again, FREE it while ARMED
   reg_slot_arm(0, 9, 'hABCD);
-  reg_slot_expect(0, REG_SLOT_IS_ARMED, 1, 9, 'hABCD, 0, "ARM on a BUSY slot");
+  reg_slot_expect(0, SLOT_STATE_ARMED, 1, 9, 'hABCD, 0, "ARM on a BUSY slot");
   reg_slot_arm(0, 10, 'hBCDE);
-  reg_slot_expect(0, REG_SLOT_IS_ARMED, 1, 10, 'hBCDE, 0, "ARM on an ARMED slot");
+  reg_slot_expect(0, SLOT_STATE_ARMED, 1, 10, 'hBCDE, 0, "ARM on an ARMED slot");
   reg_slot_free(0);
   reg_slot_expect_free(0, "FREE on an ARMED slot");
   reg_slot_arm(0, 9, 'hABCD);
-  reg_slot_expect(0, REG_SLOT_IS_FREE, 0, 0, 0, 1, "ARM after the slot was freed");
+  reg_slot_expect(0, SLOT_STATE_FREE, 0, 0, 0, 1, "ARM after the slot was freed");
   reg_slot_free(0);
 
   // Lowest free slot first; FREE on BUSY; the freed slot is taken again
@@ -753,18 +738,18 @@ task automatic test_reg_slot_cmds();
   held[0] = reg_retained_word(11, 1, 0);
   held[1] = reg_retained_word(12, 1, 1);
   reg_run('{held[0], held[1]});
-  reg_slot_expect_word(0, REG_SLOT_IS_BUSY, held[0], "first of two failed words");
-  reg_slot_expect_word(1, REG_SLOT_IS_BUSY, held[1], "second of two failed words");
+  reg_slot_expect_word(0, SLOT_STATE_BUSY, held[0], "first of two failed words");
+  reg_slot_expect_word(1, SLOT_STATE_BUSY, held[1], "second of two failed words");
   reg_slot_free(0);
   reg_slot_expect_free(0, "FREE on a BUSY slot");
-  reg_slot_expect_word(1, REG_SLOT_IS_BUSY, held[1], "slot 1 after FREE of slot 0");
+  reg_slot_expect_word(1, SLOT_STATE_BUSY, held[1], "slot 1 after FREE of slot 0");
   held[0] = reg_retained_word(13, 1, 0);
   reg_run('{held[0]});
-  reg_slot_expect_word(0, REG_SLOT_IS_BUSY, held[0], "failed word after FREE of slot 0");
+  reg_slot_expect_word(0, SLOT_STATE_BUSY, held[0], "failed word after FREE of slot 0");
   reg_slot_arm(2, 14, 'h0F0F);
-  reg_slot_expect(2, REG_SLOT_IS_FREE, 0, 0, 0, 1, "ARM on a FREE slot among BUSY ones");
-  reg_slot_expect_word(0, REG_SLOT_IS_BUSY, held[0], "slot 0 after a refusal on slot 2");
-  reg_slot_expect_word(1, REG_SLOT_IS_BUSY, held[1], "slot 1 after a refusal on slot 2");
+  reg_slot_expect(2, SLOT_STATE_FREE, 0, 0, 0, 1, "ARM on a FREE slot among BUSY ones");
+  reg_slot_expect_word(0, SLOT_STATE_BUSY, held[0], "slot 0 after a refusal on slot 2");
+  reg_slot_expect_word(1, SLOT_STATE_BUSY, held[1], "slot 1 after a refusal on slot 2");
   reg_slot_free(2);
   reg_slot_expect_free(2, "FREE after a refusal");
 
@@ -773,19 +758,19 @@ task automatic test_reg_slot_cmds();
   held[3] = reg_retained_word(16, 1, 3);
   w = reg_retained_word(17, 1, -1);
   reg_run('{held[2], held[3], w});
-  for (int s = 0; s < REG_SLOTS; s++)
-    reg_slot_expect_word(s, REG_SLOT_IS_BUSY, held[s], "every slot taken");
+  for (int s = 0; s < SLOT_COUNT; s++)
+    reg_slot_expect_word(s, SLOT_STATE_BUSY, held[s], "every slot taken");
 
   // Too many erasures is retained as well
   reg_slot_free(3);
   held[3] = make_word(18, 1, 0, 60);
   reg_retained[held[3].id] = 3;
   reg_run('{held[3]});
-  reg_slot_expect_word(3, REG_SLOT_IS_BUSY, held[3], "word with too many erasures");
+  reg_slot_expect_word(3, SLOT_STATE_BUSY, held[3], "word with too many erasures");
   reg_pop_records("reg_slot_cmds");
 
-  for (int s = 0; s < REG_SLOTS; s++) reg_slot_free(s);
-  for (int s = 0; s < REG_SLOTS; s++) reg_slot_expect_free(s, "end");
+  for (int s = 0; s < SLOT_COUNT; s++) reg_slot_free(s);
+  for (int s = 0; s < SLOT_COUNT; s++) reg_slot_expect_free(s, "end");
 endtask
 
 // Failed word that the soft path admits and cannot correct
@@ -981,7 +966,7 @@ task automatic test_reg_irq_soft();
     hard_profile(mismatch_profile, 200, 152, 9000, 300, 0);
     retained = reg_retained_word(21, 1, 0);
     reg_run('{retained});
-    reg_slot_expect_word(0, REG_SLOT_IS_BUSY, retained, "retained before the mismatch");
+    reg_slot_expect_word(0, SLOT_STATE_BUSY, retained, "retained before the mismatch");
     reg_pop_records("retained word");
     apb.write(REG_IRQ_STATUS, 32'hFF);
     apb.write(REG_IRQ_ENABLE, 1 << IRQ_COMBINE);
@@ -993,7 +978,7 @@ task automatic test_reg_irq_soft();
              tb_cycle);
     reg_mismatch_run(w, tb_cycle + 10, 0, 0, 0, 0);
     mismatches++;
-    reg_slot_expect_word(0, REG_SLOT_IS_BUSY, retained, "slot after the mismatch");
+    reg_slot_expect_word(0, SLOT_STATE_BUSY, retained, "slot after the mismatch");
     expect_status(1 << IRQ_COMBINE, "after a length mismatch");
     reg_expect_counters("after a length mismatch", mismatches);
     if (irq_rose_at < 0) sb.fail("irq_o never rose for COMBINE");
@@ -1084,7 +1069,7 @@ task automatic test_reg_irq_soft();
     if (!same_set) sb.fail("reg_irq_soft: no W1C of COMBINE met its set in one cycle");
     if (!same_count)
       sb.fail("reg_irq_soft: no clear of COMBINE_MISMATCH met its increment in one cycle");
-    reg_slot_expect_word(0, REG_SLOT_IS_BUSY, retained, "slot after the mismatch races");
+    reg_slot_expect_word(0, SLOT_STATE_BUSY, retained, "slot after the mismatch races");
     apb.write(REG_COUNTER + 4 * CNT_COMBINE_MISMATCH, 0);
     mismatches = 0;
 
@@ -1449,9 +1434,9 @@ task automatic test_reg_dr11();
   // fit, the rest are dropped, and the last two find no free slot
   for (int i = 0; i < 14; i++) words.push_back(failing_word(rng.range(0, 31), 2));
   for (int s = 0; s < 6; s++) begin
-    w = reg_retained_word(rng.range(0, 31), 1, (s < REG_SLOTS) ? s : -1);
+    w = reg_retained_word(rng.range(0, 31), 1, (s < SLOT_COUNT) ? s : -1);
     words.push_back(w);
-    if (s < REG_SLOTS) retained.push_back(w);
+    if (s < SLOT_COUNT) retained.push_back(w);
   end
   $display("[%0d] dr11: %0d failed words, the last six of a retaining profile", tb_cycle,
            words.size());
@@ -1464,15 +1449,15 @@ task automatic test_reg_dr11();
 
   // Firmware scans every slot, matches it to a word and frees it, twice over
   for (int round = 0; round < 2; round++) begin
-    for (int s = 0; s < REG_SLOTS; s++) begin
-      apb.read(reg_slot_addr(s, REG_SLOT_STATE), word);
-      apb.read(reg_slot_addr(s, REG_SLOT_TAG), tag);
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      apb.read(slot_reg_addr(s, SLOT_REG_STATE), word);
+      apb.read(slot_reg_addr(s, SLOT_REG_TAG), tag);
       found = -1;
       foreach (retained[i])
       if (retained[i].stream == ((word >> 4) & 'h1F) && retained[i].tag == tag &&
           retained[i].profile == ((word >> 2) & 3))
         found = i;
-      if ((word & 3) != REG_SLOT_IS_BUSY || found != s)
+      if ((word & 3) != SLOT_STATE_BUSY || found != s)
         sb.fail($sformatf(
                 "dr11 round %0d: slot %0d SLOT_STATE 0x%08h SLOT_TAG 0x%04h, expected BUSY with %s",
                 round,
@@ -1490,7 +1475,7 @@ task automatic test_reg_dr11();
     if (round == 0) begin
       retained.delete();
       words.delete();
-      for (int s = 0; s < REG_SLOTS; s++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
         w = reg_retained_word(rng.range(0, 31), 1, s);
         words.push_back(w);
         retained.push_back(w);
@@ -1502,7 +1487,7 @@ task automatic test_reg_dr11();
   if ((status & 'hFF) != REC_DEPTH || (status >> 16) != 8)
     sb.fail($sformatf("dr11: REC_STATUS 0x%08h, expected 16 held and 8 dropped", status));
   reg_pop_records("dr11");
-  for (int s = 0; s < REG_SLOTS; s++) reg_slot_expect_free(s, "dr11 end");
+  for (int s = 0; s < SLOT_COUNT; s++) reg_slot_expect_free(s, "dr11 end");
 endtask
 
 `BRC_TB_TEST("reg_map", test_reg_map())

@@ -12,6 +12,23 @@ task automatic apply_reset(int cycles);
   rst_n = 1'b1;
 endtask
 
+// Combine slot registers and the states SLOT_STATE reads
+localparam int SLOT_COUNT = 4;
+localparam int SLOT_REG_BASE = 'h300;
+localparam int SLOT_REG_STRIDE = 'h10;
+localparam int SLOT_REG_STATE = 'h0;
+localparam int SLOT_REG_TAG = 'h4;
+localparam int SLOT_REG_ARM = 'h8;
+localparam int SLOT_REG_FREE = 'hC;
+localparam int SLOT_STATE_FREE = 0;
+localparam int SLOT_STATE_BUSY = 1;
+localparam int SLOT_STATE_PENDING = 2;
+localparam int SLOT_STATE_ARMED = 3;
+
+function automatic int slot_reg_addr(int slot, int offset);
+  return SLOT_REG_BASE + SLOT_REG_STRIDE * slot + offset;
+endfunction
+
 function automatic int code_reg(brc_tb_profile_t prof);
   return (prof.n & 'h3FF) | ((prof.k & 'h3FF) << 16);
 endfunction
