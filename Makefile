@@ -146,6 +146,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= 1
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE ?= 3G
 endif
 
 test_build = $(or $($(1)_BUILD),full)
@@ -161,20 +162,25 @@ declares_param = $(shell grep -lE '^\s*parameter\b[^;]*\b$(2)\s*=' /dev/null $(c
 tb_params = $(foreach p,$($(2)_PARAMS),$(if $(call declares_param,$(1),$(word 1,$(subst =, ,$(p:-G%=%)))),$(p)))
 
 # Compile one testbench build; a failed build is recorded, not fatal, so
-# that the other tests still run.
+# that the other tests still run. The precompiled headers are deleted once
+# the simulator links, because they take nine tenths of a build folder's
+# disk space, and the compiler cache gives them back when the build is redone.
 define SIM_BUILD_RULE
 $(SIM_DIR)/$(1)/build.status: FORCE
 	@mkdir -p $(SIM_DIR)/$(1) $(SIM_LOG_DIR)
 	@echo "build: $(1)"
 	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(BUILDS))" ]; then \
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
+	@start=$$$$(date +%s); \
+	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
 	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
 	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) $(COV_C) \
 	     $(foreach c,$(3),-CFLAGS -I$(CURDIR)/$(dir $(c))) \
 	     > $(SIM_LOG_DIR)/build_$(1).log 2>&1; then \
 	  echo ok > $$@; \
+	  rm -f $(SIM_DIR)/$(1)/*.gch; \
+	  echo "build: $(1) done in $$$$(($$$$(date +%s) - start)) s"; \
 	else \
 	  echo "build failed, see $(SIM_LOG_DIR)/build_$(1).log" > $$@; \
 	  echo "build: $(1) FAILED (see $(SIM_LOG_DIR)/build_$(1).log)"; \
@@ -188,8 +194,9 @@ $(SIM_RESULT_DIR)/$(1): $(SIM_DIR)/$(call test_key,$(1))/build.status FORCE
 	@log=$(SIM_LOG_DIR)/$(1).log; \
 	if [ "$$$$(cat $$<)" != ok ]; then \
 	  echo "FAIL $$$$(cat $$<)" > $$@; \
+	  echo "ran: $(1) $$$$(cat $$@)"; \
 	else \
-	  rc=0; \
+	  rc=0; start=$$$$(date +%s); \
 	  rm -f $(SIM_LOG_DIR)/$(1).dat; \
 	  timeout $(TEST_TIMEOUT) $(SIM_DIR)/$(call test_key,$(1))/sim $($(1)_ARGS) $(call cov_args,$(1)) \
 	    +verilator+seed+$(call test_seed,$(1)) +verilator+rand+reset+2 \
@@ -198,8 +205,8 @@ $(SIM_RESULT_DIR)/$(1): $(SIM_DIR)/$(call test_key,$(1))/build.status FORCE
 	  elif [ $$$$rc -ne 0 ]; then echo "FAIL exit code $$$$rc" > $$@; \
 	  elif ! grep -qE '^PASS\b' $$$$log; then echo "FAIL no PASS line" > $$@; \
 	  else echo "PASS" > $$@; fi; \
-	fi; \
-	echo "ran: $(1) $$$$(cat $$@)"
+	  echo "ran: $(1) $$$$(cat $$@) ($$$$(($$$$(date +%s) - start)) s)"; \
+	fi
 endef
 
 # Run one Python check; it passes when it exits 0

@@ -383,7 +383,17 @@ def run_test(tree, test, timeout, jobs):
     outcome = result_file.read_text().strip() if result_file.exists() else "FAIL no result"
     (tree / "build").mkdir(exist_ok=True)
     (tree / "build" / "make.log").write_text(result.stdout + result.stderr)
+    remove_builds(tree)
     return outcome, elapsed
+
+
+def remove_builds(tree):
+    # Keep the logs and results of a copy, and free the disk space of its simulator builds
+    sim = tree / "build" / "sim"
+    if sim.is_dir():
+        for child in sim.iterdir():
+            if child.is_dir() and child.name not in ("logs", "results"):
+                shutil.rmtree(child, ignore_errors=True)
 
 
 def run_proof(tree, row, timeout, jobs):
