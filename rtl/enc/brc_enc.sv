@@ -29,16 +29,16 @@ module brc_enc
 );
 
   localparam int OUT_DEPTH = 4;
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int LANE_CNT_W = 3;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int LANE_COUNT_W = 3;
 
-  typedef logic [LANE_CNT_W-1:0] lane_cnt_t;
+  typedef logic [LANE_COUNT_W-1:0] lane_count_t;
 
   // Beat inside the encoder
   typedef struct packed {
     logic            first;
     logic            last;
-    lane_cnt_t       count;
+    lane_count_t     count;
     gf_t [LANES-1:0] sym;
   } enc_beat_t;
 
@@ -52,50 +52,49 @@ module brc_enc
   localparam int OUT_BEAT_W = $bits(out_beat_t);
 
   // Generator tables
-  logic                             gen_ready;
-  gf_t  [PROFILES-1:0][PAR_MAX-1:0] gen_table;
-  gf_t  [PROFILES-1:0][        2:0] look_table;
+  logic                             generator_ready;
+  gf_t  [PROFILES-1:0][PAR_MAX-1:0] generator_table;
+  gf_t  [PROFILES-1:0][        2:0] lookahead_table;
 
-  brc_enc_gen u_gen (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .profiles_i(profiles_i),
-      .ready_o   (gen_ready),
-      .gen_o     (gen_table),
-      .look_o    (look_table)
+  brc_enc_gen u_generator (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .profiles_i (profiles_i),
+      .ready_o    (generator_ready),
+      .generator_o(generator_table),
+      .lookahead_o(lookahead_table)
   );
 
-  // -------------------------------------------------------------------------
   // Message framing
 
   logic                        open_q;
   logic                        skip_q;
   logic                        pad_q;
   logic         [ROWCNT_W-1:0] beats_q;
-  logic         [ROWCNT_W-1:0] beat_idx_q;
-  lane_cnt_t                   last_count_q;
+  logic         [ROWCNT_W-1:0] beat_index_q;
+  lane_count_t                 last_count_q;
   logic         [   PAR_W-1:0] parity_q;
-  gf_t          [ PAR_MAX-1:0] gen_q;
-  gf_t          [         2:0] look_q;
+  gf_t          [ PAR_MAX-1:0] generator_q;
+  gf_t          [         2:0] lookahead_q;
 
   logic                        accept;
   logic                        first_beat;
-  brc_profile_t                first_prof;
+  brc_profile_t                first_profile;
   logic         [   PAR_W-1:0] first_parity;
   logic         [ROWCNT_W-1:0] first_beats;
-  lane_cnt_t                   first_last_count;
-  logic         [ROWCNT_W-1:0] cur_beats;
-  logic         [ROWCNT_W-1:0] cur_idx;
-  lane_cnt_t                   cur_last_count;
-  logic                        msg_beat;
+  lane_count_t                 first_last_count;
+  logic         [ROWCNT_W-1:0] current_beats;
+  logic         [ROWCNT_W-1:0] current_index;
+  lane_count_t                 current_last_count;
+  logic                        message_beat;
   logic                        is_last;
   logic                        in_free;
   enc_beat_t                   new_beat;
   logic                        new_valid;
 
-  // Message beats of a code, and the symbols in its last one
-  function automatic lane_cnt_t tail_count(input logic [1:0] k_low);
-    return (k_low == 2'd0) ? lane_cnt_t'(LANES) : lane_cnt_t'(k_low);
+  // Count the message beats of a code and the symbols in its last one
+  function automatic lane_count_t tail_count(input logic [1:0] k_low);
+    return (k_low == 2'd0) ? lane_count_t'(LANES) : lane_count_t'(k_low);
   endfunction
 
   function automatic logic [ROWCNT_W-1:0] beat_count(input logic [N_W-1:0] k);
@@ -104,36 +103,39 @@ module brc_enc
     return ROWCNT_W'(padded >> 2);
   endfunction
 
-  assign first_prof       = profiles_i[s_tuser_i];
-  assign first_parity     = PAR_W'(first_prof.n - first_prof.k);
-  assign first_beats      = beat_count(first_prof.k);
-  assign first_last_count = tail_count(first_prof.k[1:0]);
+  assign first_profile      = profiles_i[s_tuser_i];
+  assign first_parity       = PAR_W'(first_profile.n - first_profile.k);
+  assign first_beats        = beat_count(first_profile.k);
+  assign first_last_count   = tail_count(first_profile.k[1:0]);
 
-  assign first_beat       = !open_q;
-  assign cur_beats        = first_beat ? first_beats : beats_q;
-  assign cur_idx          = first_beat ? '0 : beat_idx_q;
-  assign cur_last_count   = first_beat ? first_last_count : last_count_q;
-  assign is_last          = (cur_idx == cur_beats - 1'b1);
+  assign first_beat         = !open_q;
+  assign current_beats      = first_beat ? first_beats : beats_q;
+  assign current_index      = first_beat ? '0 : beat_index_q;
+  assign current_last_count = first_beat ? first_last_count : last_count_q;
+  assign is_last            = (current_index == current_beats - 1'b1);
 
   // A first beat of a disabled profile, and every beat while skipping, is dropped
-  assign msg_beat         = first_beat ? first_prof.enable : !skip_q;
+  assign message_beat       = first_beat ? first_profile.enable : !skip_q;
 
-  assign s_tready_o       = gen_ready && !pad_q && (skip_q || in_free);
-  assign accept           = s_tvalid_i && s_tready_o;
+  assign s_tready_o         = generator_ready && !pad_q && (skip_q || in_free);
+  assign accept             = s_tvalid_i && s_tready_o;
 
   // Form the next beat, from the port or as padding after an early tlast
   always_comb begin
     new_valid      = 1'b0;
     new_beat       = '0;
     new_beat.first = pad_q ? 1'b0 : first_beat;
-    new_beat.last  = pad_q ? (beat_idx_q == beats_q - 1'b1) : is_last;
-    new_beat.count = new_beat.last ? (pad_q ? last_count_q : cur_last_count) : lane_cnt_t'(LANES);
+    new_beat.last  = pad_q ? (beat_index_q == beats_q - 1'b1) : is_last;
+    new_beat.count = lane_count_t'(LANES);
+    if (new_beat.last) begin
+      new_beat.count = pad_q ? last_count_q : current_last_count;
+    end
     if (pad_q) begin
       new_valid = in_free;
-    end else if (accept && msg_beat) begin
+    end else if (accept && message_beat) begin
       new_valid = 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_cnt_t'(lane) < new_beat.count) begin
+        if (lane_count_t'(lane) < new_beat.count) begin
           new_beat.sym[lane] = s_tdata_i[brc_pkg::SYM_W*lane+:brc_pkg::SYM_W];
         end
       end
@@ -147,7 +149,7 @@ module brc_enc
       skip_q       <= 1'b0;
       pad_q        <= 1'b0;
       beats_q      <= '0;
-      beat_idx_q   <= '0;
+      beat_index_q <= '0;
       last_count_q <= '0;
       parity_q     <= '0;
     end else begin
@@ -158,98 +160,95 @@ module brc_enc
           last_count_q <= first_last_count;
           parity_q     <= first_parity;
         end
-        if (!msg_beat || skip_q) begin
+        if (!message_beat || skip_q) begin
           skip_q <= !s_tlast_i;
         end else begin
-          beat_idx_q <= cur_idx + 1'b1;
-          skip_q     <= is_last && !s_tlast_i;
-          pad_q      <= !is_last && s_tlast_i;
+          beat_index_q <= current_index + 1'b1;
+          skip_q       <= is_last && !s_tlast_i;
+          pad_q        <= !is_last && s_tlast_i;
         end
       end else if (pad_q && new_valid) begin
-        beat_idx_q <= beat_idx_q + 1'b1;
-        pad_q      <= !new_beat.last;
+        beat_index_q <= beat_index_q + 1'b1;
+        pad_q        <= !new_beat.last;
       end
     end
   end
 
   // Snapshot the generator of the message's profile
   always_ff @(posedge clk_i) begin
-    if (accept && first_beat && first_prof.enable) begin
-      gen_q  <= gen_table[s_tuser_i];
-      look_q <= look_table[s_tuser_i];
+    if (accept && first_beat && first_profile.enable) begin
+      generator_q <= generator_table[s_tuser_i];
+      lookahead_q <= lookahead_table[s_tuser_i];
     end
   end
 
   assign boundary_o = !open_q;
 
-  // -------------------------------------------------------------------------
-  // Remainder pipeline
-  //
-  // A beat waits one cycle in the input stage, takes its remainder step when it
-  // moves to the hold stage, and leaves the hold stage for the output queue. The
-  // parity of a message is captured at the step of its last beat, so the hold
-  // stage can merge it into that beat.
+  // Input, hold and parity stages
 
-  logic                      in_valid_q;
-  enc_beat_t                 in_q;
-  logic                      hold_valid_q;
-  enc_beat_t                 hold_q;
-  gf_t       [  PAR_MAX-1:0] rem_q;
-  gf_t       [  PAR_MAX-1:0] rem_base;
-  gf_t       [  PAR_MAX-1:0] rem_next;
-  gf_t       [  PAR_MAX-1:0] par_q;
-  gf_t       [  PAR_MAX-1:0] par_shifted;
-  gf_t       [    LANES-1:0] par_head;
-  logic      [    PAR_W-1:0] par_left_q;
-  logic      [    PAR_W-1:0] par_left_d;
-  logic                      merge_q;
-  logic                      in_advance;
-  logic                      hold_write;
-  logic                      par_write;
-  logic                      par_free_next;
-  logic      [    PAR_W-1:0] par_take;
-  out_beat_t                 out_beat;
-  logic                      out_push;
-  logic                      out_full;
-  logic                      out_empty;
-  logic      [OUT_CNT_W-1:0] out_count;
-  out_beat_t                 out_head;
+  logic                        in_valid_q;
+  enc_beat_t                   in_q;
+  logic                        hold_valid_q;
+  enc_beat_t                   hold_q;
+  gf_t       [    PAR_MAX-1:0] remainder_q;
+  gf_t       [    PAR_MAX-1:0] remainder_base;
+  gf_t       [    PAR_MAX-1:0] remainder_next;
+  gf_t       [    PAR_MAX-1:0] parity_symbols_q;
+  gf_t       [    PAR_MAX-1:0] parity_shifted;
+  gf_t       [      LANES-1:0] parity_head;
+  logic      [      PAR_W-1:0] parity_left_q;
+  logic      [      PAR_W-1:0] parity_left_d;
+  logic                        merge_q;
+  logic                        in_advance;
+  logic                        hold_write;
+  logic                        parity_write;
+  logic                        parity_free_next;
+  logic      [      PAR_W-1:0] parity_take;
+  out_beat_t                   out_beat;
+  logic                        out_push;
+  logic                        out_full;
+  logic                        out_empty;
+  logic      [OUT_COUNT_W-1:0] out_count;
+  out_beat_t                   out_head;
 
-  assign rem_base = in_q.first ? '0 : rem_q;
+  // Step the remainder as a beat moves to the hold stage
+  assign remainder_base = in_q.first ? '0 : remainder_q;
 
   brc_enc_step u_step (
-      .rem_i  (rem_base),
-      .gen_i  (gen_q),
-      .look_i (look_q),
-      .msg_i  (in_q.sym),
-      .count_i(in_q.count),
-      .rem_o  (rem_next)
+      .remainder_i(remainder_base),
+      .generator_i(generator_q),
+      .lookahead_i(lookahead_q),
+      .message_i  (in_q.sym),
+      .count_i    (in_q.count),
+      .remainder_o(remainder_next)
   );
 
-  // Parity symbols a write takes
+  // Count the parity symbols a write takes
   always_comb begin
-    par_take = PAR_W'(LANES);
+    parity_take = PAR_W'(LANES);
     if (hold_write) begin
-      par_take = PAR_W'(lane_cnt_t'(LANES) - hold_q.count);
+      parity_take = PAR_W'(lane_count_t'(LANES) - hold_q.count);
     end
-    if (par_take > par_left_q) begin
-      par_take = par_left_q;
+    if (parity_take > parity_left_q) begin
+      parity_take = parity_left_q;
     end
   end
 
-  assign hold_write = hold_valid_q && !out_full && (hold_q.last || (par_left_q == '0));
-  assign par_write = !merge_q && (par_left_q != '0) && !out_full;
+  assign hold_write = hold_valid_q && !out_full && (hold_q.last || (parity_left_q == '0));
+  assign parity_write = !merge_q && (parity_left_q != '0) && !out_full;
   // A last message beat written with all of the remaining parity frees the parity too, so a
   // one-beat codeword can follow in the next cycle
-  assign par_free_next = (par_left_q == '0) || (par_write && (par_left_q <= PAR_W'(LANES))) ||
-                         (hold_write && hold_q.last && (par_take == par_left_q));
-  assign in_advance = in_valid_q && (!hold_valid_q || hold_write) && (!in_q.last || par_free_next);
+  assign parity_free_next = (parity_left_q == '0) ||
+                            (parity_write && (parity_left_q <= PAR_W'(LANES))) ||
+                            (hold_write && hold_q.last && (parity_take == parity_left_q));
+  assign in_advance = in_valid_q && (!hold_valid_q || hold_write) &&
+                      (!in_q.last || parity_free_next);
   assign in_free = !in_valid_q || in_advance;
 
-  // Leading parity symbols, highest position first
+  // Pick the leading parity symbols, highest position first
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      par_head[lane] = par_q[PAR_MAX-1-lane];
+      parity_head[lane] = parity_symbols_q[PAR_MAX-1-lane];
     end
   end
 
@@ -258,56 +257,59 @@ module brc_enc
     out_beat = '0;
     if (hold_write) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_cnt_t'(lane) < hold_q.count) begin
+        if (lane_count_t'(lane) < hold_q.count) begin
           out_beat.sym[lane]        = hold_q.sym[lane];
           out_beat.lane_valid[lane] = 1'b1;
-        end else if (hold_q.last && (PAR_W'(lane) - PAR_W'(hold_q.count) < par_left_q)) begin
-          out_beat.sym[lane]        = par_head[2'(lane_cnt_t'(lane)-hold_q.count)];
+        end else if (hold_q.last && (PAR_W'(lane) - PAR_W'(hold_q.count) < parity_left_q)) begin
+          out_beat.sym[lane]        = parity_head[2'(lane_count_t'(lane)-hold_q.count)];
           out_beat.lane_valid[lane] = 1'b1;
         end
       end
-      out_beat.last = hold_q.last && (par_take == par_left_q) && (hold_q.count != lane_cnt_t'(LANES));
+      out_beat.last = hold_q.last && (parity_take == parity_left_q) &&
+                      (hold_q.count != lane_count_t'(LANES));
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (PAR_W'(lane) < par_left_q) begin
-          out_beat.sym[lane]        = par_head[lane];
+        if (PAR_W'(lane) < parity_left_q) begin
+          out_beat.sym[lane]        = parity_head[lane];
           out_beat.lane_valid[lane] = 1'b1;
         end
       end
-      out_beat.last = (par_left_q <= PAR_W'(LANES));
+      out_beat.last = (parity_left_q <= PAR_W'(LANES));
     end
   end
 
-  // Drop the parity symbols just sent
+  // Shift out the parity symbols just sent
   always_comb begin
-    par_shifted = par_q;
+    parity_shifted = parity_symbols_q;
     for (int shift = 1; shift <= LANES; shift++) begin
-      if (par_take == PAR_W'(shift)) begin
-        par_shifted = par_q << (brc_pkg::SYM_W * shift);
+      if (parity_take == PAR_W'(shift)) begin
+        parity_shifted = parity_symbols_q << (brc_pkg::SYM_W * shift);
       end
     end
   end
 
+  // Count the parity symbols left
   always_comb begin
-    par_left_d = par_left_q;
+    parity_left_d = parity_left_q;
     if (hold_write && hold_q.last) begin
-      par_left_d = par_left_q - par_take;
-    end else if (par_write) begin
-      par_left_d = par_left_q - par_take;
+      parity_left_d = parity_left_q - parity_take;
+    end else if (parity_write) begin
+      parity_left_d = parity_left_q - parity_take;
     end
     if (in_advance && in_q.last) begin
-      par_left_d = parity_q;
+      parity_left_d = parity_q;
     end
   end
 
-  assign out_push = hold_write || par_write;
+  assign out_push = hold_write || parity_write;
 
+  // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q   <= 1'b0;
-      hold_valid_q <= 1'b0;
-      par_left_q   <= '0;
-      merge_q      <= 1'b0;
+      in_valid_q    <= 1'b0;
+      hold_valid_q  <= 1'b0;
+      parity_left_q <= '0;
+      merge_q       <= 1'b0;
     end else begin
       if (in_free) begin
         in_valid_q <= new_valid;
@@ -317,7 +319,7 @@ module brc_enc
       end else if (hold_write) begin
         hold_valid_q <= 1'b0;
       end
-      par_left_q <= par_left_d;
+      parity_left_q <= parity_left_d;
       if (in_advance && in_q.last) begin
         merge_q <= 1'b1;
       end else if (hold_write && hold_q.last) begin
@@ -326,22 +328,23 @@ module brc_enc
     end
   end
 
+  // Load the stage data
   always_ff @(posedge clk_i) begin
     if (in_free && new_valid) begin
       in_q <= new_beat;
     end
     if (in_advance) begin
-      hold_q <= in_q;
-      rem_q  <= rem_next;
+      hold_q      <= in_q;
+      remainder_q <= remainder_next;
     end
+    // Take the parity at the last beat's step, for the hold stage to merge into that beat
     if (in_advance && in_q.last) begin
-      par_q <= rem_next;
-    end else if ((hold_write && hold_q.last) || par_write) begin
-      par_q <= par_shifted;
+      parity_symbols_q <= remainder_next;
+    end else if ((hold_write && hold_q.last) || parity_write) begin
+      parity_symbols_q <= parity_shifted;
     end
   end
 
-  // -------------------------------------------------------------------------
   // Output queue
 
   brc_fifo #(
@@ -364,20 +367,20 @@ module brc_enc
   assign m_tuser_o  = out_head.lane_valid;
   assign m_tlast_o  = out_head.last;
 
-  // -------------------------------------------------------------------------
   // Checks
 
   // The hold stage never needs the first flag, and the queue's fill level only feeds the checks
   logic unused_bits;
-  assign unused_bits = ^{out_count, hold_q.first, first_prof.soft_en, first_prof.retain,
-                         first_prof.out_parity, first_prof.eta, first_prof.erase_thresh,
-                         first_prof.deadline, first_prof.expire_guard, first_prof.soft_budget};
+  assign unused_bits = ^{out_count, hold_q.first, first_profile.soft_en, first_profile.retain,
+                         first_profile.out_parity, first_profile.eta, first_profile.erase_thresh,
+                         first_profile.deadline, first_profile.expire_guard,
+                         first_profile.soft_budget};
 
   `BRC_ASSERT(a_push_room, out_push |-> !out_full, clk_i, rst_ni)
-  `BRC_ASSERT(a_one_writer, !(hold_write && par_write), clk_i, rst_ni)
+  `BRC_ASSERT(a_one_writer, !(hold_write && parity_write), clk_i, rst_ni)
   `BRC_ASSERT(a_merge_waits, merge_q |-> hold_valid_q && hold_q.last, clk_i, rst_ni)
-  `BRC_ASSERT(a_parity_order, hold_write && !hold_q.last |-> par_left_q == '0, clk_i, rst_ni)
-  `BRC_ASSERT(a_no_accept_building, accept |-> gen_ready, clk_i, rst_ni)
+  `BRC_ASSERT(a_parity_order, hold_write && !hold_q.last |-> parity_left_q == '0, clk_i, rst_ni)
+  `BRC_ASSERT(a_no_accept_building, accept |-> generator_ready, clk_i, rst_ni)
   `BRC_ASSERT(a_out_hold, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) && $stable
                           (m_tuser_o) && $stable(m_tlast_o), clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_ready_known, s_tready_o, clk_i, rst_ni)

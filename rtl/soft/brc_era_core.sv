@@ -191,7 +191,6 @@ module brc_era_core
   logic        [   STEP_W-1:0] fs_half;
   logic        [   STEP_W-1:0] fs_period;
   logic        [   STEP_W-1:0] fs_vp_end;
-  logic        [    PAR_W+1:0] fs_xindex;
   token_t                      token_emit;
   logic                        syn_all_zero;
   logic        [ERA_LANES-1:0] final_hit;
@@ -201,6 +200,16 @@ module brc_era_core
   // Entry of one lane in a group of sixteen
   function automatic logic [PAR_W-1:0] lane_entry(input logic [CHUNK_W-1:0] chunk, input int lane);
     return PAR_W'(int'({chunk, {LANE_W{1'b0}}}) + lane);
+  endfunction
+
+  // Read an entry, or zero past the end of the array
+  function automatic sym_t read_entry(input sym_t [PAR_MAX-1:0] array,
+                                      input logic [PAR_W-1:0] index);
+    return (index < PAR_W'(PAR_MAX)) ? array[index] : '0;
+  endfunction
+
+  function automatic sym_t read_coef(input sym_t [PAR_MAX:0] poly, input logic [PAR_W-1:0] index);
+    return (index < PAR_W'(PAR_MAX + 1)) ? poly[index] : '0;
   endfunction
 
   assign clear = start_i || abort_i;
@@ -253,7 +262,6 @@ module brc_era_core
   assign fs_half = STEP_W'(fs_top >> 1);
   assign fs_vp_end = STEP_W'(parity_q) + fs_half;
   assign fs_period = fs_vp_end + STEP_W'(3);
-  assign fs_xindex = (PAR_W + 2)'({fs_round_q, {LANE_W{1'b0}}}) + (PAR_W + 2)'(fs_step_q);
 
   always_comb begin
     token_emit = '{kind: TOKEN_NONE, round: fs_round_q, coef: '0};
@@ -263,10 +271,10 @@ module brc_era_core
         token_emit.coef = omega_q[0];
       end else if (fs_step_q < STEP_W'(parity_q)) begin
         token_emit.kind = TOKEN_OMEGA;
-        token_emit.coef = (fs_step_q < STEP_W'(PAR_MAX)) ? omega_q[fs_step_q[PAR_W-1:0]] : '0;
+        token_emit.coef = read_entry(omega_q, fs_step_q[PAR_W-1:0]);
       end else if (fs_step_q < fs_vp_end) begin
         token_emit.kind = TOKEN_VPRIME;
-        token_emit.coef = (fs_vindex_q < PAR_W'(PAR_MAX + 1)) ? vpoly_q[fs_vindex_q] : '0;
+        token_emit.coef = read_coef(vpoly_q, fs_vindex_q);
       end else if (fs_step_q == fs_vp_end) begin
         token_emit.kind = TOKEN_DENOM;
       end else if (fs_step_q == fs_vp_end + STEP_W'(1)) begin
@@ -289,9 +297,7 @@ module brc_era_core
         end
         ST_LOCATOR: begin
           mul_a[t] = bcast_q;
-          if (lane_entry(loc_chunk_q, t) < PAR_W'(PAR_MAX + 1)) begin
-            mul_b[t] = vpoly_q[lane_entry(loc_chunk_q, t)];
-          end
+          mul_b[t] = read_coef(vpoly_q, lane_entry(loc_chunk_q, t));
         end
         ST_EVALUATOR: begin
           mul_a[t] = bcast_q;
@@ -378,7 +384,7 @@ module brc_era_core
         if (ld_fire) begin
           point_d[ld_index_i] = entry_point;
           value_d[ld_index_i] = ld_value_i;
-          syn_d[ld_index_i] = ld_syn_i ^ ((ld_index_i < PAR_W'(PAR_MAX)) ? syn_d[ld_index_i] : '0);
+          syn_d[ld_index_i] = ld_syn_i ^ read_entry(syn_d, ld_index_i);
           loaded_d = loaded_q + 1'b1;
         end
         if (term_fire) begin
@@ -388,8 +394,7 @@ module brc_era_core
         end
 
         if (fold_run_q) begin
-          syn_d[fold_step_q-1'b1] = fold_sum ^
-              ((fold_step_q - 1'b1 < PAR_W'(PAR_MAX)) ? syn_d[fold_step_q-1'b1] : '0);
+          syn_d[fold_step_q-1'b1] = fold_sum ^ read_entry(syn_d, fold_step_q - 1'b1);
           lane_acc_d = product;
           fold_step_d = fold_step_q + 1'b1;
           if (fold_last) begin
@@ -400,11 +405,9 @@ module brc_era_core
         // The new group's lanes load in the last step of the group before
         if (fold_start_load) begin
           for (int t = 0; t < ERA_LANES; t++) begin
-            lane_x_d[t] = (lane_entry(fold_group_q, t) < PAR_W'(PAR_MAX)) ?
-                point_q[lane_entry(fold_group_q, t)] : '0;
-            lane_acc_d[t] = (lane_entry(fold_group_q, t) >= parity_q) ?
-                '0 : (lane_entry(fold_group_q, t) < PAR_W'(PAR_MAX)) ?
-                value_q[lane_entry(fold_group_q, t)] : '0;
+            lane_x_d[t] = read_entry(point_q, lane_entry(fold_group_q, t));
+            lane_acc_d[t] = (lane_entry(fold_group_q, t) >= parity_q) ? '0 :
+                read_entry(value_q, lane_entry(fold_group_q, t));
           end
           fold_group_d = fold_group_q + 1'b1;
         end else if (fold_start_bank) begin
@@ -443,7 +446,7 @@ module brc_era_core
       // reads the old coefficients below it.
       ST_LOCATOR: begin
         if (loc_issue_q) begin
-          bcast_d     = (loc_factor_q < PAR_W'(PAR_MAX)) ? point_q[loc_factor_q] : '0;
+          bcast_d     = read_entry(point_q, loc_factor_q);
           loc_chunk_d = loc_issue_chunk_q;
           loc_valid_d = 1'b1;
           loc_issue_d = 1'b1;
@@ -477,23 +480,19 @@ module brc_era_core
       // Lane t of chunk c forms coefficient 16c + t of Omega(x) = T(x) Lambda(x) mod x^(n-k). The
       // syndromes shift through the lanes while lambda_j = v_(n-k-j) is broadcast.
       ST_EVALUATOR: begin
-        bcast_d = (eval_vindex < 0) ? '0 :
-            (eval_vindex[PAR_W-1:0] < PAR_W'(PAR_MAX + 1)) ? vpoly_q[eval_vindex[PAR_W-1:0]] : '0;
+        bcast_d = (eval_vindex < 0) ? '0 : read_coef(vpoly_q, eval_vindex[PAR_W-1:0]);
         if (eval_load_q) begin
           for (int t = 0; t < ERA_LANES; t++) begin
-            lane_acc_d[t] = (lane_entry(eval_chunk_q, t) < PAR_W'(PAR_MAX)) ?
-                syn_q[lane_entry(eval_chunk_q, t)] : '0;
-            omega_d[int'({eval_chunk_q, {LANE_W{1'b0}}})+t] = '0;
+            lane_acc_d[t] = read_entry(syn_q, lane_entry(eval_chunk_q, t));
+            omega_d[lane_entry(eval_chunk_q, t)] = '0;
           end
           eval_step_d = '0;
         end else begin
           for (int t = 0; t < ERA_LANES; t++) begin
-            omega_d[int'({eval_chunk_q, {LANE_W{1'b0}}})+t] = product[t] ^
-                ((lane_entry(eval_chunk_q, t) < PAR_W'(PAR_MAX)) ?
-                 omega_q[lane_entry(eval_chunk_q, t)] : '0);
+            omega_d[lane_entry(eval_chunk_q, t)] = product[t] ^
+                read_entry(omega_q, lane_entry(eval_chunk_q, t));
           end
-          lane_acc_d[0] = (eval_tindex < 0) ? '0 :
-              (eval_tindex[PAR_W-1:0] < PAR_W'(PAR_MAX)) ? syn_q[eval_tindex[PAR_W-1:0]] : '0;
+          lane_acc_d[0] = (eval_tindex < 0) ? '0 : read_entry(syn_q, eval_tindex[PAR_W-1:0]);
           for (int t = 1; t < ERA_LANES; t++) begin
             lane_acc_d[t] = lane_acc_q[t-1];
           end
@@ -519,7 +518,7 @@ module brc_era_core
       ST_FORNEY: begin
         if (fs_run_q) begin
           if (fs_step_q < STEP_W'(ERA_LANES)) begin
-            x_start_d = (fs_xindex < (PAR_W + 2)'(PAR_MAX)) ? point_q[fs_xindex[PAR_W-1:0]] : '0;
+            x_start_d = read_entry(point_q, lane_entry(fs_round_q, int'(fs_step_q)));
           end
           if (fs_step_q >= STEP_W'(parity_q) && fs_step_q < fs_vp_end) begin
             fs_vindex_d = fs_vindex_q - PAR_W'(2);
@@ -541,8 +540,8 @@ module brc_era_core
               lane_x_d[t]   = x_start_q;
               lane_y_d[t]   = gf_square(x_start_q);
               lane_acc_d[t] = token_q[t].coef;
-              lane_vp_d[t]  = (fs_top < PAR_W'(PAR_MAX + 1)) ? vpoly_q[fs_top] : '0;
-              active_d[t]   = (int'({token_q[t].round, {LANE_W{1'b0}}}) + t < int'(parity_q));
+              lane_vp_d[t]  = read_coef(vpoly_q, fs_top);
+              active_d[t]   = (lane_entry(token_q[t].round, t) < parity_q);
             end
             TOKEN_OMEGA: lane_acc_d[t] = product[t] ^ token_q[t].coef;
             TOKEN_VPRIME: lane_vp_d[t] = product[t] ^ token_q[t].coef;
