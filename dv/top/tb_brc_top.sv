@@ -192,6 +192,7 @@ module tb_brc_top;
   `include "brc_tb_enc_tests.svh"
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
+  `include "brc_tb_mixed_tests.svh"
 
   `BRC_TB_TEST("hard_b2b", test_hard_b2b(0))
   `BRC_TB_TEST("hard_parity", test_hard_b2b(1))
