@@ -199,8 +199,9 @@ zero data and a zero erasure flag. ``m_dec_tlast_o`` is high on the last beat.
 
 For a corrected word the symbols are the decoded codeword. For a clean word they
 equal the hard decisions. For an uncorrectable word they are the hard decisions
-of the received word (zero for missing symbols of a short word), except with
-reason integrity, where they are the word as the commit wrote it.
+of the received word, except with reason integrity, where they are the word as
+the commit wrote it. Missing symbols of a short word are zero, and in a short
+combined word they are the hard decisions of the retained LLRs.
 
 Output tuser
 ~~~~~~~~~~~~
@@ -270,8 +271,9 @@ Errors and limits
 =================================================  ======================================================
 Case                                               Result
 =================================================  ======================================================
-tlast before n symbols                             Missing symbols zero and erased, reason length,
-                                                   counter and interrupt
+tlast before n symbols                             Missing symbols erased, and zero or, in a combined
+                                                   word, the retained LLRs, reason length, counter
+                                                   and interrupt
 No tlast after n symbols                           Word ends at n symbols, beats up to tlast dropped,
                                                    reason length, counter and interrupt
 Profile not enabled                                Not decoded, reason profile, every symbol erased
