@@ -673,7 +673,9 @@ A message for a profile with ENABLE clear is accepted and dropped, and nothing
 is sent for it. The encoder builds the generator of every enabled profile after
 reset and after every APPLY that changes the n, k or ENABLE of a profile, and
 holds ``s_enc_tready_o`` low while it does so, for at most 1,024 cycles. A
-message keeps the generator of its profile as it was at its first beat.
+message keeps the generator of its profile as it was at its first beat. A
+message whose first beat is accepted in the cycle in which an APPLY takes
+effect therefore waits for the build before its next beat is accepted.
 
 Registers
 ---------
