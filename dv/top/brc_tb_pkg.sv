@@ -358,12 +358,23 @@ package brc_tb_pkg;
     endfunction
   endclass
 
+  // Outcome and reason as one value for the cover point
+  localparam int REASON_CODES = 8;
+  localparam int PAIR_CLEAN = int'(OUTCOME_CLEAN) * REASON_CODES;
+  localparam int PAIR_CORRECTED = int'(OUTCOME_CORRECTED) * REASON_CODES;
+  localparam int PAIR_UNCORRECTABLE = int'(OUTCOME_UNCORRECTABLE) * REASON_CODES;
+
+  function automatic int pair_code(brc_outcome_e outcome, brc_reason_e reason);
+    return int'(outcome) * REASON_CODES + int'(reason);
+  endfunction
+
   // Cover points of the test plan
   class brc_cov;
     int err_count;
     int erasures;
     int outcome;
     int reason;
+    int outcome_reason;
     int profile;
     int fill;
     int backpressure;
@@ -404,7 +415,20 @@ package brc_tb_pkg;
         bins clean = {0}; bins corrected = {1}; bins uncorrectable = {2};
       }
       cp_reason: coverpoint reason iff (kind == COV_WORD) {bins reason[] = {[0 : 7]};}
-      x_outcome_reason: cross cp_outcome, cp_reason;
+
+      // The simulator ignores ignore_bins in a cross, so the outcome and reason are covered as
+      // one value with a bin for each pair the specification allows
+      cp_outcome_reason: coverpoint outcome_reason iff (kind == COV_WORD) {
+        bins clean = {PAIR_CLEAN + int'(REASON_NONE)};
+        bins corrected = {PAIR_CORRECTED + int'(REASON_NONE)};
+        bins length = {PAIR_UNCORRECTABLE + int'(REASON_LENGTH)};
+        bins profile = {PAIR_UNCORRECTABLE + int'(REASON_PROFILE)};
+        bins erasures = {PAIR_UNCORRECTABLE + int'(REASON_ERASURES)};
+        bins not_admitted = {PAIR_UNCORRECTABLE + int'(REASON_NOT_ADMITTED)};
+        bins soft_failed = {PAIR_UNCORRECTABLE + int'(REASON_SOFT_FAILED)};
+        bins integrity = {PAIR_UNCORRECTABLE + int'(REASON_INTEGRITY)};
+        bins expired = {PAIR_UNCORRECTABLE + int'(REASON_EXPIRED)};
+      }
       cp_soft: coverpoint soft_path iff (kind == COV_WORD) {
         bins hard_only = {0}; bins admitted = {1};
       }
@@ -466,6 +490,7 @@ package brc_tb_pkg;
       erasures = w.exp_rho;
       outcome = int'(w.exp_outcome);
       reason = int'(w.exp_reason);
+      outcome_reason = pair_code(w.exp_outcome, w.exp_reason);
       profile = w.profile;
       fill = (4 - (w.n % 4)) % 4;
       backpressure = saw_backpressure;

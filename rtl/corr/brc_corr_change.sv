@@ -141,6 +141,9 @@ module brc_corr_change
       a_corr_order,
       corr_wr_i && count_q != '0 && !clear_i && !overflow_q |-> corr_pos_i > corr_pos_q[count_q-1'b1],
       clk_i, rst_ni)
-  `BRC_COVER(c_overflow, corr_wr_i && count_q == CORR_W'(CORR_MAX), clk_i, rst_ni)
+
+  // A q1 of the decision has at most CORR_MAX + 1 coefficients, so it has at most CORR_MAX roots,
+  // and a zero q1 yields only zero values, which are not appended. The list never overflows.
+  `BRC_ASSERT(a_no_overflow, corr_wr_i |-> count_q != CORR_W'(CORR_MAX), clk_i, rst_ni)
 
 endmodule : brc_corr_change

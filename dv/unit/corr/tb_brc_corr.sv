@@ -15,6 +15,12 @@ module tb_brc_corr
   localparam int DROP_QUIET = 1000;
   localparam int MAX_TRIES = 4000;
 
+  // Crafted words: errors at reliable positions low in the word, where the search meets them first,
+  // and weak errors that the test vectors undo
+  localparam int BURST_RELIABLE = 17;
+  localparam int BURST_SPAN = 40;
+  localparam int BURST_WEAK = 10;
+
   // Job kinds
   localparam int KIND_PASS = 0;
   localparam int KIND_FAIL = 1;
@@ -23,7 +29,8 @@ module tb_brc_corr
   localparam int KIND_CORRUPT = 4;
   localparam int KIND_RESET = 5;
   localparam int KIND_CHECK_FAULT = 6;
-  localparam int KINDS = 7;
+  localparam int KIND_BURST = 7;
+  localparam int KINDS = 8;
   localparam string KIND_NAME[KINDS] = '{
       "pass",
       "fail",
@@ -31,7 +38,8 @@ module tb_brc_corr
       "abort-hold",
       "corrupt",
       "reset",
-      "check-fault"
+      "check-fault",
+      "burst"
   };
 
   // Clock, reset and cycle count
@@ -312,6 +320,9 @@ module tb_brc_corr
     int roots;
     void'(brc_model_interp_vector(j.n, j.k, eta, thresh, llr, index, q0, q1, roots));
     if (degree(q0) >= SNAP_COEF || degree(q1) >= SNAP_COEF) return 1'b0;
+
+    // Offer no q1 of degree above half the points, because the selector never passes one
+    if (degree(q1) > j.points / 2) return 1'b0;
     j.decision = '0;
     j.decision.job = j.info.job;
     j.decision.pass = 1'b1;
@@ -322,6 +333,62 @@ module tb_brc_corr
       j.decision.q1[i] = sym_t'(q1[i]);
     end
     return 1'b1;
+  endfunction
+
+  // Build the LLRs of a codeword with reliable errors low in the word and weak errors elsewhere.
+  // Every other symbol is sent with strong LLRs, except for enough weakly received correct symbols
+  // to fill the unreliable set.
+  typedef enum int {
+    ROLE_PLAIN,
+    ROLE_STRONG_ERROR,
+    ROLE_WEAK_ERROR,
+    ROLE_WEAK
+  } burst_role_e;
+
+  function automatic void burst_llr(input int n, input int k, input int cw[512],
+                                    output int llr[5120]);
+    burst_role_e role   [512];
+    int          placed;
+    int          pos;
+
+    // Place the reliable errors, then the unreliable set
+    for (int i = 0; i < 512; i++) role[i] = ROLE_PLAIN;
+    placed = 0;
+    while (placed < BURST_RELIABLE) begin
+      pos = $urandom_range(BURST_SPAN - 1, 0);
+      if (role[pos] == ROLE_PLAIN) begin
+        role[pos] = ROLE_STRONG_ERROR;
+        placed++;
+      end
+    end
+    placed = 0;
+    while (placed < n - k) begin
+      pos = $urandom_range(n - 1, BURST_SPAN);
+      if (role[pos] == ROLE_PLAIN) begin
+        role[pos] = (placed < BURST_WEAK) ? ROLE_WEAK_ERROR : ROLE_WEAK;
+        placed++;
+      end
+    end
+
+    // Sign each bit from the symbol received, with one weak bit in the unreliable set
+    for (int t = 0; t < 5120; t++) llr[t] = 15;
+    for (int i = 0; i < n; i++) begin
+      int received;
+      int weak_bit;
+      weak_bit = $urandom_range(SYM_W - 1, 0);
+      unique case (role[i])
+        ROLE_STRONG_ERROR: received = cw[i] ^ $urandom_range(1023, 1);
+        ROLE_WEAK_ERROR:   received = cw[i] ^ (1 << weak_bit);
+        default:           received = cw[i];
+      endcase
+      for (int b = 0; b < SYM_W; b++) begin
+        int magnitude;
+        magnitude = $urandom_range(15, 8);
+        if (b == weak_bit && role[i] == ROLE_WEAK_ERROR) magnitude = 1;
+        if (b == weak_bit && role[i] == ROLE_WEAK) magnitude = $urandom_range(5, 2);
+        llr[SYM_W*i+b] = ((received >> b) & 1) != 0 ? -magnitude : magnitude;
+      end
+    end
   endfunction
 
   // Draw words until one fails hard decoding and the soft decoder corrects it
@@ -359,7 +426,8 @@ module tb_brc_corr
     for (int attempt = 0; attempt < MAX_TRIES; attempt++) begin
       for (int i = 0; i < 512; i++) msg[i] = (i < j.k) ? $urandom_range(1023, 0) : 0;
       void'(brc_model_encode(j.n, j.k, msg, cw));
-      void'(brc_model_channel(channel_seed++, MODEL_CHANNEL_AWGN, snr, 0, j.n, j.k, cw, llr));
+      if (kind == KIND_BURST) burst_llr(j.n, j.k, cw, llr);
+      else void'(brc_model_channel(channel_seed++, MODEL_CHANNEL_AWGN, snr, 0, j.n, j.k, cw, llr));
       brc_model_metrics(j.n, thresh, llr, j.hard, rel, weak_bit, j.erased);
       rc = brc_model_hard_decode(j.n, j.k, j.hard, j.erased, out, err_count, rho);
       if (rc <= MODEL_CORRECTED || rho > j.parity - 2) continue;
@@ -429,6 +497,7 @@ module tb_brc_corr
             break;
           end
         end
+        if (kind == KIND_BURST && ref_corrections < BURST_RELIABLE) continue;
         if (ref_corrections > corrections_max) corrections_max = ref_corrections;
         j.expect_ok = kind != KIND_CHECK_FAULT;
         j.expect_errors = err_count;
@@ -767,6 +836,11 @@ module tb_brc_corr
     if (!$value$plusargs("check_fault=%d", kind_pct[KIND_CHECK_FAULT])) begin
       kind_pct[KIND_CHECK_FAULT] = 0;
     end
+    if (!$value$plusargs("burst=%d", kind_pct[KIND_BURST])) kind_pct[KIND_BURST] = 0;
+    if (kind_pct[KIND_BURST] != 0 && code_n - code_k < 2 * BURST_RELIABLE) begin
+      $display("FAIL: burst jobs need n - k of at least %0d", 2 * BURST_RELIABLE);
+      $finish;
+    end
     b2b = $test$plusargs("b2b");
     void'($urandom(seed));
     channel_seed = seed * 100000 + 1;
@@ -805,10 +879,10 @@ module tb_brc_corr
         fail($sformatf("no %s job was run", KIND_NAME[k]));
     end
     $display(
-        "tb_brc_corr: jobs pass %0d, fail %0d, abort %0d, abort-hold %0d, corrupt %0d, reset %0d, check-fault %0d",
+        "tb_brc_corr: jobs pass %0d, fail %0d, abort %0d, abort-hold %0d, corrupt %0d, reset %0d, check-fault %0d, burst %0d",
         kind_count[KIND_PASS], kind_count[KIND_FAIL], kind_count[KIND_ABORT],
         kind_count[KIND_ABORT_HOLD], kind_count[KIND_CORRUPT], kind_count[KIND_RESET],
-        kind_count[KIND_CHECK_FAULT]);
+        kind_count[KIND_CHECK_FAULT], kind_count[KIND_BURST]);
     $display("tb_brc_corr: most corrections in R %0d", corrections_max);
     if (latency_count != 0) begin
       $display(

@@ -63,3 +63,9 @@ corr_check_TB   := dv/unit/corr/tb.f
 corr_check_TOP  := tb_brc_corr
 corr_check_C    := dv/model/brc_model.c
 corr_check_ARGS := +seed=11 +jobs=10 +gap=10 +pass=40 +check_fault=60
+
+TESTS += corr_burst
+corr_burst_TB   := dv/unit/corr/tb.f
+corr_burst_TOP  := tb_brc_corr
+corr_burst_C    := dv/model/brc_model.c
+corr_burst_ARGS := +seed=12 +jobs=8 +gap=10 +pass=25 +burst=75

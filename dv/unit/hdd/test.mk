@@ -63,3 +63,16 @@ hdd_nollr_mixed_TB   := dv/unit/hdd/tb.f
 hdd_nollr_mixed_TOP  := tb_brc_hdd_nollr
 hdd_nollr_mixed_C    := dv/model/brc_model.c
 hdd_nollr_mixed_ARGS := +seed=10 +words=200 +mixed +gap_pct=5
+
+# Three words whose third start meets the error-pattern bank rule with equality
+TESTS += hdd_ep_bound
+hdd_ep_bound_TB   := dv/unit/hdd/tb.f
+hdd_ep_bound_TOP  := tb_brc_hdd
+hdd_ep_bound_C    := dv/model/brc_model.c
+hdd_ep_bound_ARGS := +seed=12 +words=3 +codes=160:148,76:39,148:140
+
+TESTS += hdd_ep_bound_long
+hdd_ep_bound_long_TB   := dv/unit/hdd/tb.f
+hdd_ep_bound_long_TOP  := tb_brc_hdd
+hdd_ep_bound_long_C    := dv/model/brc_model.c
+hdd_ep_bound_long_ARGS := +seed=13 +words=3 +codes=164:141,100:54,196:190

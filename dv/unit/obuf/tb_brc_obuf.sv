@@ -11,6 +11,7 @@ module tb_brc_obuf;
   localparam int DRAIN_MIXED_BATCHES = 4;
   localparam int DRAIN_PRIME_CYCLES = 8;
   localparam int DRAIN_STALL_LIMIT = 1000;
+  localparam int BEHIND_ROUNDS = 24;
 
   // Code shapes, covering every fill value, every parity length modulo four and a one-row word
   localparam int SHAPES = 15;
@@ -49,6 +50,10 @@ module tb_brc_obuf;
       64,
       3
   };
+
+  // Short word stored ahead and long data-only word, for the release behind a waiting word
+  localparam int BEHIND_SHORT[4] = '{6, 7, 8, 14};
+  localparam int BEHIND_LONG[4] = '{0, 2, 1, 4};
 
   // Word held in a slot
   typedef struct {
@@ -97,19 +102,20 @@ module tb_brc_obuf;
   bit                                  cut_through_ok;
   bit                                  hold_releases;
   bit                                  release_oldest;
+  int                                  release_first;
   int unsigned                         words_to_make;
 
   // Shapes and output modes of the next words, random when empty
-  int                                  plan_shape        [    $];
-  bit                                  plan_parity       [    $];
+  int                                  plan_shape           [    $];
+  bit                                  plan_parity          [    $];
 
   // Slots and words
-  bit                                  slot_busy         [SLOTS];
-  word_t                               words             [int unsigned];
-  int unsigned                         write_q           [    $];
-  int unsigned                         unreleased        [    $];
-  bit                                  written           [int unsigned];
-  int                                  pending_done      [int unsigned];
+  bit                                  slot_busy            [SLOTS];
+  word_t                               words                [int unsigned];
+  int unsigned                         write_q              [    $];
+  int unsigned                         unreleased           [    $];
+  bit                                  written              [int unsigned];
+  int                                  pending_done         [int unsigned];
 
   // Writer
   bit                                  writing;
@@ -121,17 +127,25 @@ module tb_brc_obuf;
   int unsigned                         rel_id;
   bit                                  rel_taken;
 
+  // Release behind a word whose last rows are still being written
+  bit                                  behind_mode;
+  int                                  behind_word;
+  int                                  behind_writer;
+  int                                  behind_written_cycle;
+  bit                                  behind_writer_out;
+  int unsigned                         behind_hits;
+
   // Output checker
-  int unsigned                         out_q             [    $];
+  int unsigned                         out_q                [    $];
   int unsigned                         out_beat;
   bit                                  beat_taken;
   logic          [      DEC_OUT_W-1:0] held_data;
   logic          [DEC_OUT_TUSER_W-1:0] held_user;
   logic                                held_last;
   bit                                  was_stalled;
-  int                                  done_slot_q       [    $];
-  int                                  done_first_q      [    $];
-  int                                  done_latest_q     [    $];
+  int                                  done_slot_q          [    $];
+  int                                  done_first_q         [    $];
+  int                                  done_latest_q        [    $];
   int                                  last_beat_cycle;
   int unsigned                         max_tail;
   int unsigned                         max_start;
@@ -239,6 +253,7 @@ module tb_brc_obuf;
       words[write_id].row_cycle[write_row] = cycle;
       write_row++;
       if (store_wr.last) begin
+        if (int'(write_id) == behind_writer) behind_written_cycle = cycle;
         writing = 1'b0;
         written[write_id] = 1'b1;
         words[write_id].last_write_cycle = cycle;
@@ -270,6 +285,7 @@ module tb_brc_obuf;
       for (int i = 0; i < unreleased.size(); i++) begin
         int unsigned id;
         id = unreleased[i];
+        if (release_first != NONE && int'(id) != release_first) continue;
         if (written[id] || (cut_through_ok && ((writing && write_id == id)
             || (!writing && write_q.size() > 0 && write_q[0] == id)))) begin
           candidates.push_back(i);
@@ -279,6 +295,7 @@ module tb_brc_obuf;
       pick   = release_oldest ? candidates[0] : candidates[$urandom_range(candidates.size()-1)];
       rel_id = unreleased[pick];
       unreleased.delete(pick);
+      if (int'(rel_id) == release_first) release_first = NONE;
     end
     rel_pending = 1'b1;
     rel_valid = 1'b1;
@@ -399,6 +416,11 @@ module tb_brc_obuf;
     end
     beats_checked++;
     out_beat++;
+    if (last && int'(word.id) == behind_writer) behind_writer_out = 1'b1;
+    if (last && int'(word.id) == behind_word && behind_writer_out
+        && int'(cycle) == behind_written_cycle + 1) begin
+      behind_hits++;
+    end
     if (last) begin
       // Measure from the write of the last row this word needs, or from the release plus
       // one cycle a row when the reader had to catch up
@@ -447,7 +469,7 @@ module tb_brc_obuf;
     if (words_to_make > 0 && write_q.size() < 3) make_word();
     drive_writer();
     drive_release();
-    m_tready = $urandom_range(99) < ready_pct;
+    m_tready = behind_mode ? behind_ready() : ($urandom_range(99) < ready_pct);
     #4;
     sample_outputs();
   endtask
@@ -681,6 +703,51 @@ module tb_brc_obuf;
 
   endtask
 
+  // Hold the last beat of the word released behind until the cycle after the word ahead of it
+  // wrote its last row
+  function automatic bit behind_ready();
+    word_t word;
+    int symbols;
+    if (out_q.size() == 0 || int'(out_q[0]) != behind_word) return 1'b1;
+    word = words[out_q[0]];
+    symbols = word.out_parity ? int'(word.geom.n) : int'(word.geom.k);
+    if (int'(out_beat) != (symbols + LANES - 1) / LANES - 1) return 1'b1;
+    return behind_written_cycle != NONE && behind_written_cycle < int'(cycle);
+  endfunction
+
+  // Store a short word, release a long data-only word while pass 2 writes it, then release the
+  // short word behind it. The long word leaves before its parity rows are written, and the short
+  // word's last beat leaves as the long word completes, so both free their slots together.
+  task automatic run_behind();
+    $display("tb_brc_obuf: release behind a word still being written");
+    behind_mode    = 1'b1;
+    cut_through_ok = 1'b1;
+    release_oldest = 1'b1;
+    release_pct    = 100;
+    write_gap_pct  = 0;
+    word_gap_pct   = 0;
+    for (int round = 0; round < BEHIND_ROUNDS; round++) begin
+      behind_word          = int'(words_made);
+      behind_writer        = int'(words_made) + 1;
+      behind_written_cycle = NONE;
+      behind_writer_out    = 1'b0;
+      plan_shape           = '{BEHIND_SHORT[round%4], BEHIND_LONG[(round/4)%4]};
+      plan_parity          = '{1'(round % 2), 1'b0};
+      release_first        = behind_writer;
+      run_words(2);
+    end
+
+    // Let the last round's frees reach the port before the run ends
+    behind_mode = 1'b0;
+    repeat (20) step();
+    $display("tb_brc_obuf: %0d of %0d words left in the cycle the word ahead completed",
+             behind_hits, BEHIND_ROUNDS);
+    if (behind_hits != BEHIND_ROUNDS) begin
+      $display("ERROR release behind a waiting word did not line up in every round");
+      errors++;
+    end
+  endtask
+
   // Report the run and stop
   task automatic finish_run();
     $display("tb_brc_obuf: %0d words made, %0d output, %0d cut through, %0d beats", words_made,
@@ -709,6 +776,13 @@ module tb_brc_obuf;
     words_to_make = 0;
     hold_releases = 1'b0;
     release_oldest = 1'b0;
+    release_first = NONE;
+    behind_mode = 1'b0;
+    behind_word = NONE;
+    behind_writer = NONE;
+    behind_written_cycle = NONE;
+    behind_writer_out = 1'b0;
+    behind_hits = 0;
     measure = 1'b0;
     max_tail = 0;
     max_start = 0;
@@ -728,6 +802,8 @@ module tb_brc_obuf;
     if ($test$plusargs("drain")) begin
       $display("tb_brc_obuf: stored words drained with tready high");
       run_drain();
+    end else if ($test$plusargs("behind")) begin
+      run_behind();
     end else begin
       run_phases();
     end

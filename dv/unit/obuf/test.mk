@@ -12,3 +12,8 @@ TESTS += obuf_drain
 obuf_drain_TB   := dv/unit/obuf/tb.f
 obuf_drain_TOP  := tb_brc_obuf
 obuf_drain_ARGS := +seed=3 +drain
+
+TESTS += obuf_behind
+obuf_behind_TB   := dv/unit/obuf/tb.f
+obuf_behind_TOP  := tb_brc_obuf
+obuf_behind_ARGS := +seed=4 +behind

@@ -432,6 +432,8 @@ module tb_brc_reenc;
     int    thresh;
     int    force_rho;
     int    gap_pct;
+    int    gap_min;
+    int    gap_max;
     int    abort_pct;
     int    wait_cycles;
     int    tries;
@@ -455,6 +457,8 @@ module tb_brc_reenc;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 20;
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 0;
+    if (!$value$plusargs("gap_min=%d", gap_min)) gap_min = 1;
+    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 30;
     if (!$value$plusargs("abort_pct=%d", abort_pct)) abort_pct = 0;
     if (!$value$plusargs("reset_every=%d", reset_period)) reset_period = 0;
     void'($urandom(seed));
@@ -472,8 +476,8 @@ module tb_brc_reenc;
         reset_every(reset_period);
       join_none
     end
-    $display("reenc: mode %s, %0d jobs, seed %0d, gaps %0d%%, aborts %0d%%", mode, jobs, seed,
-             gap_pct, abort_pct);
+    $display("reenc: mode %s, %0d jobs, seed %0d, gaps %0d%% of %0d to %0d cycles, aborts %0d%%",
+             mode, jobs, seed, gap_pct, gap_min, gap_max, abort_pct);
 
     for (int j = 0; j < jobs; j++) begin
       tries = 0;
@@ -514,7 +518,7 @@ module tb_brc_reenc;
         while (have_current) begin
           step();
         end
-        repeat ($urandom_range(1, 30)) step();
+        repeat ($urandom_range(gap_min, gap_max)) step();
       end
 
       if ((j + 1) % 10 == 0 || j + 1 == jobs) begin

@@ -64,6 +64,13 @@ reenc_gaps_TOP  := tb_brc_reenc
 reenc_gaps_C    := dv/model/brc_model.c
 reenc_gaps_ARGS := +seed=16 +jobs=80 +mode=mixed +gap_pct=50
 
+# Every gap job starts in the cycle after the done of the one before, or one cycle later
+TESTS += reenc_after_done
+reenc_after_done_TB   := dv/unit/reenc/tb.f
+reenc_after_done_TOP  := tb_brc_reenc
+reenc_after_done_C    := dv/model/brc_model.c
+reenc_after_done_ARGS := +seed=19 +jobs=60 +mode=mixed +gap_pct=100 +gap_min=0 +gap_max=1
+
 TESTS += reenc_abort
 reenc_abort_TB   := dv/unit/reenc/tb.f
 reenc_abort_TOP  := tb_brc_reenc

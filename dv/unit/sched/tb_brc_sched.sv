@@ -9,6 +9,10 @@ module tb_brc_sched;
   localparam int WATCHDOG_CYCLES = 1500000;
   localparam int LATENCY_LIMIT = (1 << LATENCY_W) - 1;
 
+  // Idle time after which every stream's urgency key has been raised as stale, with a margin for
+  // the sweep and the last deadlines
+  localparam int STALE_IDLE = (1 << (TIME_W - 3)) + 65536;
+
   // Largest gap between a word's last input beat and its last row, as after an early tlast
   localparam int LAG_MAX = 130;
 
@@ -250,7 +254,7 @@ module tb_brc_sched;
   end
 
   always @(posedge clk) begin
-    if (edge_count > WATCHDOG_CYCLES) begin
+    if (edge_count > WATCHDOG_CYCLES + ((test_name == "stale") ? STALE_IDLE : 0)) begin
       $display("FAIL watchdog after %0d cycles", edge_count);
       $finish;
     end
@@ -1133,6 +1137,22 @@ module tb_brc_sched;
     end
   endtask
 
+  // Run words, leave every stream idle until the order has raised its key as stale, then run
+  // words again and check their order as before
+  task automatic test_stale();
+    $display("directed: stale urgency keys");
+    ingest_loop();
+    drain();
+    $display("idle for %0d cycles from edge %0d", STALE_IDLE, edge_count);
+    for (int block = 0; block < STALE_IDLE / 65536; block++) begin
+      wait_edges(65536);
+      if (block % 8 == 7) $display("progress: idle at edge %0d", edge_count);
+    end
+    wait_edges(STALE_IDLE % 65536);
+    $display("traffic again at edge %0d", edge_count);
+    ingest_loop();
+  endtask
+
   // Take a slot in every cycle until the store is full, then keep taking as slots free
   task automatic test_take_burst();
     brc_job_tag_t taken[$];
@@ -1297,6 +1317,9 @@ module tb_brc_sched;
       end
       "take_burst": begin
         test_take_burst();
+      end
+      "stale": begin
+        test_stale();
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

@@ -33,6 +33,11 @@ sched_take_burst_TB   := dv/unit/sched/tb.f
 sched_take_burst_TOP  := tb_brc_sched
 sched_take_burst_ARGS := +seed=4 +test=take_burst
 
+TESTS += sched_stale
+sched_stale_TB   := dv/unit/sched/tb.f
+sched_stale_TOP  := tb_brc_sched
+sched_stale_ARGS := +seed=5 +test=stale +words=300
+
 TESTS += sched_soft_basic
 sched_soft_basic_TB   := dv/unit/sched/tb_soft.f
 sched_soft_basic_TOP  := tb_brc_sched_soft
