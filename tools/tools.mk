@@ -129,7 +129,8 @@ sim-alt-all:
 # One test of each testbench and build, and the top-level scenarios of each
 # feature, for the check of every landing
 SIM_ALT_KEYS = $(sort $(foreach t,$(SIM_ALT_TESTS),$(call test_key,$(t))))
-SIM_ALT_CI_EXTRA = top_soft_latency top_enc_loop top_combine_two_reads top_reg_reset_first
+SIM_ALT_CI_EXTRA = top_soft_latency top_enc_loop top_combine_two_reads top_reg_reset_first \
+                   top_mixed_apply
 SIM_ALT_CI_TESTS = $(sort $(foreach k,$(SIM_ALT_KEYS),$(firstword $(foreach t,$(SIM_ALT_TESTS),$(if $(filter $(k),$(call test_key,$(t))),$(t))))) \
   $(filter $(SIM_ALT_CI_EXTRA),$(SIM_ALT_TESTS)))
 
