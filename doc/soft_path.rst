@@ -78,13 +78,19 @@ for each read port, so brc_sel writes four rows a cycle. It writes a record into
 a spare copy as soon as the word has ended, without waiting for the admission
 decision. An entry number names a copy through a small table, so an admitted
 record is renamed into its entry, and a refused or aborted one returns its
-copy to the spares. The record is complete ⌈(n − k)/4⌉ + 3 cycles after the
-last pass-2 row, or one cycle after the admission decision if that is later.
-brc_sel has one sorted array and one writer. A candidate whose first row comes
-while the previous array still waits for the writer is not selected and gets
-no record, so its job expires. Within the hard decoder's start spacing this
-needs a long-code candidate followed by two short-code candidates within about
-12 cycles.
+copy to the spares.
+
+brc_sel has one sorted array and one writer. A finished array goes straight to
+the writer when the writer is free, and otherwise into a queue of three records
+of 24 rows each, which frees the array for the next word. A word of R pass-2
+rows has at most min(2R, 48) record rows, so the writer spends at most ⌈R/2⌉
+cycles on its record, and never more than 12. Under the hard decoder's start
+spacing the writer therefore never has more than 12 cycles of work left when a
+word's pass 2 starts. A record waits only if its word has at most 11 rows (22
+record rows), and no more than three records wait at once. Every candidate is
+selected. A record is complete ⌈(n − k)/4⌉ + 3 cycles after the last pass-2 row
+when the writer is free and within 15 cycles of it otherwise, or one cycle after
+the admission decision if that is later.
 
 Re-encoding
 ~~~~~~~~~~~

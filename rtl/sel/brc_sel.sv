@@ -91,8 +91,6 @@ module brc_sel
   cand_idx_t                                  pending_idx_d;
   logic            [    ROW_W-1:0]            last_row_q;
   logic            [    ROW_W-1:0]            last_row_d;
-  cand_idx_t                                  hold_idx_q;
-  cand_idx_t                                  hold_idx_d;
   logic                                       rec_done_valid_q;
   brc_job_tag_t                               rec_done_job_q;
 
@@ -122,10 +120,16 @@ module brc_sel
   logic            [    ROW_W+1:0]            rows_twice;
   logic                                       alloc_ready;
   phys_t                                      alloc_phys;
+  logic            [SEL_CANDS-1:0]            cand_drop;
+  logic                                       hold_ready;
+  logic                                       hold_start;
+  cand_idx_t                                  hold_start_idx;
   logic                                       hold_busy;
-  logic                                       hold_free;
+  cand_idx_t                                  hold_busy_idx;
   logic                                       hold_done;
-  logic                                       hold_drop;
+  cand_idx_t                                  hold_done_idx;
+  logic                                       hold_skip;
+  cand_idx_t                                  hold_skip_idx;
   logic            [SEL_BANKS-1:0]            wr_valid;
   phys_t                                      wr_phys;
   logic            [REC_ROW_W-1:0]            wr_row;
@@ -199,8 +203,9 @@ module brc_sel
   end
 
   // Start a word only once the array before it has moved on
-  // A candidate whose first row would overwrite a finished array that has not moved to the writer
-  // is not selected. Its record is never written, and its job expires in the scheduler.
+  // The writer's queue is sized so that this always holds under the hard decoder's start spacing.
+  // Should it not, the new word is not selected and its job expires, rather than the array of the
+  // word before it being overwritten.
   assign accept = !pending_q || move;
   assign take   = s0_valid_q && (s0_sop_q ? accept : active_q);
 
@@ -246,10 +251,15 @@ module brc_sel
   );
 
   // Move the finished array to the writer, or drop it once the job is known to be dropped
-  assign pend_drop = cand_decided_q[pending_idx_q]
-      && (!cand_admitted_q[pending_idx_q] || cand_aborted_q[pending_idx_q]);
+  always_comb begin
+    for (int c = 0; c < SEL_CANDS; c++) begin
+      cand_drop[c] = cand_decided_q[c] && (!cand_admitted_q[c] || cand_aborted_q[c]);
+    end
+  end
+
+  assign pend_drop = cand_drop[pending_idx_q];
   assign discard = pending_q && pend_drop;
-  assign load = pending_q && !pend_drop && hold_free && alloc_ready;
+  assign load = pending_q && !pend_drop && hold_ready;
 
   `BRC_ASSERT(a_load_filled, load |-> array_valid[load_limit-1'b1], clk_i, rst_ni)
   assign move = load || discard;
@@ -270,30 +280,34 @@ module brc_sel
   assign rows_twice = {1'b0, last_row_q, 1'b0} + (ROW_W + 2)'(2);
   assign load_limit = (rows_twice > (ROW_W + 2)'(PAR_MAX)) ? PAR_W'(PAR_MAX) : PAR_W'(rows_twice);
 
-  assign hold_drop = cand_decided_q[hold_idx_q]
-      && (!cand_admitted_q[hold_idx_q] || cand_aborted_q[hold_idx_q]);
-  assign hold_idx_d = load ? pending_idx_q : hold_idx_q;
-
   brc_sel_hold #(
       .PHYS_W(PHYS_W)
   ) u_hold (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (load),
-      .load_unrel_i(load_unrel),
-      .load_syn_i  (syn),
-      .load_phys_i (alloc_phys),
-      .load_limit_i(load_limit),
-      .decided_i   (cand_decided_q[hold_idx_q]),
-      .drop_i      (hold_drop),
-      .parity_i    (cand_parity_q[hold_idx_q]),
-      .busy_o      (hold_busy),
-      .free_o      (hold_free),
-      .done_o      (hold_done),
-      .wr_valid_o  (wr_valid),
-      .wr_phys_o   (wr_phys),
-      .wr_row_o    (wr_row),
-      .wr_data_o   (wr_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (load),
+      .load_idx_i   (pending_idx_q),
+      .load_unrel_i (load_unrel),
+      .load_syn_i   (syn),
+      .load_limit_i (load_limit),
+      .load_ready_o (hold_ready),
+      .alloc_ready_i(alloc_ready),
+      .alloc_phys_i (alloc_phys),
+      .start_o      (hold_start),
+      .start_idx_o  (hold_start_idx),
+      .decided_i    (cand_decided_q),
+      .drop_i       (cand_drop),
+      .parity_i     (cand_parity_q),
+      .busy_o       (hold_busy),
+      .busy_idx_o   (hold_busy_idx),
+      .done_o       (hold_done),
+      .done_idx_o   (hold_done_idx),
+      .skip_o       (hold_skip),
+      .skip_idx_o   (hold_skip_idx),
+      .wr_valid_o   (wr_valid),
+      .wr_phys_o    (wr_phys),
+      .wr_row_o     (wr_row),
+      .wr_data_o    (wr_data)
   );
 
   // Commit the oldest candidate once decided and written
@@ -311,7 +325,7 @@ module brc_sel
       .rst_ni        (rst_ni),
       .alloc_ready_o (alloc_ready),
       .alloc_phys_o  (alloc_phys),
-      .alloc_i       (load),
+      .alloc_i       (hold_start),
       .wr_valid_i    (wr_valid),
       .wr_phys_i     (wr_phys),
       .wr_row_i      (wr_row),
@@ -373,12 +387,15 @@ module brc_sel
     if (discard) begin
       cand_done_d[pending_idx_q] = 1'b1;
     end
-    if (load) begin
-      cand_has_phys_d[pending_idx_q] = 1'b1;
-      cand_phys_d[pending_idx_q]     = alloc_phys;
+    if (hold_start) begin
+      cand_has_phys_d[hold_start_idx] = 1'b1;
+      cand_phys_d[hold_start_idx]     = alloc_phys;
     end
     if (hold_done) begin
-      cand_done_d[hold_idx_q] = 1'b1;
+      cand_done_d[hold_done_idx] = 1'b1;
+    end
+    if (hold_skip) begin
+      cand_done_d[hold_skip_idx] = 1'b1;
     end
 
     // Retire the head
@@ -422,7 +439,6 @@ module brc_sel
       pending_q        <= 1'b0;
       pending_idx_q    <= '0;
       last_row_q       <= '0;
-      hold_idx_q       <= '0;
       rec_done_valid_q <= 1'b0;
       rec_done_job_q   <= '0;
     end else begin
@@ -445,7 +461,6 @@ module brc_sel
       pending_q        <= pending_d;
       pending_idx_q    <= pending_idx_d;
       last_row_q       <= last_row_d;
-      hold_idx_q       <= hold_idx_d;
       rec_done_valid_q <= commit && keep;
       rec_done_job_q   <= cand_job_q[head_idx];
     end
@@ -467,7 +482,14 @@ module brc_sel
       admit_valid_i && admit_i.admitted |-> (admit_i.info.parity >= 2) && (int'(admit_i.info.parity) <= PAR_MAX),
       clk_i, rst_ni)
   `BRC_ASSERT(a_keep_written, commit && keep |-> cand_has_phys_q[head_idx], clk_i, rst_ni)
-  `BRC_ASSERT(a_hold_owner, hold_busy |-> cand_valid_q[hold_idx_q], clk_i, rst_ni)
+  `BRC_ASSERT(a_hold_owner, hold_busy |-> cand_valid_q[hold_busy_idx], clk_i, rst_ni)
+  `BRC_ASSERT(a_start_owner, hold_start |-> cand_valid_q[hold_start_idx], clk_i, rst_ni)
+  `BRC_ASSERT(a_skip_owner,
+              hold_skip |-> cand_valid_q[hold_skip_idx] && !cand_has_phys_q[hold_skip_idx], clk_i,
+              rst_ni)
+
+  // Every candidate finds the array free
+  `BRC_ASSERT(a_array_free, s0_valid_q && s0_sop_q |-> accept, clk_i, rst_ni)
 
   // Row framing
   `BRC_ASSERT(a_first_row_sop, row_match && !in_word_q |-> p2_i.sop, clk_i, rst_ni)
@@ -512,10 +534,10 @@ module brc_sel
   `BRC_ASSERT(a_admit_known, admit_valid_i |-> !$isunknown(admit_i), clk_i, rst_ni)
 
   // Rare paths
-  `BRC_COVER(c_lost, s0_valid_q && s0_sop_q && !accept, clk_i, rst_ni)
   `BRC_COVER(c_discard, discard, clk_i, rst_ni)
-  `BRC_COVER(c_hold_drop, hold_busy && hold_drop, clk_i, rst_ni)
+  `BRC_COVER(c_hold_drop, hold_busy && cand_drop[hold_busy_idx], clk_i, rst_ni)
   `BRC_COVER(c_commit_abort, commit && head_abort, clk_i, rst_ni)
-  `BRC_COVER(c_load_on_last, load && hold_busy, clk_i, rst_ni)
+  `BRC_COVER(c_start_on_last, hold_start && hold_busy, clk_i, rst_ni)
+  `BRC_COVER(c_load_queued, load && !hold_start, clk_i, rst_ni)
 
 endmodule : brc_sel

@@ -16,6 +16,14 @@ package brc_sel_pkg;
   // Record copies beyond the entries, written before the admission decision is known
   localparam int SEL_SPARES = 2;
 
+  // Records queued for the writer while it is busy
+  // Under the hard decoder's start spacing the writer never has more than 12 cycles of work left
+  // when a word's pass 2 starts, so only words of at most 11 rows (22 record rows) wait, and no
+  // more than three at once.
+  localparam int SEL_STAGES = 3;
+  localparam int SEL_STAGE_W = $clog2(SEL_STAGES);
+  localparam int SEL_STAGE_ROWS = 24;
+
   // Record rows written a cycle, one store bank each
   localparam int SEL_BANKS = LANES;
   localparam int SEL_BANK_W = $clog2(SEL_BANKS);

@@ -9,7 +9,8 @@ module tb_brc_sel
   localparam int ENTRIES = 8;
   localparam int RESET_CYCLES = 3;
   localparam int DRAIN_CYCLES = 400;
-  localparam int LATENCY_SLACK = 16;
+  // Cycles from a word's last pass-2 row to its record done, queued behind other records or not
+  localparam int RECORD_LATENCY = 15;
   localparam int SEL_BANKS = 4;
 
   // Word kinds
@@ -150,6 +151,8 @@ module tb_brc_sel
   int    not_selected = 0;
   int    no_entry = 0;
   int    last_done_index = -1;
+  int    max_waiting = 0;
+  int    oldest_open = 0;
   int    lat_max = -1;
   int    lat_min = 1 << 30;
   int    lat_max_code         [string];
@@ -310,19 +313,34 @@ module tb_brc_sel
 
   // Place a word's verdict, rows, admission and abort in time
   int prev_eop = 8;
+  int prev_sop = -100;
+  int prev_rows = 0;
+  int prev_parity = 0;
   int prev_verdict = 0;
   int prev_admit = 0;
   int prev_cand_eop = -100;
   int prev_cand_parity = 0;
-  int prev_n = 0;
-  int prev_k = 0;
+
+  // Earliest first pass-2 row after the word before, from the hard decoder's stage timing:
+  // the Berlekamp-Massey stage, the Chien stage of max(C, 4) cycles and the input rows
+  function automatic int earliest_sop(input int rows, input int parity);
+    int chien;
+    int prev_chien;
+    int t;
+    chien = (rows + 1) / 2;
+    prev_chien = (prev_rows + 1) / 2;
+    t = prev_sop + max2(prev_chien, 4) + chien - prev_chien;
+    t = max2(t, prev_sop + parity + chien - prev_chien);
+    t = max2(t, prev_sop + rows + parity + chien - prev_parity - prev_chien);
+    return max2(t, prev_eop + 1);
+  endfunction
 
   function automatic void schedule_word(input sel_word w);
     int sop;
     int t;
     int lead;
     int spacing;
-    sop = prev_eop + 1;
+    sop = earliest_sop(w.rows, w.parity);
     if ($urandom_range(99, 0) < gap_pct) sop += $urandom_range(20, 1);
 
     // Rows, with idle cycles inside the word
@@ -336,14 +354,6 @@ module tb_brc_sel
       end
       w.eop_cycle = w.row_cycle[w.rows-1];
 
-      // Words of one code end max(rows, n - k, 4) cycles apart, as the hard decoder spaces them
-      spacing = 0;
-      if (w.n == prev_n && w.k == prev_k) spacing = max2(max2(w.rows, w.parity), 4);
-      if (w.eop_cycle < prev_eop + spacing) begin
-        sop += prev_eop + spacing - w.eop_cycle;
-        continue;
-      end
-
       // Unless overloading, a candidate also waits for the writer to take the previous record
       spacing = max2((prev_cand_parity + SEL_BANKS - 1) / SEL_BANKS, 4);
       if (!w.cand || tight || w.eop_cycle >= prev_cand_eop + spacing) break;
@@ -351,8 +361,9 @@ module tb_brc_sel
     end
     w.sop_cycle = sop;
     prev_eop = w.eop_cycle;
-    prev_n = w.n;
-    prev_k = w.k;
+    prev_sop = sop;
+    prev_rows = w.rows;
+    prev_parity = w.parity;
 
     // Verdict one to three cycles ahead of the first row, in word order
     lead = $urandom_range(3, 1);
@@ -523,14 +534,14 @@ module tb_brc_sel
           lat_max = max2(lat_max, lat);
           if (lat < lat_min) lat_min = lat;
           if (!lat_max_code.exists(code) || lat > lat_max_code[code]) lat_max_code[code] = lat;
-          lat_limit_code[code] = w.parity + LATENCY_SLACK;
-          if (!tight && lat > w.parity + LATENCY_SLACK) begin
+          lat_limit_code[code] = RECORD_LATENCY;
+          if (lat > RECORD_LATENCY) begin
             fail($sformatf(
                  "word %0d %s: record done %0d cycles after its last row, limit %0d",
                  w.index,
                  code,
                  lat,
-                 w.parity + LATENCY_SLACK
+                 RECORD_LATENCY
                  ));
           end
           entry_word[w.rec] = w.index;
@@ -543,6 +554,21 @@ module tb_brc_sel
           end
         end
       end
+    end
+
+    // Records still unwritten after their word's last row
+    begin
+      int waiting;
+      waiting = 0;
+      while (oldest_open < plan.size() && (plan[oldest_open].done || plan[oldest_open].cancelled
+             || plan[oldest_open].flushed || !plan[oldest_open].admitted)
+             && plan[oldest_open].eop_cycle < cycle) begin
+        oldest_open++;
+      end
+      for (int i = oldest_open; i < plan.size() && plan[i].eop_cycle < cycle; i++) begin
+        if (plan[i].admitted && !plan[i].done && !plan[i].cancelled && !plan[i].flushed) waiting++;
+      end
+      max_waiting = max2(max_waiting, waiting);
     end
 
     cycle++;
@@ -749,9 +775,8 @@ module tb_brc_sel
       sel_word w;
       w = plan[i];
       if (w.cand && w.admitted && !w.cancelled && !w.flushed) begin
-        if (!w.done && tight) begin
+        if (!w.done) begin
           not_selected++;
-        end else if (!w.done) begin
           fail($sformatf("word %0d (%0d,%0d): no rec_done", w.index, w.n, w.k));
         end else if (w.rows_checked != 2 * w.parity) begin
           fail($sformatf(
@@ -770,6 +795,8 @@ module tb_brc_sel
         recs_done, cancelled, dropped, rows_read, lat_min, lat_max);
     if (tight) begin
       $display("tb_brc_sel: %0d admitted candidates not selected under overload", not_selected);
+      $display("tb_brc_sel: at most %0d admitted records unwritten after their last pass-2 row",
+               max_waiting);
     end
     if (no_entry > 0) begin
       $display("tb_brc_sel: %0d candidates refused for want of a free record entry", no_entry);

@@ -68,4 +68,10 @@ TESTS += sel_overload
 sel_overload_TB   := dv/unit/sel/tb.f
 sel_overload_TOP  := tb_brc_sel
 sel_overload_C    := dv/model/brc_model.c
-sel_overload_ARGS := +seed=12 +words=200 +codes=458:410,64:48,16:8,4:2 +tight +abort_pct=10
+sel_overload_ARGS := +seed=12 +words=600 +codes=458:410,64:48,16:8,4:2 +tight +abort_pct=10
+
+TESTS += sel_overload_mix
+sel_overload_mix_TB   := dv/unit/sel/tb.f
+sel_overload_mix_TOP  := tb_brc_sel
+sel_overload_mix_C    := dv/model/brc_model.c
+sel_overload_mix_ARGS := +seed=13 +words=600 +codes=512:464,458:410,96:48,44:22,12:6,8:4,4:2 +tight +admit_pct=80 +abort_pct=40
