@@ -163,9 +163,9 @@ module brc_interp_pipe
       PIVOT_KEEP: pivot_new = pivot4_q;
       default:    pivot_new = shift4_q;
     endcase
-    other_new = (pass_i.other_out == OTHER_COMB) ? comb : mix4_q;
-    poly_new[pass_i.pivot] = pivot_new;
-    poly_new[!pass_i.pivot] = other_new;
+    other_new   = (pass_i.other_out == OTHER_COMB) ? comb : mix4_q;
+    poly_new[0] = pass_i.pivot ? other_new : pivot_new;
+    poly_new[1] = pass_i.pivot ? pivot_new : other_new;
   end
 
   // Write back, or load Q_0 = 1 and Q_1 = y
