@@ -152,6 +152,9 @@ module brc_corr
   // Final values of the unreliable set
   logic                                         out_valid_q;
   logic             [     PAR_W-1:0]            out_index_q;
+  logic                                         out_erased;
+  sym_t                                         out_tv;
+  logic                                         out_off_tv;
   sym_t                                         out_value_q;
   logic                                         solve_done_q;
   logic             [   COUNT_W-1:0]            dist_q;
@@ -457,13 +460,16 @@ module brc_corr
   assign rbar_change = out_value_q ^
       ((out_index_q < PAR_W'(PAR_MAX)) ? rbar_hard_q[out_index_q] : '0);
 
+  // Count a value off the test vector at a reliable position
+  assign out_erased = (out_index_q < PAR_W'(PAR_MAX)) ? rbar_erased_q[out_index_q] : 1'b1;
+  assign out_tv = (out_index_q < PAR_W'(PAR_MAX)) ? rbar_tv_q[out_index_q] : '0;
+  assign out_off_tv = !out_erased && (out_value_q != out_tv);
+
   always_comb begin
     dist_d    = dist_q;
     changed_d = changed_q;
     if (out_valid_q) begin
-      // Read without a guard, because the distance is on the way to the finish decision, the
-      // longest path of the unit. a_out_index holds the index in range.
-      if (!rbar_erased_q[out_index_q] && out_value_q != rbar_tv_q[out_index_q]) begin
+      if (out_off_tv) begin
         dist_d = dist_q + 1'b1;
       end
       if (rbar_change != '0) begin
@@ -733,7 +739,11 @@ module brc_corr
   `BRC_COVER(c_abort_held, drop, clk_i, rst_ni)
   `BRC_COVER(c_abort_hold, drop && state_q == CORR_HOLD, clk_i, rst_ni)
   `BRC_COVER(c_abort_check, drop && state_q == CORR_CHECK_WAIT, clk_i, rst_ni)
-  `BRC_COVER(c_fail_radius, finish && state_q == CORR_TERMS, clk_i, rst_ni)
+
+  // The scheduler starts only a passing decision, and the selector passes only a q1 of degree at
+  // most half the points, so no more roots than that lie in R and the radius check never fails
+  `BRC_ASSERT(a_within_radius, state_q == CORR_TERMS |-> pass_q && corr_fit, clk_i, rst_ni)
+
   `BRC_COVER(c_fail_distance, finish && state_q == CORR_SOLVE, clk_i, rst_ni)
   `BRC_COVER(c_fail_syndrome, finish && !finish_ok && state_q == CORR_CHECK_WAIT, clk_i, rst_ni)
   `BRC_COVER(c_go_other_tag, commit_go_i && state_q == CORR_HOLD && commit_job_i != job_q.job,

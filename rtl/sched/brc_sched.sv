@@ -627,36 +627,22 @@ module brc_sched
   // -------------------------------------------------------------------------
   // Completion record and final event
 
-  logic           done_valid_q;
-  slot_t          done_slot_q;
-  logic           done_failed_q;
-  logic           record_valid_q;
-  brc_record_t    record_q;
-  brc_final_evt_t final_evt_q;
-  time_t          done_age;
-  brc_record_t    record_d;
-
-  // Register the freed slot. An allocation rewrites its table entry two edges later at the
-  // earliest, after the edge that captures the record.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q  <= 1'b0;
-      done_slot_q   <= '0;
-      done_failed_q <= 1'b0;
-    end else begin
-      done_valid_q <= out_done_i;
-      if (out_done_i) begin
-        done_slot_q   <= done_slot;
-        done_failed_q <= failed_q[done_slot];
-      end
-    end
-  end
+  logic                            done_valid_q;
+  logic                            done_failed_q;
+  brc_record_t                     done_record_q;
+  time_t                           done_end_time_q;
+  logic                            record_valid_q;
+  brc_record_t                     record_q;
+  brc_final_evt_t                  final_evt_q;
+  time_t                           done_age;
+  brc_record_t                     done_record;
+  brc_record_t                     record_d;
 
   // Keep the retained slot of each word for its record
-  logic  [OBUF_SLOTS-1:0] retained_q;
-  logic  [  RETAIN_W-1:0] retain_slot_q       [OBUF_SLOTS];
-  slot_t                  retain_slot_id;
-  logic                   done_soft_corrected;
+  logic           [OBUF_SLOTS-1:0] retained_q;
+  logic           [  RETAIN_W-1:0] retain_slot_q       [OBUF_SLOTS];
+  slot_t                           retain_slot_id;
+  logic                            done_soft_corrected;
 
   assign retain_slot_id = retain_job_i.id[SLOT_W-1:0];
 
@@ -680,28 +666,53 @@ module brc_sched
   end
 
   // A soft correction frees the retained slot
-  assign done_soft_corrected = soft_q[done_slot_q] && (outcome_q[done_slot_q] == OUTCOME_CORRECTED);
+  assign done_soft_corrected = soft_q[done_slot] && (outcome_q[done_slot] == OUTCOME_CORRECTED);
 
   assign soft_final_valid_o = soft_done_valid;
   assign soft_final_job_o = soft_done_job;
   assign soft_final_corrected_o = (soft_done_outcome == OUTCOME_CORRECTED);
 
+  // Read the word data as the slot frees, one cycle ahead of the record. Nothing writes a
+  // released word's entry, and an allocation rewrites it two edges later at the earliest.
+  always_comb begin
+    done_record = '0;
+    done_record.stream = stream_q[done_slot];
+    done_record.tag = tag_q[done_slot];
+    done_record.outcome = outcome_q[done_slot];
+    done_record.reason = reason_q[done_slot];
+    done_record.path = '{combined: combined_q[done_slot], soft_dec: soft_q[done_slot]};
+    done_record.tv_index = done_tv_index;
+    done_record.err_count = err_count_q[done_slot];
+    done_record.erasures = erasures_q[done_slot];
+    if (retained_q[done_slot] && !done_soft_corrected) begin
+      done_record.retained    = 1'b1;
+      done_record.retain_slot = retain_slot_q[done_slot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q  <= 1'b0;
+      done_failed_q <= 1'b0;
+    end else begin
+      done_valid_q <= out_done_i;
+      if (out_done_i) begin
+        done_failed_q <= failed_q[done_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_done_i) begin
+      done_record_q   <= done_record;
+      done_end_time_q <= end_time_q[done_slot];
+    end
+  end
+
   // Age at the slot free, one cycle back: now - end - 1 is now + ~end
   always_comb begin
-    done_age = time_i + ~end_time_q[done_slot_q];
-    record_d = '0;
-    record_d.stream = stream_q[done_slot_q];
-    record_d.tag = tag_q[done_slot_q];
-    record_d.outcome = outcome_q[done_slot_q];
-    record_d.reason = reason_q[done_slot_q];
-    record_d.path = '{combined: combined_q[done_slot_q], soft_dec: soft_q[done_slot_q]};
-    record_d.tv_index = done_tv_index;
-    record_d.err_count = err_count_q[done_slot_q];
-    record_d.erasures = erasures_q[done_slot_q];
-    if (retained_q[done_slot_q] && !done_soft_corrected) begin
-      record_d.retained    = 1'b1;
-      record_d.retain_slot = retain_slot_q[done_slot_q];
-    end
+    done_age = time_i + ~done_end_time_q;
+    record_d = done_record_q;
     record_d.latency = (done_age > time_t'(LATENCY_MAX)) ? LATENCY_MAX : done_age[LATENCY_W-1:0];
   end
 
@@ -713,9 +724,9 @@ module brc_sched
       record_valid_q    <= done_valid_q && done_failed_q;
       final_evt_q.valid <= done_valid_q;
       if (done_valid_q) begin
-        final_evt_q.outcome <= record_d.outcome;
-        final_evt_q.reason  <= record_d.reason;
-        final_evt_q.path    <= record_d.path;
+        final_evt_q.outcome <= done_record_q.outcome;
+        final_evt_q.reason  <= done_record_q.reason;
+        final_evt_q.path    <= done_record_q.path;
       end
     end
   end
@@ -747,7 +758,7 @@ module brc_sched
       end
     end
 
-    assign done_tv_index = tv_index_q[done_slot_q];
+    assign done_tv_index = tv_index_q[done_slot];
 
     // Soft fields of each word's profile
     logic         [OBUF_SLOTS-1:0] soft_en_q;
@@ -964,6 +975,9 @@ module brc_sched
       a_retain_live,
       !retain_valid_i || ((state_q[retain_slot_id] != JOB_FREE) && (gen_q[retain_slot_id] == retain_job_i.gen) && failed_q[retain_slot_id]),
       clk_i, rst_ni)
+
+  // Retention comes before the release, so the record never misses it
+  `BRC_ASSERT(a_retain_unreleased, !retain_valid_i || !released_q[retain_slot_id], clk_i, rst_ni)
 
   // Word end and verdict
   `BRC_ASSERT(a_end_hard, !word_end_i || ((state_q[end_slot] == JOB_HARD) && !ended_q[end_slot]),

@@ -60,8 +60,8 @@ module brc_sched_order
     return earlier(b, a) ? b : a;
   endfunction
 
-  time_t               eff_q         [STREAMS];
-  time_t               ug_q          [STREAMS];
+  time_t               eff_q           [STREAMS];
+  time_t               ug_q            [STREAMS];
 
   // One bit a stream pair, set when the lower stream goes first
   logic    [PAIRS-1:0] prec_q;
@@ -73,6 +73,10 @@ module brc_sched_order
   time_t               fold_key_q;
   time_t               fold_guard_q;
   logic                fold_fresh_q;
+  time_t               fold_eff_q;
+  time_t               fold_ug_q;
+  time_t               key_eff;
+  time_t               key_ug;
 
   logic                pub_valid_q;
   stream_t             pub_stream_q;
@@ -94,6 +98,8 @@ module brc_sched_order
   logic                sweep_stale;
   logic                pub_merge;
   logic                pub_take;
+  time_t               pub_value;
+  time_t               pub_guard_value;
   logic                fold_write;
   time_t               fold_value;
   time_t               fold_guard;
@@ -106,6 +112,9 @@ module brc_sched_order
   // A recomputed urgency goes in a cycle without a key, or merges with a key of its stream
   assign pub_merge   = pub_valid_q && fold_valid_q && (pub_stream_q == fold_stream_q);
   assign pub_take    = pub_valid_q && (!fold_valid_q || pub_merge);
+
+  assign pub_value = tap_valid_q ? time_min(pub_q, tap_q) : pub_q;
+  assign pub_guard_value = tap_valid_q ? time_min(pub_guard_q, tap_guard_q) : pub_guard_q;
 
   // Smallest of a key and a recomputed urgency with its tap, from three comparisons made side by
   // side so that the stage keeps a single compare level
@@ -139,13 +148,13 @@ module brc_sched_order
         fold_value = min3(fold_key_q, pub_q, tap_q, tap_valid_q);
         fold_guard = min3(fold_guard_q, pub_guard_q, tap_guard_q, tap_valid_q);
       end else if (!fold_fresh_q) begin
-        fold_value = time_min(fold_key_q, eff_q[fold_stream_q]);
-        fold_guard = time_min(fold_guard_q, ug_q[fold_stream_q]);
+        fold_value = time_min(fold_key_q, fold_eff_q);
+        fold_guard = time_min(fold_guard_q, fold_ug_q);
       end
     end else if (pub_valid_q) begin
       fold_write  = 1'b1;
-      fold_value  = tap_valid_q ? time_min(pub_q, tap_q) : pub_q;
-      fold_guard  = tap_valid_q ? time_min(pub_guard_q, tap_guard_q) : pub_guard_q;
+      fold_value  = pub_value;
+      fold_guard  = pub_guard_value;
       fold_target = pub_stream_q;
     end else if (sweep_stale) begin
       fold_write  = 1'b1;
@@ -183,6 +192,20 @@ module brc_sched_order
     end
   end
 
+  // Read the stream minimum as the key arrives, so the fold stage starts from a register. Keys
+  // come at least two cycles apart, so only a recomputed urgency or a stale raise can write the
+  // stream at that edge, and the value is taken from that write. A raise keeps the guard.
+  always_comb begin
+    key_eff = eff_q[key_stream_i];
+    key_ug  = ug_q[key_stream_i];
+    if (pub_valid_q && (pub_stream_q == key_stream_i)) begin
+      key_eff = pub_value;
+      key_ug  = pub_guard_value;
+    end else if (!pub_valid_q && (sweep_q == key_stream_i) && sweep_stale) begin
+      key_eff = stale_raise;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (key_valid_i) begin
       fold_job_q    <= key_job_i;
@@ -190,6 +213,8 @@ module brc_sched_order
       fold_key_q    <= key_i;
       fold_guard_q  <= key_guard_i;
       fold_fresh_q  <= key_fresh_i;
+      fold_eff_q    <= key_eff;
+      fold_ug_q     <= key_ug;
     end
     if (pub_valid_i) begin
       pub_stream_q <= pub_stream_i;

@@ -64,12 +64,12 @@ module brc_sched_urgency
 
   // Urgency frame: output beats of the words that joined and that left each stream,
   // counted modulo the time range
-  time_t                    joined_q       [   STREAMS];
-  time_t                    left_q         [   STREAMS];
+  time_t                    joined_q          [   STREAMS];
+  time_t                    left_q            [   STREAMS];
 
   // Each word's key (deadline less the joined count up to it) folded with the keys
   // of every later word of its stream
-  time_t                    suffix_q       [OBUF_SLOTS];
+  time_t                    suffix_q          [OBUF_SLOTS];
   logic    [OBUF_SLOTS-1:0] suffix_ok_q;
 
   // -------------------------------------------------------------------------
@@ -99,7 +99,18 @@ module brc_sched_urgency
   time_t                    e3_urgency_q;
   time_t                    e3_urgency_g_q;
 
-  time_t                    e2_left;
+  logic                     e2_leaving;
+  time_t                    e2_left_held;
+  time_t                    e2_left_gone;
+
+  // Keep both sums, so that synthesis does not fold the late leave back into the adders
+  (* keep *)time_t                    e2_urgency_held;
+  (* keep *)time_t                    e2_urgency_gone;
+  (* keep *)time_t                    e2_urgency_g_held;
+  (* keep *)time_t                    e2_urgency_g_gone;
+
+  logic                     e2_fresh_held;
+  logic                     e2_fresh_gone;
   time_t                    e2_key;
   time_t                    e2_key_g;
   time_t                    e2_urgency;
@@ -142,17 +153,29 @@ module brc_sched_urgency
     end
   end
 
-  // Count a word leaving in this cycle as gone
+  // Count a word leaving in this cycle as gone. Both sums are formed ahead and the
+  // leave picks one, because the output's ready arrives late in the cycle.
   always_comb begin
-    e2_left = left_q[e2_stream_q];
-    if (leave_valid_i && (leave_stream_i == e2_stream_q)) begin
-      e2_left = e2_left + time_t'(leave_beats_i);
+    e2_leaving        = (leave_stream_i == e2_stream_q);
+    e2_left_held      = left_q[e2_stream_q];
+    e2_left_gone      = e2_left_held + time_t'(leave_beats_i);
+    e2_key            = e2_deadline_q - e2_joined_q;
+    e2_key_g          = e2_guarded_q - e2_joined_q;
+    e2_urgency_held   = e2_key + e2_left_held;
+    e2_urgency_gone   = e2_urgency_held + time_t'(leave_beats_i);
+    e2_urgency_g_held = e2_key_g + e2_left_held;
+    e2_urgency_g_gone = e2_urgency_g_held + time_t'(leave_beats_i);
+    e2_fresh_held     = (joined_q[e2_stream_q] == e2_left_held);
+    e2_fresh_gone     = (joined_q[e2_stream_q] == e2_left_gone);
+
+    e2_urgency        = e2_urgency_held;
+    e2_urgency_g      = e2_urgency_g_held;
+    e2_fresh          = e2_fresh_held;
+    if (leave_valid_i && e2_leaving) begin
+      e2_urgency   = e2_urgency_gone;
+      e2_urgency_g = e2_urgency_g_gone;
+      e2_fresh     = e2_fresh_gone;
     end
-    e2_key       = e2_deadline_q - e2_joined_q;
-    e2_key_g     = e2_guarded_q - e2_joined_q;
-    e2_urgency   = e2_key + e2_left;
-    e2_urgency_g = e2_key_g + e2_left;
-    e2_fresh     = (joined_q[e2_stream_q] == e2_left);
   end
 
   // Fold the new key into the suffix minimum of every word of its stream
