@@ -313,11 +313,14 @@ define pnr_gls_files
 	  echo $(PNR_GLS_DIR)/$(TOP).v; } > $(PNR_GLS_DIR)/netlist.f
 endef
 
-# One top-level test on the synthesized netlist, four-state from unknown values
+# One top-level test on the synthesized netlist, four-state from unknown values.
+# The testbench's commit read-data force names an RTL net that the flat netlist
+# does not have, so its define is left out here.
 pnr-gls:
 	$(call pnr_check_setup,pnr-gls)
 	$(call pnr_gls_files,pnr-gls)
-	@{ cat $(PNR_GLS_DIR)/netlist.f; grep -vE '^\s*-f ' $(top_$(PNR_TEST)_TB); } > $(PNR_GLS_DIR)/test.f
+	@{ cat $(PNR_GLS_DIR)/netlist.f; grep -vE '^\s*(-f |\+define\+BRC_TB_COMMIT_RDATA=)' $(top_$(PNR_TEST)_TB); } \
+	  > $(PNR_GLS_DIR)/test.f
 	@echo "pnr-gls: $(PNR_TEST) on $(PNR_NETLIST) (log in $(PNR_GLS_DIR)/$(PNR_TEST).log)"
 	@rc=0; timeout $(PNR_TIMEOUT) $(POPPY) sim -f $(PNR_GLS_DIR)/test.f $(top_$(PNR_TEST)_C) \
 	  --top $(top_$(PNR_TEST)_TOP) $(PNR_GLS_PARAMS) --seed 1 --timescale 1ns/1ps -nospecify \
