@@ -152,8 +152,9 @@ module brc_corr
   // Final values of the unreliable set
   logic                                         out_valid_q;
   logic             [     PAR_W-1:0]            out_index_q;
-  logic                                         out_erased;
-  sym_t                                         out_tv;
+  logic                                         out_erased_q;
+  sym_t                                         out_hard_q;
+  sym_t                                         out_tv_q;
   logic                                         out_off_tv;
   sym_t                                         out_value_q;
   logic                                         solve_done_q;
@@ -456,14 +457,25 @@ module brc_corr
     end
   end
 
+  // Read the position's symbols with its value, because the distance count that follows is on
+  // the way to the finish decision. The rows are all loaded before the first value.
+  always_ff @(posedge clk_i) begin
+    if (solve_out_index < PAR_W'(PAR_MAX)) begin
+      out_erased_q <= rbar_erased_q[solve_out_index];
+      out_hard_q   <= rbar_hard_q[solve_out_index];
+      out_tv_q     <= rbar_tv_q[solve_out_index];
+    end else begin
+      out_erased_q <= 1'b1;
+      out_hard_q   <= '0;
+      out_tv_q     <= '0;
+    end
+  end
+
   assign rbar_wr = out_valid_q;
-  assign rbar_change = out_value_q ^
-      ((out_index_q < PAR_W'(PAR_MAX)) ? rbar_hard_q[out_index_q] : '0);
+  assign rbar_change = out_value_q ^ out_hard_q;
 
   // Count a value off the test vector at a reliable position
-  assign out_erased = (out_index_q < PAR_W'(PAR_MAX)) ? rbar_erased_q[out_index_q] : 1'b1;
-  assign out_tv = (out_index_q < PAR_W'(PAR_MAX)) ? rbar_tv_q[out_index_q] : '0;
-  assign out_off_tv = !out_erased && (out_value_q != out_tv);
+  assign out_off_tv = !out_erased_q && (out_value_q != out_tv_q);
 
   always_comb begin
     dist_d    = dist_q;
@@ -726,6 +738,8 @@ module brc_corr
   `BRC_ASSERT(a_corr_in_chien, chien_corr_valid |-> state_q == CORR_CHIEN, clk_i, rst_ni)
   `BRC_ASSERT(a_out_in_range, out_valid_q |-> out_index_q < job_q.parity, clk_i, rst_ni)
   `BRC_ASSERT(a_out_index, out_valid_q |-> out_index_q < PAR_W'(PAR_MAX), clk_i, rst_ni)
+  `BRC_ASSERT(a_rows_before_out, !(row_valid_q && solve_out_valid && state_q == CORR_SOLVE), clk_i,
+              rst_ni)
   `BRC_ASSERT(a_out_order, out_valid_q |-> out_index_q == rbar_avail_q, clk_i, rst_ni)
   `BRC_ASSERT(a_solve_v_match, solve_done && state_q == CORR_SOLVE |-> solve_v_coef == v_coef,
               clk_i, rst_ni)
