@@ -126,34 +126,40 @@ the specification's.
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
 | Generator build after reset or an APPLY that changes n, k or ENABLE | ≤ 1,024 cycles with `s_enc_tready_o` low | at most 205 cycles | `make test` (top_enc_apply, top_reg_dr12) |
 | Combining of a re-read, full and hard-only builds | every combined word decodes as the model decodes the saturated sums | blocks whose two reads each fail decode once combined, on the hard path and on the soft path; sums at both ends of the LLR range exact | `make test` (top_combine_two_reads, top_combine_saturate and their `_hard` versions) |
+| Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Lint, three builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.8% of lines, 98.2% of branches; 103 of 111 cover properties and 81 of 97 covergroup bins hit | `make test`, then `make coverage-report` |
-| Design-rule check, three builds | clean | clean, with two index-width warnings in brc_corr (see Known issues) | `make elab` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.7% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
+| Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler exactly-once, stream order, release within 11 cycles (4 slots); soft jobs exactly once and in order (bounded, depth 18) | proved | proved | `make formal` |
 | Selector sorter keeps exactly the best entries in order (capacity 4) | proved | proved by k-induction | `make formal` |
-| Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017 proved equivalent by eqy; m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m023 and m028 survive (see Known issues); m019 did not build and was replaced by m031 | `make mutants` |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +6 ps worst setup slack (a scheduler record path), 715,902 cells, 129,108 µm² | `make synth` |
+| Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +75 ps worst setup slack (a scheduler urgency path), 728,861 cells, 130,798 µm² | `make synth` |
 
 ## Known issues
 
-* Full-size synthesis meets 3.0 ns with 6 ps to spare (`make synth`), down
-  from 71 ps before the last changes, on a scheduler path from the finished
-  slot to the record. The tool trades spare time for area, so the margin moves
-  by tens of picoseconds between runs, and the design has not been laid out at
-  full size.
-* The design-rule check (`make elab`) passes but warns of two reads in
-  brc_corr (the erased flag and test-vector symbol at the current output
-  index) whose index is wider than the array. They are left unguarded because
-  they are on the unit's longest path, and an assertion checks the index range.
-  The other 13 such reads were reviewed one by one, guarded and given
-  assertions. One of them (the interpolator walk at the end of a 48-point job)
-  did read past the end, into registers that are reloaded before use.
-* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The layout
-  figures of the last release were taken before the soft path, the encoder and
-  combining were built, and `make pnr` has not been run since. The equivalence
-  check of the routed netlist runs with its clock-and-reset control rule off,
-  because with the rule on it finds no partner in the RTL for the reset
-  synchronizer's output flop and gives no answer.
+* Full-size synthesis spends spare time on area, so its setup margin moves by
+  tens of picoseconds from run to run: the same scheduler gave +163 ps on a
+  tree without the selector's record queue, and a run before the last
+  corrector change gave −26 ps on the corrector's distance path, which that
+  change took off the path. The design has not been laid out at full size.
+* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8), and it
+  fails at its gate-level step. It was last run on a tree without the latest
+  selector change (the record queue). Synthesis (+225.6 ps, 75,918 µm²), layout
+  (634,271 cells, 98 macros, die 472.6 µm square, no unrouted net, no router
+  or final rule violation), sign-off timing (setup +551.8 ps and hold +70.0 ps
+  at the slow corner, +1,519.0 ps and +1.95 ps at the fast one) and the
+  equivalence check of the routed netlist passed. The gate-level run of
+  top_hard_b2b then reports hard latencies of 260 to 308 cycles for three
+  words, above the 256 of the specification. The RTL at the same parameters
+  gives the same latencies, so the cause is the reduced build's eight output
+  slots or the test's assumptions at that size, not the netlist. It has not
+  been resolved. On an earlier run of the same flow, the reset check from an
+  unknown state found `m_enc_tlast_o` unknown after reset while
+  `m_enc_tvalid_o` is low. The check counts tlast as a control output in every
+  cycle. The equivalence check of the routed netlist runs with its
+  clock-and-reset control rule off, because with the rule on it finds no
+  partner in the RTL for the reset synchronizer's output flop and gives no
+  answer.
 * `.ci/run` took 999 s (about 17 minutes) on a clean clone on an 8-core
   machine, above the ten-minute aim: lint 44 s, test 482 s, coverage-report
   3 s, elab 5 s, formal 282 s, sim-alt-ci 27 s, mutants-ci 135 s. It used
@@ -161,22 +167,15 @@ the specification's.
   more. Most of the test step is the C++ build of the testbenches; the
   top-level testbench is built once for each of the three builds of the
   design.
-* Two mutants survive: m023 (the backward flag of an interpolator pass, read
-  only by a simulation-only check of the pipeline's division) and m028 (the
-  reset value of brc_psel's pass buffer, read only where a pass flag that
-  resets to 0 is set in the same cycle as the buffer). Both are believed
-  equivalent, and an uncommitted yosys equivalence script proved m028 at
-  P = 2, but no eqy
-  job proves them yet: eqy rejects combinational loops that the SystemVerilog
-  front end builds from indexed writes in brc_interp_pipe, and the m028 job
-  gave a counterexample that looks like an artefact of how it cuts the design.
-  The rows of brc_interp and brc_psel (m018, m020, m023, m028) are therefore
-  run by `make mutants` but not by `make mutants-ci`, which runs the other 26
-  rows.
-* brc_sel has one sorted array and one record writer. A failed word whose
-  pass 2 starts while the previous candidate's array still waits for the writer
-  gets no record, and its soft job expires. This needs a long-code candidate
-  followed by two short-code candidates within about 12 cycles (sel_overload).
+* The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
+  by `make mutants` but not by `make mutants-ci`, because the proofs of m023
+  and m028 take about four and two minutes. Both proofs are of the unit at
+  P = 2, the size of the reduced build. At P = 8 they also passed, in 855 s and
+  441 s, above the runner's limit of 600 s a row.
+* brc_sel queues up to three finished records in front of its record writer.
+  That three are enough at the hard decoder's tightest spacing was found by a
+  search over word sequences outside the project, not proved. The assertions
+  a_array_free and a_push_fits check both bounds in every simulation.
 * brc_psel keeps the state of two jobs. With short codes and a busy corrector
   a third job can be started, and its engines wait until a decision is taken.
 * No test drives the partner polynomial to x-degree N + 1: the largest seen is
@@ -184,19 +183,16 @@ the specification's.
 * The single-stream soft run (top_soft_single_stream) admits few jobs: with the
   urgency rule 65 of 75 failures on one full-rate stream are refused, because
   the stream's backlog leaves no slack for a 6,700-cycle job.
-* The encoder's top-level tests run with the decoder input idle, so no test
-  times an APPLY against an encoder message and a decoder word open together,
-  and none resets the block during encoder traffic with decoder words in
-  flight. No combining test uses a short combined word (missing symbols taking
-  the retained LLRs) or resets the block while a slot is PENDING.
-* Eight cover properties of the RTL are never hit: c_fail_radius,
-  c_check_term_stall (brc_corr), c_overflow (brc_corr_change), c_wait_ep and
-  c_wait_ring (brc_hdd_spacing), c_wait_behind_pop (brc_obuf),
-  c_start_after_done (brc_reenc) and c_stale_raise (brc_sched_order). The
-  testbench's outcome-by-reason cross counts 15 impossible pairs (clean or
-  corrected with a failure reason, uncorrectable without one) as missed,
-  because the simulator ignores `binsof` in ignore bins. See
-  `make coverage-report`.
+* Four cover properties that no test hit were shown impossible and replaced
+  by assertions: the corrector's radius check (a_within_radius), the
+  correction list's overflow (a_no_overflow) and the hard decoder's bank and
+  ring spacing rules (a_ep_implied, a_ring_room). The bank-rule argument rests
+  on an enumeration of every legal geometry of three consecutive words that is
+  not part of the project. The logic behind the first two stays in the RTL as a
+  guard.
+* The covergroup bin cp_dropped.held_only is never hit: the records scenario
+  samples the record FIFO only after it has overflowed, and no other scenario
+  samples it.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
 * The scheduler's soft proof is bounded at depth 18 and does not reach a
