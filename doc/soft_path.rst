@@ -87,8 +87,9 @@ rows has at most min(2R, 48) record rows, so the writer spends at most ⌈R/2⌉
 cycles on its record, and never more than 12. Under the hard decoder's start
 spacing the writer therefore never has more than 12 cycles of work left when a
 word's pass 2 starts. A record waits only if its word has at most 11 rows (22
-record rows), and no more than three records wait at once. Every candidate is
-selected. A record is complete ⌈(n − k)/4⌉ + 3 cycles after the last pass-2 row
+record rows). A search over word sequences at that spacing found no more than
+three records waiting at once, and the assertions a_array_free and a_push_fits
+check both bounds in simulation. Every candidate is selected. A record is complete ⌈(n − k)/4⌉ + 3 cycles after the last pass-2 row
 when the writer is free and within 15 cycles of it otherwise, or one cycle after
 the admission decision if that is later.
 

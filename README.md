@@ -81,7 +81,10 @@ You need Verilator, slang, SymbiYosys with eqy, and Python 3 with the packages i
 the simulation builds. `.ci/run` installs the Python packages into a virtual
 environment under `build/` and runs the CI steps: `make lint`, `make test`,
 `make coverage-report`, `make elab`, `make formal`, `make sim-alt-ci` and
-`make mutants-ci`.
+`make mutants-ci`. On a machine with six or more cores the proofs run beside
+the tests. A run needs about 3 GB of disk under `build/`, because each
+testbench build deletes its precompiled headers once it links and each mutant
+copy deletes its builds once its test ends.
 
 | Command | What it does |
 | --- | --- |
@@ -128,7 +131,7 @@ the specification's.
 | Combining of a re-read, full and hard-only builds | every combined word decodes as the model decodes the saturated sums | blocks whose two reads each fail decode once combined, on the hard path and on the soft path; sums at both ends of the LLR range exact | `make test` (top_combine_two_reads, top_combine_saturate and their `_hard` versions) |
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Lint, three builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.7% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.6% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler exactly-once, stream order, release within 11 cycles (4 slots); soft jobs exactly once and in order (bounded, depth 18) | proved | proved | `make formal` |
 | Selector sorter keeps exactly the best entries in order (capacity 4) | proved | proved by k-induction | `make formal` |
@@ -160,13 +163,16 @@ the specification's.
   clock-and-reset control rule off, because with the rule on it finds no
   partner in the RTL for the reset synchronizer's output flop and gives no
   answer.
-* `.ci/run` took 999 s (about 17 minutes) on a clean clone on an 8-core
-  machine, above the ten-minute aim: lint 44 s, test 482 s, coverage-report
-  3 s, elab 5 s, formal 282 s, sim-alt-ci 27 s, mutants-ci 135 s. It used
-  about 81 CPU-minutes in all, so a 2-core machine needs about 40 minutes or
-  more. Most of the test step is the C++ build of the testbenches; the
-  top-level testbench is built once for each of the three builds of the
-  design.
+* `.ci/run` took 852 s (about 14 minutes) on a clean clone on an 8-core
+  machine, above the ten-minute aim: lint 50 s, test 593 s (194 tests; the
+  proofs ran beside it and took 207 s of their own), coverage-report 4 s,
+  elab 9 s, sim-alt-ci 28 s, mutants-ci 146 s. Its build folder grew to
+  2.7 GB. On a machine with fewer than six cores the proofs run after the
+  tests. The CPU time of a whole run was not measured this time; the last
+  measurement, before 21 more tests, was about 81 CPU-minutes, so a 2-core
+  machine needs 40 minutes or more. The test step is led by the top-level
+  testbench's build (311 s for the full build) followed by its longest test
+  (top_deadline5_ready70, 146 s).
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
