@@ -22,6 +22,10 @@ package brc_soft_pkg;
   // Cycles from a soft candidate to its admission decision
   localparam int ADMIT_STAGES = 5;
 
+  // Job times that the scheduler keeps for its admission estimate
+  localparam int JOB_SPAN_W = 16;
+  typedef logic [JOB_SPAN_W-1:0] job_span_t;
+
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [REC_W-1:0] rec_idx_t;
 
@@ -41,6 +45,17 @@ package brc_soft_pkg;
     logic          admitted;
     brc_soft_job_t info;
   } brc_admit_t;
+
+  // Admitted job as it enters the scheduler's job table
+  typedef struct packed {
+    brc_soft_job_t       info;
+    logic [STREAM_W-1:0] stream;
+    logic [BUDGET_W-1:0] budget;
+    job_span_t           charge;
+    job_span_t           decide;
+    job_span_t           corr;
+    time_t               prep_end;
+  } brc_sched_entry_t;
 
   // One position of the unreliable set, in selection order
   typedef struct packed {

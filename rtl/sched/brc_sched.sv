@@ -97,8 +97,6 @@ module brc_sched
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
   localparam int SLOT_CNT_W = $clog2(OBUF_SLOTS + 1);
   localparam int BEATS_W = ROWCNT_W;
-  localparam logic [SLOT_CNT_W-1:0] SLOTS_ALL = SLOT_CNT_W'(OBUF_SLOTS);
-  localparam logic [LATENCY_W-1:0] LATENCY_MAX = '1;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [STREAM_W-1:0] stream_t;
@@ -117,17 +115,6 @@ module brc_sched
     return out_parity ? rows : beats_t'(k_padded >> 2);
   endfunction
 
-  // Wrap-safe time order
-  function automatic logic earlier(input time_t a, input time_t b);
-    time_t diff;
-    diff = a - b;
-    return diff[TIME_W-1];
-  endfunction
-
-  function automatic time_t time_min(input time_t a, input time_t b);
-    return earlier(b, a) ? b : a;
-  endfunction
-
   // Word data kept from the allocation
   typedef struct packed {
     stream_t               stream;
@@ -141,20 +128,12 @@ module brc_sched
   // -------------------------------------------------------------------------
   // Job table
 
-  brc_job_state_e                  state_q             [OBUF_SLOTS];
-  brc_job_state_e                  state_d             [OBUF_SLOTS];
-  logic           [     GEN_W-1:0] gen_q               [OBUF_SLOTS];
-  logic           [     GEN_W-1:0] gen_d               [OBUF_SLOTS];
-  slot_t                           next_q              [OBUF_SLOTS];
-  slot_t                           next_d              [OBUF_SLOTS];
-  logic           [OBUF_SLOTS-1:0] ended_q;
-  logic           [OBUF_SLOTS-1:0] ended_d;
-  logic           [OBUF_SLOTS-1:0] keyed_q;
-  logic           [OBUF_SLOTS-1:0] keyed_d;
-  logic           [OBUF_SLOTS-1:0] released_q;
-  logic           [OBUF_SLOTS-1:0] released_d;
-  logic           [OBUF_SLOTS-1:0] failed_q;
-  logic           [OBUF_SLOTS-1:0] failed_d;
+  brc_job_state_e                  job_state           [OBUF_SLOTS];
+  logic           [     GEN_W-1:0] job_gen             [OBUF_SLOTS];
+  logic           [OBUF_SLOTS-1:0] job_keyed;
+  logic           [OBUF_SLOTS-1:0] job_released;
+  logic           [OBUF_SLOTS-1:0] job_failed;
+  logic           [OBUF_SLOTS-1:0] job_soft;
 
   // Word data, written at allocation, end and verdict
   stream_t                         stream_q            [OBUF_SLOTS];
@@ -164,23 +143,13 @@ module brc_sched
   logic                            combined_q          [OBUF_SLOTS];
   beats_t                          beats_q             [OBUF_SLOTS];
   logic           [DEADLINE_W-1:0] deadline_q          [OBUF_SLOTS];
-  time_t                           end_time_q          [OBUF_SLOTS];
   brc_outcome_e                    outcome_q           [OBUF_SLOTS];
   brc_reason_e                     reason_q            [OBUF_SLOTS];
   logic           [  ERRCNT_W-1:0] err_count_q         [OBUF_SLOTS];
-  logic           [ ERASCNT_W-1:0] erasures_q          [OBUF_SLOTS];
-
-  // Admitted to the soft path
-  logic           [OBUF_SLOTS-1:0] soft_q;
-  logic           [OBUF_SLOTS-1:0] soft_d;
 
   // Stream lists
-  slot_t                           head_q              [   STREAMS];
-  slot_t                           head_d              [   STREAMS];
-  slot_t                           tail_q              [   STREAMS];
-  slot_t                           tail_d              [   STREAMS];
-  logic           [SLOT_CNT_W-1:0] count_q             [   STREAMS];
-  logic           [SLOT_CNT_W-1:0] count_d             [   STREAMS];
+  slot_t                           list_head           [   STREAMS];
+  logic           [SLOT_CNT_W-1:0] list_count          [   STREAMS];
 
   // Soft job events
   logic                            soft_done_valid;
@@ -191,7 +160,6 @@ module brc_sched
   logic           [  ERRCNT_W-1:0] soft_done_err_count;
   logic           [      TV_W-1:0] soft_done_tv_index;
   slot_t                           admit_slot;
-  logic           [      TV_W-1:0] done_tv_index;
 
   assign admit_slot     = admit_o.info.job.id[SLOT_W-1:0];
   assign soft_done_slot = soft_done_job.id[SLOT_W-1:0];
@@ -199,14 +167,9 @@ module brc_sched
   // -------------------------------------------------------------------------
   // Free list
 
-  slot_t                    free_mem_q   [OBUF_SLOTS];
-  slot_t                    free_rd_q;
-  slot_t                    free_wr_q;
-  logic    [SLOT_CNT_W-1:0] free_count_q;
-  logic    [SLOT_CNT_W-1:0] used_count_q;
-
   slot_t                    offer_slot;
   logic                     reserve_low;
+  logic    [SLOT_CNT_W-1:0] used_count;
   logic                     take_q;
   slot_t                    take_slot_q;
   take_t                    take_data_q;
@@ -214,14 +177,25 @@ module brc_sched
   slot_t                    done_slot;
   slot_t                    end_slot;
 
-  assign done_slot    = out_done_slot_i[SLOT_W-1:0];
-  assign reserve_low  = (free_count_q <= SLOT_CNT_W'(RESERVE));
-  assign end_slot     = word_end_job_i.id[SLOT_W-1:0];
+  assign done_slot  = out_done_slot_i[SLOT_W-1:0];
+  assign end_slot   = word_end_job_i.id[SLOT_W-1:0];
+  assign slot_tag_o = '{gen: job_gen[offer_slot], id: JOB_W'(offer_slot)};
 
-  // Offer the entry behind a slot taken in the last cycle, which is popped only now
-  assign offer_slot   = free_mem_q[free_rd_q+slot_t'(take_q)];
-  assign slot_avail_o = (free_count_q > SLOT_CNT_W'(take_q));
-  assign slot_tag_o   = '{gen: gen_q[offer_slot], id: JOB_W'(offer_slot)};
+  // Pop on allocation, push on the last output beat
+  brc_sched_free #(
+      .OBUF_SLOTS(OBUF_SLOTS),
+      .RESERVE   (RESERVE)
+  ) u_free (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pop_i        (take_q),
+      .push_i       (out_done_i),
+      .push_slot_i  (done_slot),
+      .offer_valid_o(slot_avail_o),
+      .offer_slot_o (offer_slot),
+      .reserve_low_o(reserve_low),
+      .used_count_o (used_count)
+  );
 
   // Register the allocation, so the input's start grant never reaches the job table
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,34 +219,6 @@ module brc_sched
   end
 
   assign take_stream = take_data_q.stream;
-
-  // Pop on allocation, push on the last output beat
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < OBUF_SLOTS; i++) begin
-        free_mem_q[i] <= slot_t'(i);
-      end
-      free_rd_q    <= '0;
-      free_wr_q    <= '0;
-      free_count_q <= SLOTS_ALL;
-      used_count_q <= '0;
-    end else begin
-      if (out_done_i) begin
-        free_mem_q[free_wr_q] <= done_slot;
-        free_wr_q             <= free_wr_q + 1'b1;
-      end
-      if (take_q) begin
-        free_rd_q <= free_rd_q + 1'b1;
-      end
-      if (take_q && !out_done_i) begin
-        free_count_q <= free_count_q - 1'b1;
-        used_count_q <= used_count_q + 1'b1;
-      end else if (out_done_i && !take_q) begin
-        free_count_q <= free_count_q + 1'b1;
-        used_count_q <= used_count_q - 1'b1;
-      end
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Release register
@@ -314,34 +260,14 @@ module brc_sched
     end
   end
 
-  // Finish a word that is not a soft candidate as late as a refused candidate, one cycle
-  // after its admission decision, so the hard-path latency stays the same whatever the
-  // verdict. Verdicts come at least four cycles apart, so each stage holds at most one.
-  localparam int FINAL_DELAY = ADMIT_STAGES + 1;
+  // A verdict that needs no admission decision rides the admission pipeline beside the
+  // candidates and finishes in the cycle a refused candidate would, so the hard-path
+  // latency stays the same whatever the verdict.
+  logic         pass_final;
+  brc_job_tag_t pass_job;
+  slot_t        pass_slot;
 
-  logic  late_final;
-  slot_t late_slot;
-
-  if (SOFT_EN) begin : g_late_final
-    logic  [FINAL_DELAY-1:0] late_valid_q;
-    slot_t [FINAL_DELAY-1:0] late_slot_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        late_valid_q <= '0;
-        late_slot_q  <= '0;
-      end else begin
-        late_valid_q <= {late_valid_q[FINAL_DELAY-2:0], verdict_valid_i && !candidate};
-        late_slot_q  <= {late_slot_q[FINAL_DELAY-2:0], verdict_slot};
-      end
-    end
-
-    assign late_final = late_valid_q[FINAL_DELAY-1];
-    assign late_slot  = late_slot_q[FINAL_DELAY-1];
-  end else begin : g_no_late_final
-    assign late_final = 1'b0;
-    assign late_slot  = '0;
-  end
+  assign pass_slot = pass_job.id[SLOT_W-1:0];
 
   // -------------------------------------------------------------------------
   // Output choice
@@ -361,7 +287,7 @@ module brc_sched
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      listed[s] = (count_q[s] != '0);
+      listed[s] = (list_count[s] != '0);
     end
   end
 
@@ -379,7 +305,7 @@ module brc_sched
       .slot_deadline_i (deadline_q),
       .slot_beats_i    (beats_q),
       .slot_guard_gap_i(slot_guard_gap),
-      .head_i          (head_q),
+      .head_i          (list_head),
       .listed_i        (listed),
       .leave_valid_i   (rel_fire),
       .leave_stream_i  (rel_stream),
@@ -396,10 +322,10 @@ module brc_sched
   // Find eligible stream heads
   always_comb begin
     for (int i = 0; i < OBUF_SLOTS; i++) begin
-      release_ok[i] = (state_q[i] == JOB_FINAL) && keyed_q[i] && !released_q[i];
+      release_ok[i] = (job_state[i] == JOB_FINAL) && job_keyed[i] && !job_released[i];
     end
     for (int s = 0; s < STREAMS; s++) begin
-      eligible[s] = (count_q[s] != '0) && release_ok[head_q[s]];
+      eligible[s] = (list_count[s] != '0) && release_ok[list_head[s]];
     end
   end
 
@@ -409,7 +335,7 @@ module brc_sched
     chosen_stream = '0;
     for (int s = 0; s < STREAMS; s++) begin
       if (winner[s]) begin
-        chosen_slot   = chosen_slot | head_q[s];
+        chosen_slot   = chosen_slot | list_head[s];
         chosen_stream = chosen_stream | stream_t'(s);
       end
     end
@@ -422,7 +348,7 @@ module brc_sched
     rel_d.geom           = geom_q[chosen_slot];
     rel_d.out_parity     = out_parity_q[chosen_slot];
     rel_d.side.err_count = err_count_q[chosen_slot];
-    rel_d.side.path      = '{combined: combined_q[chosen_slot], soft_dec: soft_q[chosen_slot]};
+    rel_d.side.path      = '{combined: combined_q[chosen_slot], soft_dec: job_soft[chosen_slot]};
     rel_d.side.reason    = reason_q[chosen_slot];
     rel_d.side.outcome   = outcome_q[chosen_slot];
     rel_d.side.tag       = tag_q[chosen_slot];
@@ -448,141 +374,45 @@ module brc_sched
   assign rel_o       = rel_q;
 
   // -------------------------------------------------------------------------
-  // Stream list update
+  // Job table and stream list update
 
-  logic list_append;
-
-  always_comb begin
-    list_append = 1'b0;
-    for (int s = 0; s < STREAMS; s++) begin
-      logic remove;
-      logic add;
-      logic [SLOT_CNT_W-1:0] kept;
-      remove     = rel_fire && (rel_stream == stream_t'(s));
-      add        = take_q && (take_stream == stream_t'(s));
-      kept       = count_q[s] - SLOT_CNT_W'(remove);
-      head_d[s]  = head_q[s];
-      tail_d[s]  = tail_q[s];
-      count_d[s] = kept + SLOT_CNT_W'(add);
-      if (remove) begin
-        head_d[s] = next_q[rel_slot];
-      end
-      if (add) begin
-        tail_d[s] = take_slot_q;
-        if (kept == '0) begin
-          head_d[s] = take_slot_q;
-        end else begin
-          list_append = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        head_q[s]  <= '0;
-        tail_q[s]  <= '0;
-        count_q[s] <= '0;
-      end
-    end else begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
-      count_q <= count_d;
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Job table update
-
-  always_comb begin
-    state_d    = state_q;
-    gen_d      = gen_q;
-    next_d     = next_q;
-    ended_d    = ended_q;
-    keyed_d    = keyed_q;
-    released_d = released_q;
-    failed_d   = failed_q;
-    soft_d     = soft_q;
-
-    // Allocate
-    if (take_q) begin
-      state_d[take_slot_q] = JOB_HARD;
-      soft_d[take_slot_q]  = 1'b0;
-      if (list_append) begin
-        next_d[tail_q[take_stream]] = take_slot_q;
-      end
-    end
-
-    // Mark the end and the key
-    if (word_end_i) begin
-      ended_d[end_slot] = 1'b1;
-    end
-    if (keyed_valid) begin
-      keyed_d[keyed_job[SLOT_W-1:0]] = 1'b1;
-    end
-
-    // Apply the verdict
-    if (verdict_valid_i) begin
-      state_d[verdict_slot]  = verdict_state;
-      failed_d[verdict_slot] = !verdict_i.ok;
-    end
-
-    // Finish a word whose verdict needs no admission decision
-    if (late_final) begin
-      state_d[late_slot] = JOB_FINAL;
-    end
-
-    // Queue an admitted word or finish a refused one
-    if (admit_valid_o) begin
-      state_d[admit_slot] = admit_o.admitted ? JOB_QUEUED : JOB_FINAL;
-      soft_d[admit_slot]  = admit_o.admitted;
-    end
-
-    // Finish a soft job
-    if (soft_done_valid) begin
-      state_d[soft_done_slot] = JOB_FINAL;
-    end
-
-    // Hand over to the output
-    if (rel_fire) begin
-      released_d[rel_slot] = 1'b1;
-    end
-
-    // Free after the last beat
-    if (out_done_i) begin
-      state_d[done_slot]    = JOB_FREE;
-      gen_d[done_slot]      = gen_q[done_slot] + 1'b1;
-      ended_d[done_slot]    = 1'b0;
-      keyed_d[done_slot]    = 1'b0;
-      released_d[done_slot] = 1'b0;
-      failed_d[done_slot]   = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < OBUF_SLOTS; i++) begin
-        state_q[i] <= JOB_FREE;
-        gen_q[i]   <= '0;
-        next_q[i]  <= '0;
-      end
-      ended_q    <= '0;
-      keyed_q    <= '0;
-      released_q <= '0;
-      failed_q   <= '0;
-      soft_q     <= '0;
-    end else begin
-      state_q    <= state_d;
-      gen_q      <= gen_d;
-      next_q     <= next_d;
-      ended_q    <= ended_d;
-      keyed_q    <= keyed_d;
-      released_q <= released_d;
-      failed_q   <= failed_d;
-      soft_q     <= soft_d;
-    end
-  end
+  brc_sched_table #(
+      .OBUF_SLOTS(OBUF_SLOTS)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_valid_i     (take_q),
+      .take_slot_i      (take_slot_q),
+      .take_stream_i    (take_stream),
+      .end_valid_i      (word_end_i),
+      .end_slot_i       (end_slot),
+      .keyed_valid_i    (keyed_valid),
+      .keyed_slot_i     (keyed_job[SLOT_W-1:0]),
+      .verdict_valid_i  (verdict_valid_i),
+      .verdict_slot_i   (verdict_slot),
+      .verdict_state_i  (verdict_state),
+      .verdict_failed_i (!verdict_i.ok),
+      .final_valid_i    (pass_final),
+      .final_slot_i     (pass_slot),
+      .admit_valid_i    (admit_valid_o),
+      .admit_slot_i     (admit_slot),
+      .admit_admitted_i (admit_o.admitted),
+      .soft_done_valid_i(soft_done_valid),
+      .soft_done_slot_i (soft_done_slot),
+      .rel_valid_i      (rel_fire),
+      .rel_slot_i       (rel_slot),
+      .rel_stream_i     (rel_stream),
+      .done_valid_i     (out_done_i),
+      .done_slot_i      (done_slot),
+      .state_o          (job_state),
+      .gen_o            (job_gen),
+      .keyed_o          (job_keyed),
+      .released_o       (job_released),
+      .failed_o         (job_failed),
+      .soft_o           (job_soft),
+      .head_o           (list_head),
+      .count_o          (list_count)
+  );
 
   // The profile number is not needed once the snapshot is taken
   logic unused_profile_id;
@@ -592,7 +422,8 @@ module brc_sched
   if (SLOT_W < JOB_W) begin : g_narrow_slots
     logic unused_slot_bits;
     assign unused_slot_bits = ^{out_done_slot_i[JOB_W-1:SLOT_W], word_end_job_i.id[JOB_W-1:SLOT_W],
-                                verdict_i.job.id[JOB_W-1:SLOT_W], keyed_job[JOB_W-1:SLOT_W], retain_job_i.id[JOB_W-1:SLOT_W]};
+                                verdict_i.job.id[JOB_W-1:SLOT_W], keyed_job[JOB_W-1:SLOT_W], retain_job_i.id[JOB_W-1:SLOT_W],
+                                pass_job.id[JOB_W-1:SLOT_W]};
   end
 
   // Capture word data
@@ -608,14 +439,10 @@ module brc_sched
       );
       deadline_q[take_slot_q] <= take_data_q.deadline;
     end
-    if (word_end_i) begin
-      end_time_q[end_slot] <= word_end_time_i;
-    end
     if (verdict_valid_i) begin
       outcome_q[verdict_slot]   <= verdict_outcome;
       reason_q[verdict_slot]    <= verdict_reason;
       err_count_q[verdict_slot] <= verdict_i.err_count;
-      erasures_q[verdict_slot]  <= verdict_i.erasures;
     end
     if (soft_done_valid) begin
       outcome_q[soft_done_slot]   <= soft_done_outcome;
@@ -627,198 +454,94 @@ module brc_sched
   // -------------------------------------------------------------------------
   // Completion record and final event
 
-  logic                            done_valid_q;
-  logic                            done_failed_q;
-  brc_record_t                     done_record_q;
-  time_t                           done_end_time_q;
-  logic                            record_valid_q;
-  brc_record_t                     record_q;
-  brc_final_evt_t                  final_evt_q;
-  time_t                           done_age;
-  brc_record_t                     done_record;
-  brc_record_t                     record_d;
+  slot_t retain_slot_id;
 
-  // Keep the retained slot of each word for its record
-  logic           [OBUF_SLOTS-1:0] retained_q;
-  logic           [  RETAIN_W-1:0] retain_slot_q       [OBUF_SLOTS];
-  slot_t                           retain_slot_id;
-  logic                            done_soft_corrected;
-
-  assign retain_slot_id = retain_job_i.id[SLOT_W-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retained_q <= '0;
-    end else begin
-      if (take_q) begin
-        retained_q[take_slot_q] <= 1'b0;
-      end
-      if (retain_valid_i) begin
-        retained_q[retain_slot_id] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (retain_valid_i) begin
-      retain_slot_q[retain_slot_id] <= retain_slot_i;
-    end
-  end
-
-  // A soft correction frees the retained slot
-  assign done_soft_corrected = soft_q[done_slot] && (outcome_q[done_slot] == OUTCOME_CORRECTED);
-
-  assign soft_final_valid_o = soft_done_valid;
-  assign soft_final_job_o = soft_done_job;
+  assign retain_slot_id         = retain_job_i.id[SLOT_W-1:0];
+  assign soft_final_valid_o     = soft_done_valid;
+  assign soft_final_job_o       = soft_done_job;
   assign soft_final_corrected_o = (soft_done_outcome == OUTCOME_CORRECTED);
 
-  // Read the word data as the slot frees, one cycle ahead of the record. Nothing writes a
-  // released word's entry, and an allocation rewrites it two edges later at the earliest.
-  always_comb begin
-    done_record = '0;
-    done_record.stream = stream_q[done_slot];
-    done_record.tag = tag_q[done_slot];
-    done_record.outcome = outcome_q[done_slot];
-    done_record.reason = reason_q[done_slot];
-    done_record.path = '{combined: combined_q[done_slot], soft_dec: soft_q[done_slot]};
-    done_record.tv_index = done_tv_index;
-    done_record.err_count = err_count_q[done_slot];
-    done_record.erasures = erasures_q[done_slot];
-    if (retained_q[done_slot] && !done_soft_corrected) begin
-      done_record.retained    = 1'b1;
-      done_record.retain_slot = retain_slot_q[done_slot];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q  <= 1'b0;
-      done_failed_q <= 1'b0;
-    end else begin
-      done_valid_q <= out_done_i;
-      if (out_done_i) begin
-        done_failed_q <= failed_q[done_slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_done_i) begin
-      done_record_q   <= done_record;
-      done_end_time_q <= end_time_q[done_slot];
-    end
-  end
-
-  // Age at the slot free, one cycle back: now - end - 1 is now + ~end
-  always_comb begin
-    done_age = time_i + ~done_end_time_q;
-    record_d = done_record_q;
-    record_d.latency = (done_age > time_t'(LATENCY_MAX)) ? LATENCY_MAX : done_age[LATENCY_W-1:0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_valid_q <= 1'b0;
-      final_evt_q    <= '0;
-    end else begin
-      record_valid_q    <= done_valid_q && done_failed_q;
-      final_evt_q.valid <= done_valid_q;
-      if (done_valid_q) begin
-        final_evt_q.outcome <= done_record_q.outcome;
-        final_evt_q.reason  <= done_record_q.reason;
-        final_evt_q.path    <= done_record_q.path;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (done_valid_q) begin
-      record_q <= record_d;
-    end
-  end
-
-  assign record_valid_o = record_valid_q;
-  assign record_o       = record_q;
-  assign final_evt_o    = final_evt_q;
+  brc_sched_record #(
+      .OBUF_SLOTS(OBUF_SLOTS),
+      .SOFT_EN   (SOFT_EN)
+  ) u_record (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .time_i              (time_i),
+      .take_valid_i        (take_q),
+      .take_slot_i         (take_slot_q),
+      .end_valid_i         (word_end_i),
+      .end_slot_i          (end_slot),
+      .end_time_i          (word_end_time_i),
+      .verdict_valid_i     (verdict_valid_i),
+      .verdict_slot_i      (verdict_slot),
+      .verdict_erasures_i  (verdict_i.erasures),
+      .soft_done_valid_i   (soft_done_valid),
+      .soft_done_slot_i    (soft_done_slot),
+      .soft_done_tv_index_i(soft_done_tv_index),
+      .retain_valid_i      (retain_valid_i),
+      .retain_word_i       (retain_slot_id),
+      .retain_slot_i       (retain_slot_i),
+      .slot_stream_i       (stream_q),
+      .slot_tag_i          (tag_q),
+      .slot_outcome_i      (outcome_q),
+      .slot_reason_i       (reason_q),
+      .slot_err_count_i    (err_count_q),
+      .slot_combined_i     (combined_q),
+      .slot_soft_i         (job_soft),
+      .slot_failed_i       (job_failed),
+      .done_valid_i        (out_done_i),
+      .done_slot_i         (done_slot),
+      .record_valid_o      (record_valid_o),
+      .record_o            (record_o),
+      .final_evt_o         (final_evt_o)
+  );
 
   // -------------------------------------------------------------------------
   // Soft jobs
 
-
   if (SOFT_EN) begin : g_soft
-    // Chosen test vector of a soft-corrected word
-    logic [TV_W-1:0] tv_index_q[OBUF_SLOTS];
-
-    always_ff @(posedge clk_i) begin
-      if (verdict_valid_i) begin
-        tv_index_q[verdict_slot] <= '0;
-      end
-      if (soft_done_valid) begin
-        tv_index_q[soft_done_slot] <= soft_done_tv_index;
-      end
-    end
-
-    assign done_tv_index = tv_index_q[done_slot];
-
-    // Soft fields of each word's profile
-    logic         [OBUF_SLOTS-1:0] soft_en_q;
-    logic         [     ETA_W-1:0] eta_q            [OBUF_SLOTS];
-    logic         [  BUDGET_W-1:0] budget_q         [OBUF_SLOTS];
-    time_t                         guard_gap_q      [OBUF_SLOTS];
-    logic                          take_soft_en_q;
-    logic         [     ETA_W-1:0] take_eta_q;
-    logic         [  BUDGET_W-1:0] take_budget_q;
-    time_t                         take_guard_gap_q;
-
-    // Candidate handed to the admission pipeline
-    logic                          cand_valid_q;
-    brc_job_tag_t                  cand_job_q;
-    stream_t                       cand_stream_q;
-    brc_geom_t                     cand_geom_q;
-    logic         [ ERASCNT_W-1:0] cand_rho_q;
-    logic                          cand_soft_en_q;
-    logic         [     ETA_W-1:0] cand_eta_q;
-    logic         [  BUDGET_W-1:0] cand_budget_q;
-
-    always_ff @(posedge clk_i) begin
-      if (slot_take_i) begin
-        take_soft_en_q <= slot_desc_i.profile.soft_en;
-        take_eta_q <= slot_desc_i.profile.eta;
-        take_budget_q <= slot_desc_i.profile.soft_budget;
-        take_guard_gap_q <= time_t'(slot_desc_i.profile.deadline)
-                            - time_t'(slot_desc_i.profile.expire_guard);
-      end
-      if (take_q) begin
-        soft_en_q[take_slot_q]   <= take_soft_en_q;
-        eta_q[take_slot_q]       <= take_eta_q;
-        budget_q[take_slot_q]    <= take_budget_q;
-        guard_gap_q[take_slot_q] <= take_guard_gap_q;
-      end
-    end
-
-    // Guarded deadline of the ended word
-    assign slot_guard_gap = guard_gap_q;
+    logic                         cand_valid;
+    brc_job_tag_t                 cand_job;
+    stream_t                      cand_stream;
+    brc_geom_t                    cand_geom;
+    logic         [ERASCNT_W-1:0] cand_rho;
+    logic                         cand_soft_en;
+    logic         [    ETA_W-1:0] cand_eta;
+    logic         [ BUDGET_W-1:0] cand_budget;
+    logic                         pass_valid;
 
     // Register the candidate with its word data
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cand_valid_q <= 1'b0;
-      end else begin
-        cand_valid_q <= verdict_valid_i && candidate;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (verdict_valid_i) begin
-        cand_job_q     <= verdict_i.job;
-        cand_stream_q  <= stream_q[verdict_slot];
-        cand_geom_q    <= geom_q[verdict_slot];
-        cand_rho_q     <= verdict_i.erasures;
-        cand_soft_en_q <= soft_en_q[verdict_slot];
-        cand_eta_q     <= eta_q[verdict_slot];
-        cand_budget_q  <= budget_q[verdict_slot];
-      end
-    end
+    brc_sched_candidate #(
+        .OBUF_SLOTS(OBUF_SLOTS)
+    ) u_candidate (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .slot_take_i        (slot_take_i),
+        .take_soft_en_i     (slot_desc_i.profile.soft_en),
+        .take_eta_i         (slot_desc_i.profile.eta),
+        .take_budget_i      (slot_desc_i.profile.soft_budget),
+        .take_deadline_i    (slot_desc_i.profile.deadline),
+        .take_guard_i       (slot_desc_i.profile.expire_guard),
+        .take_valid_i       (take_q),
+        .take_slot_i        (take_slot_q),
+        .verdict_valid_i    (verdict_valid_i),
+        .verdict_candidate_i(candidate),
+        .verdict_i          (verdict_i),
+        .verdict_slot_i     (verdict_slot),
+        .verdict_stream_i   (stream_q[verdict_slot]),
+        .verdict_geom_i     (geom_q[verdict_slot]),
+        .guard_gap_o        (slot_guard_gap),
+        .cand_valid_o       (cand_valid),
+        .cand_job_o         (cand_job),
+        .cand_stream_o      (cand_stream),
+        .cand_geom_o        (cand_geom),
+        .cand_rho_o         (cand_rho),
+        .cand_soft_en_o     (cand_soft_en),
+        .cand_eta_o         (cand_eta),
+        .cand_budget_o      (cand_budget),
+        .pass_valid_o       (pass_valid)
+    );
 
     brc_sched_soft #(
         .OBUF_SLOTS(OBUF_SLOTS),
@@ -827,20 +550,24 @@ module brc_sched
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .time_i              (time_i),
-        .cand_valid_i        (cand_valid_q),
-        .cand_job_i          (cand_job_q),
-        .cand_stream_i       (cand_stream_q),
-        .cand_geom_i         (cand_geom_q),
-        .cand_rho_i          (cand_rho_q),
-        .cand_soft_en_i      (cand_soft_en_q),
-        .cand_eta_i          (cand_eta_q),
-        .cand_budget_i       (cand_budget_q),
+        .cand_valid_i        (cand_valid),
+        .cand_job_i          (cand_job),
+        .cand_stream_i       (cand_stream),
+        .cand_geom_i         (cand_geom),
+        .cand_rho_i          (cand_rho),
+        .cand_soft_en_i      (cand_soft_en),
+        .cand_eta_i          (cand_eta),
+        .cand_budget_i       (cand_budget),
+        .pass_valid_i        (pass_valid),
+        .pass_job_i          (cand_job),
         .ug_i                (urgency_g),
         .reserve_low_i       (reserve_low),
         .slot_freed_i        (out_done_i),
         .slot_freed_slot_i   (out_done_slot_i),
         .admit_valid_o       (admit_valid_o),
         .admit_o             (admit_o),
+        .pass_valid_o        (pass_final),
+        .pass_job_o          (pass_job),
         .done_valid_o        (soft_done_valid),
         .done_job_o          (soft_done_job),
         .done_outcome_o      (soft_done_outcome),
@@ -877,10 +604,11 @@ module brc_sched
     );
 
   end else begin : g_hard
-    assign done_tv_index = '0;
     for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_slot
       assign slot_guard_gap[i] = '0;
     end
+    assign pass_final           = 1'b0;
+    assign pass_job             = '0;
     assign soft_done_valid      = 1'b0;
     assign soft_done_job        = '0;
     assign soft_done_outcome    = OUTCOME_UNCORRECTABLE;
@@ -908,7 +636,7 @@ module brc_sched
                            interp_start_ready_i, interp_done_valid_i, interp_done_job_i,
                            dec_valid_i, dec_i, corr_start_ready_i, corr_result_valid_i,
                            corr_result_i, commit_done_valid_i, commit_done_i, reserve_low,
-                           admit_slot, soft_done_slot, soft_done_tv_index, urgency_g[0]};
+                           urgency_g[0]};
   end
 
   // -------------------------------------------------------------------------
@@ -916,7 +644,7 @@ module brc_sched
 
 `ifndef BRC_NO_ASSERT
   logic last_word;
-  assign last_word = (count_q[rel_stream] == SLOT_CNT_W'(1));
+  assign last_word = (list_count[rel_stream] == SLOT_CNT_W'(1));
 
   // Order numbers and the held offer, kept for the checks only
   logic         [SLOT_CNT_W:0] alloc_seq_q  [   STREAMS];
@@ -953,65 +681,53 @@ module brc_sched
   always_comb begin
     busy_slots = '0;
     for (int i = 0; i < OBUF_SLOTS; i++) begin
-      busy_slots = busy_slots + SLOT_CNT_W'(state_q[i] != JOB_FREE);
+      busy_slots = busy_slots + SLOT_CNT_W'(job_state[i] != JOB_FREE);
     end
   end
 
   // Allocation
   `BRC_ASSERT(a_take_avail, !slot_take_i || slot_avail_o, clk_i, rst_ni)
   `BRC_ASSERT(a_take_tag, !slot_take_i || (slot_desc_i.job == slot_tag_o), clk_i, rst_ni)
-  `BRC_ASSERT(a_take_free, !take_q || (state_q[take_slot_q] == JOB_FREE), clk_i, rst_ni)
   `BRC_ASSERT(a_take_not_done, !(take_q && out_done_i && (take_slot_q == done_slot)), clk_i, rst_ni)
-  `BRC_ASSERT(a_offer_free, !slot_avail_o || (state_q[offer_slot] == JOB_FREE), clk_i, rst_ni)
+  `BRC_ASSERT(a_offer_free, !slot_avail_o || (job_state[offer_slot] == JOB_FREE), clk_i, rst_ni)
   `BRC_ASSERT(a_offer_not_taken, !(slot_avail_o && take_q) || (offer_slot != take_slot_q), clk_i,
               rst_ni)
-  `BRC_ASSERT(a_no_self_link, !list_append || (tail_q[take_stream] != take_slot_q), clk_i, rst_ni)
-  `BRC_ASSERT(a_slot_sum, (free_count_q + used_count_q) == SLOTS_ALL, clk_i, rst_ni)
-  `BRC_ASSERT(a_slot_busy, busy_slots == used_count_q, clk_i, rst_ni)
-  `BRC_ASSERT(a_free_push, !out_done_i || (free_count_q != SLOTS_ALL), clk_i, rst_ni)
+  `BRC_ASSERT(a_slot_busy, busy_slots == used_count, clk_i, rst_ni)
 
   // Retention names a word that has had its verdict
   `BRC_ASSERT(
       a_retain_live,
-      !retain_valid_i || ((state_q[retain_slot_id] != JOB_FREE) && (gen_q[retain_slot_id] == retain_job_i.gen) && failed_q[retain_slot_id]),
+      !retain_valid_i || ((job_state[retain_slot_id] != JOB_FREE) && (job_gen[retain_slot_id] == retain_job_i.gen) && job_failed[retain_slot_id]),
       clk_i, rst_ni)
 
   // Retention comes before the release, so the record never misses it
-  `BRC_ASSERT(a_retain_unreleased, !retain_valid_i || !released_q[retain_slot_id], clk_i, rst_ni)
+  `BRC_ASSERT(a_retain_unreleased, !retain_valid_i || !job_released[retain_slot_id], clk_i, rst_ni)
 
   // Word end and verdict
-  `BRC_ASSERT(a_end_hard, !word_end_i || ((state_q[end_slot] == JOB_HARD) && !ended_q[end_slot]),
+  `BRC_ASSERT(a_end_gen, !word_end_i || (job_gen[end_slot] == word_end_job_i.gen), clk_i, rst_ni)
+  `BRC_ASSERT(a_verdict_gen, !verdict_valid_i || (job_gen[verdict_slot] == verdict_i.job.gen),
               clk_i, rst_ni)
-  `BRC_ASSERT(a_end_gen, !word_end_i || (gen_q[end_slot] == word_end_job_i.gen), clk_i, rst_ni)
-  `BRC_ASSERT(a_verdict_hard, !verdict_valid_i || (state_q[verdict_slot] == JOB_HARD), clk_i,
-              rst_ni)
-  `BRC_ASSERT(a_verdict_gen, !verdict_valid_i || (gen_q[verdict_slot] == verdict_i.job.gen), clk_i,
-              rst_ni)
-  `BRC_ASSERT(a_verdict_ended, !verdict_valid_i || ended_q[verdict_slot], clk_i, rst_ni)
 
   // Release
-  `BRC_ASSERT(a_rel_head, !rel_fire || (head_q[rel_stream] == rel_slot), clk_i, rst_ni)
-  `BRC_ASSERT(a_rel_listed, !rel_fire || (count_q[rel_stream] != '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_rel_once, !rel_fire || ((state_q[rel_slot] == JOB_FINAL) && !released_q[rel_slot]),
-              clk_i, rst_ni)
   `BRC_ASSERT(a_rel_order, !rel_fire || (slot_seq_q[rel_slot] == release_seq_q[rel_stream]), clk_i,
               rst_ni)
   `BRC_ASSERT(a_rel_hold, !rel_held_q || (rel_valid_o && (rel_o == rel_prev_q)), clk_i, rst_ni)
 
   // Output done
-  `BRC_ASSERT(a_done_released,
-              !out_done_i || ((state_q[done_slot] != JOB_FREE) && released_q[done_slot]), clk_i,
-              rst_ni)
   `BRC_ASSERT(a_done_not_rel, !(out_done_i && rel_fire && (rel_slot == done_slot)), clk_i, rst_ni)
 
   // Soft admission and completion
   `BRC_ASSERT(
       a_admit_waiting,
-      !admit_valid_o || ((state_q[admit_slot] == JOB_HARD) && failed_q[admit_slot] && (gen_q[admit_slot] == admit_o.info.job.gen)),
+      !admit_valid_o || ((job_state[admit_slot] == JOB_HARD) && job_failed[admit_slot] && (job_gen[admit_slot] == admit_o.info.job.gen)),
+      clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_pass_waiting,
+      !pass_final || ((job_state[pass_slot] == JOB_HARD) && (job_gen[pass_slot] == pass_job.gen)),
       clk_i, rst_ni)
   `BRC_ASSERT(
       a_soft_done_once,
-      !soft_done_valid || ((state_q[soft_done_slot] == JOB_QUEUED) && (gen_q[soft_done_slot] == soft_done_job.gen)),
+      !soft_done_valid || ((job_state[soft_done_slot] == JOB_QUEUED) && (job_gen[soft_done_slot] == soft_done_job.gen)),
       clk_i, rst_ni)
   `BRC_ASSERT(a_admit_not_done,
               !(admit_valid_o && soft_done_valid && (admit_slot == soft_done_slot)), clk_i, rst_ni)

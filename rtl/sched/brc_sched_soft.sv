@@ -23,6 +23,10 @@ module brc_sched_soft
     input logic         [    ETA_W-1:0] cand_eta_i,
     input logic         [ BUDGET_W-1:0] cand_budget_i,
 
+    // Verdict that needs no admission decision, in the slot a candidate would take
+    input logic         pass_valid_i,
+    input brc_job_tag_t pass_job_i,
+
     // Guarded urgency of every stream
     input time_t ug_i[STREAMS],
 
@@ -34,6 +38,10 @@ module brc_sched_soft
     // Admission decision
     output logic       admit_valid_o,
     output brc_admit_t admit_o,
+
+    // Verdict passed through, in the cycle its admission decision would come out
+    output logic         pass_valid_o,
+    output brc_job_tag_t pass_job_o,
 
     // End of a soft job
     output logic                        done_valid_o,
@@ -74,46 +82,14 @@ module brc_sched_soft
 );
 
   localparam int ENTRIES = REC_ENTRIES;
-  localparam int SLOT_W = $clog2(OBUF_SLOTS);
   localparam int SEQ_W = REC_W + 1;
-  localparam int SPAN_W = 16;
-  localparam int SUM_W = SPAN_W + 3;
+  localparam int SUM_W = JOB_SPAN_W + REC_W;
   localparam int WAIT_MAX = 4;
   localparam int COUNT_W = REC_W + 1;
-  localparam logic [ENGINE_W-1:0] ENGINES_LOG2 = ENGINE_W'($clog2(P));
-  localparam int PACE_W = 7;
-  localparam int FIRST_W = 12;
-  localparam int GROUP_W = TV_W + 1;
-  localparam int PRODUCT_W = N_W + 14;
-
-  // Engine handover gap after the last iteration of a job
-  localparam int HANDOVER = 25;
-
-  // Selection margin and the re-encoding bound, the fixed part of a new job's preparation
-  localparam int PREP_FIXED = 24 + 1000;
-
-  // Expiry tests run a few cycles behind the urgency, so they look this far ahead
-  localparam time_t LEAD = time_t'(4);
-
-  // Reciprocal of 18 for the root counter's pace, exact for n up to N_MAX
-  localparam int RECIP18 = 3641;
-  localparam int RECIP18_SHIFT = 16;
 
   typedef logic [REC_W-1:0] entry_t;
   typedef logic [SEQ_W-1:0] seq_t;
-  typedef logic [SPAN_W-1:0] span_t;
   typedef logic [ENTRIES-1:0] mask_t;
-
-  if (P < 1 || P > P_MAX || (1 << $clog2(P)) != P) begin : g_bad_p
-    $error("P must be a power of two from 1 to %0d", P_MAX);
-  end
-
-  // Wrap-safe time order
-  function automatic logic earlier(input time_t a, input time_t b);
-    time_t diff;
-    diff = a - b;
-    return diff[TIME_W-1];
-  endfunction
 
   function automatic logic older(input seq_t a, input seq_t b);
     seq_t diff;
@@ -138,7 +114,11 @@ module brc_sched_soft
   brc_soft_job_t                 info_q       [ENTRIES];
   logic           [STREAM_W-1:0] stream_q     [ENTRIES];
   logic           [BUDGET_W-1:0] budget_q     [ENTRIES];
-  span_t                         span_q       [ENTRIES];
+  job_span_t                     charge_q     [ENTRIES];
+  job_span_t                     decide_q     [ENTRIES];
+  job_span_t                     corr_q       [ENTRIES];
+  time_t                         prep_end_q   [ENTRIES];
+  brc_job_tag_t                  job_q        [ENTRIES];
   seq_t                          seq_q        [ENTRIES];
   mask_t                         rec_done_q;
   mask_t                         rec_done_d;
@@ -161,6 +141,7 @@ module brc_sched_soft
   mask_t                         is_final;
   mask_t                         waiting;
   mask_t                         pending;
+  mask_t                         started;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -175,213 +156,98 @@ module brc_sched_soft
     end
     waiting = is_queued | is_reenc | is_ready;
     pending = waiting | is_interp | is_corr;
-  end
-
-  // Engine occupancy, for the start estimate of a new job
-  logic                     engine_busy_q;
-  brc_job_tag_t             engine_job_q;
-  time_t                    engine_end_q;
-  logic         [SUM_W-1:0] waiting_span_q;
-
-  // -------------------------------------------------------------------------
-  // Admission pipeline
-
-  logic                     a2_valid_q;
-  logic                     a3_valid_q;
-  logic                     a4_valid_q;
-  logic                     a5_valid_q;
-
-  // Job description, filled in over the first stage and carried to the decision
-  typedef struct packed {
-    brc_soft_job_t       info;
-    logic [STREAM_W-1:0] stream;
-    logic                allowed;
-    logic [BUDGET_W-1:0] budget;
-  } cand_t;
-
-  cand_t                 a2_q;
-  cand_t                 a3_q;
-  cand_t                 a4_q;
-  cand_t                 a5_q;
-  cand_t                 a1;
-
-  logic  [ ROWCNT_W-1:0] a2_rows_q;
-  logic  [   PACE_W-1:0] a2_pace_q;
-  logic  [  FIRST_W-1:0] a3_first_q;
-  logic  [  GROUP_W-1:0] a3_groups_q;
-  logic  [   PACE_W-1:0] a3_step_q;
-  logic  [  FIRST_W-1:0] a4_first_q;
-  span_t                 a4_rest_q;
-  time_t                 a4_finish_prep_q;
-  span_t                 a5_span_q;
-  time_t                 a5_finish_prep_q;
-  time_t                 a5_finish_queue_q;
-  time_t                 a5_urgency_q;
-
-  // Points, test-vector exponent and root counter pace
-  logic  [  ERASCNT_W:0] a1_rho_limit;
-  logic  [    PAR_W-1:0] a1_points;
-  logic  [PRODUCT_W-1:0] a1_pace_product;
-  logic  [   PACE_W-1:0] a1_pace;
-
-  always_comb begin
-    a1_rho_limit = {1'b0, cand_rho_i} + (ERASCNT_W + 1)'(2);
-    a1_points = cand_geom_i.parity - cand_rho_i[PAR_W-1:0];
-    a1_pace_product = (PRODUCT_W'(cand_geom_i.n) + PRODUCT_W'(17)) * PRODUCT_W'(RECIP18);
-    a1_pace = PACE_W'(a1_pace_product >> RECIP18_SHIFT);
-
-    a1 = '0;
-    a1.info.job = cand_job_i;
-    a1.info.n = cand_geom_i.n;
-    a1.info.parity = cand_geom_i.parity;
-    a1.info.rho = cand_rho_i[PAR_W-1:0];
-    a1.info.points = PTS_W'(a1_points);
-    a1.info.eta_job = ({2'b00, cand_eta_i} < a1_points) ? cand_eta_i : ETA_W'(a1_points);
-    a1.stream = cand_stream_i;
-    a1.budget = cand_budget_i;
-    a1.allowed = cand_soft_en_i && (a1_rho_limit <= (ERASCNT_W + 1)'(cand_geom_i.parity));
-  end
-
-  // Iteration length and the first interpolation
-  logic [  PTS_W-1:0] a2_iter;
-  logic [GROUP_W-1:0] a2_group;
-
-  always_comb begin
-    a2_iter  = PTS_W'((a2_q.info.points + PTS_W'(3)) >> 1) + PTS_W'(4);
-    a2_group = group_size(a2_q.info.eta_job, ENGINES_LOG2);
-  end
-
-  // Engine span and both finish estimates
-  time_t a4_base;
-  time_t a4_urgency;
-
-  assign a4_base    = engine_busy_q ? engine_end_q : time_i;
-  assign a4_urgency = ug_i[a4_q.stream];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a2_valid_q <= 1'b0;
-      a3_valid_q <= 1'b0;
-      a4_valid_q <= 1'b0;
-      a5_valid_q <= 1'b0;
-    end else begin
-      a2_valid_q <= cand_valid_i;
-      a3_valid_q <= a2_valid_q;
-      a4_valid_q <= a3_valid_q;
-      a5_valid_q <= a4_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cand_valid_i) begin
-      a2_q      <= a1;
-      a2_rows_q <= cand_geom_i.rows;
-      a2_pace_q <= a1_pace;
-    end
-    if (a2_valid_q) begin
-      a3_q <= a2_q;
-      a3_first_q <= FIRST_W'(a2_q.info.points * a2_iter);
-      a3_groups_q <= a2_group - 1'b1;
-      a3_step_q <= (PACE_W'(a2_iter) > a2_pace_q) ? PACE_W'(a2_iter) : a2_pace_q;
-      a4_finish_prep_q <= time_i + time_t'(a2_rows_q) + time_t'(a2_q.info.parity)
-                          + time_t'(PREP_FIXED) + time_t'(a2_q.budget);
-    end
-    if (a3_valid_q) begin
-      a4_q       <= a3_q;
-      a4_first_q <= a3_first_q;
-      a4_rest_q  <= span_t'(span_t'(a3_groups_q) * span_t'(a3_step_q));
-    end
-    if (a4_valid_q) begin
-      a5_q              <= a4_q;
-      a5_span_q         <= span_t'(a4_first_q) + span_t'(a4_rest_q) + span_t'(HANDOVER);
-      a5_finish_prep_q  <= a4_finish_prep_q;
-      a5_finish_queue_q <= a4_base + time_t'(waiting_span_q) + time_t'(a4_q.budget);
-      a5_urgency_q      <= a4_urgency;
-    end
-  end
-
-  logic  a5_fits;
-  logic  a5_room;
-  logic  a5_admit;
-  mask_t free_pick;
-
-  always_comb begin
-    free_pick = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (is_free[e]) begin
-        free_pick = mask_t'(1) << e;
-      end
-    end
-  end
-
-  logic a5_late_prep;
-  logic a5_late_queue;
-
-  assign a5_late_prep  = earlier(a5_urgency_q, a5_finish_prep_q);
-  assign a5_late_queue = earlier(a5_urgency_q, a5_finish_queue_q);
-  assign a5_fits       = !a5_late_prep && !a5_late_queue;
-  assign a5_room       = (popcount(waiting) < COUNT_W'(WAIT_MAX)) && (is_free != '0);
-  assign a5_admit      = a5_valid_q && a5_q.allowed && a5_room && a5_fits;
-
-  // -------------------------------------------------------------------------
-  // Expiry tests
-  //
-  // X1 looks up the guarded urgency of each job's stream, X2 tests it against the
-  // clock and subtracts the budget, X3 tests whether the job can still finish. A
-  // new entry is tested only once its own values have passed all three stages.
-
-  time_t       ug_job_q   [ENTRIES];
-  time_t       ug_budget_q[ENTRIES];
-  mask_t       reached_q;
-  mask_t       hopeless_q;
-  logic  [1:0] settle_q   [ENTRIES];
-  mask_t       settled;
-  time_t       time_lead;
-
-  assign time_lead = time_i + LEAD;
-
-  always_ff @(posedge clk_i) begin
+    started = is_interp | is_corr | is_commit;
     for (int e = 0; e < ENTRIES; e++) begin
-      ug_job_q[e]    <= ug_i[stream_q[e]];
-      ug_budget_q[e] <= ug_job_q[e] - time_t'(budget_q[e]);
-      reached_q[e]   <= !earlier(time_lead, ug_job_q[e]);
-      hopeless_q[e]  <= earlier(ug_budget_q[e], time_lead);
+      job_q[e] = info_q[e].job;
     end
   end
 
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      settled[e] = (settle_q[e] == 2'd3);
-    end
-  end
-
-  // Reserve expiry fires once while the store is at its reserve, and again only after the
-  // word it expired has left or the store has recovered
-  logic               reserve_low_q;
-  logic               reserve_armed_q;
-  logic  [SLOT_W-1:0] reserve_slot_q;
-  mask_t              oldest_q;
-  mask_t              queue_head_q;
+  // Order of the jobs, a cycle behind
+  mask_t oldest_q;
+  mask_t queue_head_q;
 
   // The engines take a job only while brc_psel can hold one more decision
-  logic               interp_room;
+  logic  interp_room;
 
   assign interp_room = (popcount(is_interp) < COUNT_W'(2));
 
-  // Expire now
-  mask_t expire_reach;
-  mask_t expire_hopeless;
-  mask_t expire_reserve;
+  // -------------------------------------------------------------------------
+  // Admission
+
+  logic                         engine_busy;
+  time_t                        start_base;
+  logic             [SUM_W-1:0] waiting_charge;
+  time_t                        corr_free;
+  logic                         admit_room;
+  mask_t                        alloc_pick;
+  brc_sched_entry_t             new_entry;
+  time_t                        new_estimate;
+
+  assign admit_room = (popcount(waiting) < COUNT_W'(WAIT_MAX)) && (is_free != '0);
+
+  brc_sched_admit #(
+      .P(P)
+  ) u_admit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .cand_valid_i    (cand_valid_i),
+      .cand_job_i      (cand_job_i),
+      .cand_stream_i   (cand_stream_i),
+      .cand_geom_i     (cand_geom_i),
+      .cand_rho_i      (cand_rho_i),
+      .cand_soft_en_i  (cand_soft_en_i),
+      .cand_eta_i      (cand_eta_i),
+      .cand_budget_i   (cand_budget_i),
+      .pass_valid_i    (pass_valid_i),
+      .pass_job_i      (pass_job_i),
+      .ug_i            (ug_i),
+      .start_base_i    (start_base),
+      .waiting_charge_i(waiting_charge),
+      .corr_free_i     (corr_free),
+      .room_i          (admit_room),
+      .free_i          (is_free),
+      .ahead_i         ((pending | is_commit) != '0),
+      .alloc_o         (alloc_pick),
+      .entry_o         (new_entry),
+      .estimate_o      (new_estimate),
+      .admit_valid_o   (admit_valid_o),
+      .admit_o         (admit_o),
+      .pass_valid_o    (pass_valid_o),
+      .pass_job_o      (pass_job_o)
+  );
+
+  // -------------------------------------------------------------------------
+  // Expiry
+
   mask_t expire;
   mask_t dispatch_try;
 
-  always_comb begin
-    dispatch_try    = is_ready & {ENTRIES{interp_start_ready_i && interp_room}};
-    expire_reach    = pending & settled & reached_q;
-    expire_hopeless = waiting & settled & hopeless_q & ({ENTRIES{!engine_busy_q}} | dispatch_try);
-    expire_reserve  = pending & oldest_q & {ENTRIES{reserve_low_q && reserve_armed_q}};
-    expire          = expire_reach | expire_hopeless | expire_reserve;
-  end
+  assign dispatch_try = is_ready & {ENTRIES{interp_start_ready_i && interp_room}};
+
+  brc_sched_expiry #(
+      .OBUF_SLOTS(OBUF_SLOTS)
+  ) u_expiry (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .time_i           (time_i),
+      .ug_i             (ug_i),
+      .alloc_i          (alloc_pick),
+      .pending_i        (pending),
+      .waiting_i        (waiting),
+      .oldest_i         (oldest_q),
+      .dispatch_try_i   (dispatch_try),
+      .stream_i         (stream_q),
+      .budget_i         (budget_q),
+      .corr_i           (corr_q),
+      .job_i            (job_q),
+      .engine_busy_i    (engine_busy),
+      .corr_free_i      (corr_free),
+      .reserve_low_i    (reserve_low_i),
+      .slot_freed_i     (slot_freed_i),
+      .slot_freed_slot_i(slot_freed_slot_i),
+      .expire_o         (expire)
+  );
 
   // -------------------------------------------------------------------------
   // Stage handoffs
@@ -393,17 +259,6 @@ module brc_sched_soft
     for (int e = 0; e < ENTRIES; e++) begin
       if (pick[e]) begin
         value = value | info[e];
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic span_t pick_span(input mask_t pick, input span_t span[ENTRIES]);
-    span_t value;
-    value = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (pick[e]) begin
-        value = value | span[e];
       end
     end
     return value;
@@ -465,17 +320,12 @@ module brc_sched_soft
   // Entry update
 
   mask_t         retire_pick;
-  mask_t         alloc_pick;
   seq_t          alloc_seq_q;
   brc_soft_job_t retire_info;
-  brc_soft_job_t reserve_info;
   brc_job_tag_t  retire_job;
-  brc_job_tag_t  reserve_job;
 
-  assign retire_info  = pick_info(retire_pick, info_q);
-  assign reserve_info = pick_info(expire_reserve, info_q);
-  assign retire_job   = retire_info.job;
-  assign reserve_job  = reserve_info.job;
+  assign retire_info = pick_info(retire_pick, info_q);
+  assign retire_job  = retire_info.job;
 
   always_comb begin
     retire_pick = '0;
@@ -485,8 +335,6 @@ module brc_sched_soft
       end
     end
   end
-
-  assign alloc_pick = free_pick & {ENTRIES{a5_admit}};
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -565,8 +413,7 @@ module brc_sched_soft
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        state_q[e]  <= JOB_FREE;
-        settle_q[e] <= '0;
+        state_q[e] <= JOB_FREE;
       end
       rec_done_q   <= '0;
       abort_need_q <= '0;
@@ -575,14 +422,7 @@ module brc_sched_soft
       state_q      <= state_d;
       rec_done_q   <= rec_done_d;
       abort_need_q <= abort_need_d;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (alloc_pick[e]) begin
-          settle_q[e] <= '0;
-        end else if (settle_q[e] != 2'd3) begin
-          settle_q[e] <= settle_q[e] + 1'b1;
-        end
-      end
-      if (a5_admit) begin
+      if (alloc_pick != '0) begin
         alloc_seq_q <= alloc_seq_q + 1'b1;
       end
     end
@@ -594,11 +434,14 @@ module brc_sched_soft
       outcome_q[e] <= outcome_d[e];
       reason_q[e]  <= reason_d[e];
       if (alloc_pick[e]) begin
-        info_q[e]      <= a5_q.info;
+        info_q[e]      <= new_entry.info;
         info_q[e].rec  <= entry_t'(e);
-        stream_q[e]    <= a5_q.stream;
-        budget_q[e]    <= a5_q.budget;
-        span_q[e]      <= a5_span_q;
+        stream_q[e]    <= new_entry.stream;
+        budget_q[e]    <= new_entry.budget;
+        charge_q[e]    <= new_entry.charge;
+        decide_q[e]    <= new_entry.decide;
+        corr_q[e]      <= new_entry.corr;
+        prep_end_q[e]  <= new_entry.prep_end;
         seq_q[e]       <= alloc_seq_q;
         err_count_q[e] <= '0;
         tv_index_q[e]  <= '0;
@@ -631,62 +474,42 @@ module brc_sched_soft
     end
   end
 
-  // Engines, and the spans of the waiting jobs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      engine_busy_q  <= 1'b0;
-      engine_job_q   <= '0;
-      engine_end_q   <= '0;
-      waiting_span_q <= '0;
-    end else begin
-      logic [SUM_W-1:0] sum;
-      sum = '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (waiting[e]) begin
-          sum = sum + SUM_W'(span_q[e]);
-        end
-      end
-      waiting_span_q <= sum;
+  // -------------------------------------------------------------------------
+  // Load of the soft units
 
-      if (interp_go) begin
-        engine_busy_q <= 1'b1;
-        engine_job_q  <= interp_start_o.job;
-        engine_end_q  <= time_i + time_t'(pick_span(interp_pick, span_q));
-      end else if (interp_done_valid_i && (interp_done_job_i == engine_job_q)) begin
-        engine_busy_q <= 1'b0;
-      end else if (((retire_pick & abort_need_q) != '0) && (retire_job == engine_job_q)) begin
-        engine_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  // Reserve arming
-  logic reserve_fire;
-
-  assign reserve_fire = (expire_reserve != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserve_low_q   <= 1'b0;
-      reserve_armed_q <= 1'b1;
-      reserve_slot_q  <= '0;
-    end else begin
-      reserve_low_q <= reserve_low_i;
-      if (reserve_fire) begin
-        reserve_armed_q <= 1'b0;
-        reserve_slot_q  <= reserve_job.id[SLOT_W-1:0];
-      end else if (!reserve_low_q
-                   || (slot_freed_i && (slot_freed_slot_i[SLOT_W-1:0] == reserve_slot_q))) begin
-        reserve_armed_q <= 1'b1;
-      end
-    end
-  end
+  brc_sched_load u_load (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .time_i             (time_i),
+      .waiting_i          (waiting),
+      .queued_i           (is_queued),
+      .reenc_i            (is_reenc),
+      .ready_i            (is_ready),
+      .interp_i           (is_interp),
+      .started_i          (started),
+      .queue_head_i       (queue_head_q),
+      .charge_i           (charge_q),
+      .decide_i           (decide_q),
+      .corr_i             (corr_q),
+      .prep_end_i         (prep_end_q),
+      .interp_go_i        (interp_go),
+      .interp_pick_i      (interp_pick),
+      .interp_job_i       (interp_start_o.job),
+      .interp_done_valid_i(interp_done_valid_i),
+      .interp_done_job_i  (interp_done_job_i),
+      .engine_abort_i     ((retire_pick & abort_need_q) != '0),
+      .engine_abort_job_i (retire_job),
+      .corr_go_i          (corr_go),
+      .corr_pick_i        (match_dec),
+      .engine_busy_o      (engine_busy),
+      .start_base_o       (start_base),
+      .waiting_charge_o   (waiting_charge),
+      .corr_free_o        (corr_free)
+  );
 
   // -------------------------------------------------------------------------
   // Outputs
 
-  logic                        admit_valid_q;
-  brc_admit_t                  admit_q;
   logic                        done_valid_q;
   brc_job_tag_t                done_job_q;
   brc_outcome_e                done_outcome_q;
@@ -700,12 +523,10 @@ module brc_sched_soft
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      admit_valid_q <= 1'b0;
       done_valid_q  <= 1'b0;
       abort_valid_q <= 1'b0;
       commit_go_q   <= 1'b0;
     end else begin
-      admit_valid_q <= a5_valid_q;
       done_valid_q  <= (retire_pick != '0);
       abort_valid_q <= ((retire_pick & abort_need_q) != '0);
       commit_go_q   <= commit_grant;
@@ -713,16 +534,6 @@ module brc_sched_soft
   end
 
   always_ff @(posedge clk_i) begin
-    if (a5_valid_q) begin
-      admit_q.admitted <= a5_admit;
-      admit_q.info     <= a5_q.info;
-      admit_q.info.rec <= '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (alloc_pick[e]) begin
-          admit_q.info.rec <= entry_t'(e);
-        end
-      end
-    end
     for (int e = 0; e < ENTRIES; e++) begin
       if (retire_pick[e]) begin
         done_job_q       <= info_q[e].job;
@@ -738,8 +549,6 @@ module brc_sched_soft
     end
   end
 
-  assign admit_valid_o    = admit_valid_q;
-  assign admit_o          = admit_q;
   assign done_valid_o     = done_valid_q;
   assign done_job_o       = done_job_q;
   assign done_outcome_o   = done_outcome_q;
@@ -753,34 +562,72 @@ module brc_sched_soft
 
   // The decision's polynomials go to the corrector, not here
   logic unused_dec;
-  assign unused_dec = ^{dec_i.index, dec_i.q1_deg, dec_i.q0, dec_i.q1, cand_geom_i.k,
-                        cand_geom_i.fill, retire_info, reserve_info, reserve_job.gen};
-
-  if (SLOT_W < JOB_W) begin : g_narrow_slots
-    logic unused_slot_bits;
-    assign unused_slot_bits = ^slot_freed_slot_i[JOB_W-1:SLOT_W];
-  end
+  assign unused_dec = ^{dec_i.index, dec_i.q1_deg, dec_i.q0, dec_i.q1, retire_info};
 
   // -------------------------------------------------------------------------
   // Checks
 
 `ifndef BRC_NO_ASSERT
   // Tags aborted in this and the last cycle, whose late messages are dropped
-  brc_job_tag_t                    abort_last_q;
-  logic                            abort_last_valid_q;
-  logic         [ADMIT_STAGES-1:0] cand_delay_q;
+  brc_job_tag_t abort_last_q;
+  logic         abort_last_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_last_valid_q <= 1'b0;
       abort_last_q       <= '0;
-      cand_delay_q       <= '0;
     end else begin
       abort_last_valid_q <= abort_valid_o;
       abort_last_q       <= abort_job_o;
-      cand_delay_q       <= {cand_delay_q[ADMIT_STAGES-2:0], cand_valid_i};
     end
   end
+
+  // Admission estimate of every entry: the job's finish bound
+  time_t estimate_q[ENTRIES];
+  mask_t finish;
+
+  // The bound holds only while the soft units keep their own times. A testbench that runs
+  // them slower forces this low.
+  logic finish_check_en;
+
+  assign finish_check_en = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (alloc_pick[e]) begin
+        estimate_q[e] <= new_estimate;
+      end
+    end
+  end
+
+  // A job completes with its commit, with a failing decision or with a failing correction
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      finish[e] = match_commit[e] || (match_dec[e] && !dec_i.pass)
+                  || (match_result[e] && !corr_result_i.ok);
+    end
+  end
+
+  function automatic logic after_estimate(input time_t now, input time_t estimate);
+    time_t diff;
+    diff = estimate - now;
+    return diff[TIME_W-1];
+  endfunction
+
+  // Jobs move through brc_interp and brc_psel in admission order
+  function automatic logic older_in(input mask_t pick, input mask_t states,
+                                    input seq_t seq[ENTRIES]);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (pick[e] && states[f] && (f != e) && older(seq[f], seq[e])) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
 
   function automatic logic known_tag(input brc_job_tag_t tag, input mask_t expected,
                                      input mask_t states, input brc_soft_job_t info[ENTRIES],
@@ -844,10 +691,21 @@ module brc_sched_soft
   );
   assign commit_known = known_tag(commit_done_i.job, is_commit, '0, info_q, 1'b0, '0, 1'b0, '0);
 
-  // Candidates far enough apart for the queue state to settle, one decision each
-  `BRC_ASSERT(a_cand_spacing, !(cand_valid_i && (a2_valid_q || a3_valid_q)), clk_i, rst_ni)
-  `BRC_ASSERT(a_admit_timing, admit_valid_o == cand_delay_q[ADMIT_STAGES-1], clk_i, rst_ni)
-  `BRC_ASSERT(a_alloc_free, (alloc_pick & ~is_free) == '0, clk_i, rst_ni)
+  // Every admitted job that completes does so by its admission estimate. A job that
+  // expires does not complete, and an expiry ahead only brings the others forward.
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_finish
+    time_t estimate;
+
+    // Read the entry through a net, because the proof front end takes no array operand here
+    assign estimate = estimate_q[e];
+
+    `BRC_ASSERT(a_finish_bound, !finish_check_en || !finish[e] || !after_estimate(time_i, estimate),
+                clk_i, rst_ni)
+  end
+
+  // Starts and decisions in admission order
+  `BRC_ASSERT(a_start_order, !interp_go || !older_in(interp_pick, waiting, seq_q), clk_i, rst_ni)
+  `BRC_ASSERT(a_dec_order, !dec_hit || !older_in(match_dec, is_interp, seq_q), clk_i, rst_ni)
 
   // Stage occupancy
   `BRC_ASSERT(a_waiting_max, popcount(waiting) <= COUNT_W'(WAIT_MAX), clk_i, rst_ni)
@@ -886,12 +744,6 @@ module brc_sched_soft
     `BRC_ASSERT(a_rec_own, is_free[e] || (info_q[e].rec == entry_t'(e)), clk_i, rst_ni)
   end
 
-  `BRC_COVER(c_admit, a5_admit, clk_i, rst_ni)
-  `BRC_COVER(c_refuse_full, a5_valid_q && a5_q.allowed && !a5_room, clk_i, rst_ni)
-  `BRC_COVER(c_refuse_late, a5_valid_q && a5_q.allowed && a5_room && !a5_fits, clk_i, rst_ni)
-  `BRC_COVER(c_expire_reach, expire_reach != '0, clk_i, rst_ni)
-  `BRC_COVER(c_expire_hopeless, expire_hopeless != '0, clk_i, rst_ni)
-  `BRC_COVER(c_expire_reserve, reserve_fire, clk_i, rst_ni)
   `BRC_COVER(c_expire_interp, (expire & is_interp) != '0, clk_i, rst_ni)
   `BRC_COVER(c_expire_corr, (expire & is_corr) != '0, clk_i, rst_ni)
   `BRC_COVER(c_dispatch_refused, (dispatch_try & expire) != '0, clk_i, rst_ni)

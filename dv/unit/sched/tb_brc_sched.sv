@@ -21,8 +21,10 @@ module tb_brc_sched;
   localparam int KEY_DELAY = 5;
   localparam int LEAVE_DELAY = 5;
 
-  // Edges from a verdict to the final state of a word that is not a soft candidate
-  localparam int FINAL_DELAY = 6;
+  // Edges from a verdict to its admission decision, one for the scheduler's verdict register
+  // and the rest in the admission pipeline. A word that is not a soft candidate rides the same
+  // pipeline and becomes final on that edge too.
+  localparam int FINAL_DELAY = 1 + ADMIT_STAGES;
 
   // The hard decoder spaces its verdicts by at least four cycles
   localparam int VERDICT_GAP = 4;
@@ -596,8 +598,7 @@ module tb_brc_sched;
         || admit.admitted) begin
       fail($sformatf("decision %p for word %0d", admit, word));
     end
-    if ((edge_count - words[word].verdict_edge < 2) || (edge_count - words[word].verdict_edge > 8))
-    begin
+    if (edge_count - words[word].verdict_edge != FINAL_DELAY) begin
       fail($sformatf(
            "decision for word %0d %0d edges after its verdict",
            word,

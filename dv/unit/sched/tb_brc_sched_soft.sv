@@ -61,6 +61,7 @@ module tb_brc_sched_soft;
     bit            commit_seen;
     bit            in_reenc;
     bit            in_interp;
+    bit            started;
     bit            in_psel;
     bit            in_corr;
     bit            released;
@@ -210,7 +211,7 @@ module tb_brc_sched_soft;
   longint      edge_count;
   int unsigned errors;
 
-  // Stage times of the soft units, as the soft latency table gives them
+  // Stage times of the soft units, as the soft latency table gives them (corr_time -1: from n)
   int          sel_time;
   int          reenc_time;
   int          corr_time;
@@ -290,15 +291,14 @@ module tb_brc_sched_soft;
     return points * iter + (job_groups(profile, rho) - 1) * ((iter > pace) ? iter : pace);
   endfunction
 
-  // Interpolation to decision, T_int of the soft latency table
+  // Interpolation to decision: the engine occupancy, the last root count and the decision
   function automatic int decision_time(brc_profile_t profile, int rho);
-    int points;
-    int pace;
-    int step;
-    points = job_points(profile, rho);
-    pace   = ceil_div(int'(profile.n), 18);
-    step   = (points / 2 + 6 > pace) ? points / 2 + 6 : pace;
-    return points * (points / 2 + 5) + (job_groups(profile, rho) - 1) * step + pace + 16;
+    return engine_span(profile, rho) + ceil_div(int'(profile.n), 18) + 16;
+  endfunction
+
+  // Correction before the commit, T_corr of the soft latency table less the commit
+  function automatic int correction_time(brc_profile_t profile);
+    return (corr_time >= 0) ? corr_time : int'(profile.n) + 610;
   endfunction
 
   function automatic int commit_time(brc_profile_t profile);
@@ -544,6 +544,7 @@ module tb_brc_sched_soft;
         end
         dec_queue.push_back(entry);
         words[word].in_interp = 1'b1;
+        words[word].started   = 1'b1;
         words[word].in_psel   = 1'b1;
       end
     end
@@ -597,7 +598,7 @@ module tb_brc_sched_soft;
       end else begin
         corr_busy       = 1'b1;
         corr_job        = corr_start.job;
-        corr_due        = edge_count + longint'(corr_time);
+        corr_due        = edge_count + longint'(correction_time(words[word].profile));
         corr_waiting_go = 1'b0;
         if (forced_stage == 5) begin
           corr_due = forced_due;
@@ -981,6 +982,11 @@ module tb_brc_sched_soft;
   // -------------------------------------------------------------------------
   // Tests
 
+  // Units slower than their bounds void the scheduler's finish estimate
+  task automatic slow_units();
+    force u_dut.g_soft.u_soft.finish_check_en = 1'b0;
+  endtask
+
   // Every soft outcome, and the refusals that the profile and the erasures force
   task automatic test_basic();
     brc_profile_t profile;
@@ -1041,6 +1047,66 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  // (512, 504) with eta 6: brc_corr takes about four times the job interval. First four
+  // failed words back to back, with a deadline that the first three jobs meet and the fourth,
+  // waiting for three corrections, cannot. Then three more, and a fourth that arrives while
+  // one job is in brc_corr and one in brc_interp, so that only the corrector backlog refuses it.
+  // A fifth job is admitted behind them, and a short-deadline word of its stream then leaves
+  // it no time after the backlog, so the dispatch test expires it before it starts. Last, a
+  // long run of failures with a roomy deadline.
+  task automatic test_dr20(int jobs);
+    brc_profile_t tight;
+    brc_profile_t late;
+    brc_profile_t roomy;
+    brc_profile_t urgent;
+    int           word;
+    int           first;
+    int           waiter;
+    int           budget;
+    int           guard;
+    longint       start;
+    budget = decision_time(make_profile(512, 504, 6, 0, 0, 0, 1'b1), 0) + 512 + 128 + 626;
+    guard = 128 + 168;
+    tight = make_profile(512, 504, 6, 5600 + 248 + guard, guard, budget, 1'b1);
+    late = make_profile(512, 504, 6, 3030 + 248 + guard, guard, budget, 1'b1);
+    roomy = make_profile(512, 504, 6, 40000, guard, budget, 1'b1);
+    urgent = make_profile(512, 504, 6, 3434, guard, budget, 1'b0);
+    check_deadlines = 1'b1;
+
+    $display("soft_dr20: SOFT_BUDGET %0d, four failed words back to back, DEADLINE %0d", budget,
+             tight.deadline);
+    for (int i = 0; i < 4; i++) begin
+      ingest_word(i, tight, 1'b0, REASON_NONE, 0, PLAN_CORRECT, (i < 3) ? 1 : 0, word);
+    end
+    while (!words[word-1].done) @(posedge clk);
+    $display("soft_dr20: %0d admitted, %0d refused, %0d corrected, %0d expired", admitted_count,
+             refused_count, corrected_count, expired_count);
+
+    $display("soft_dr20: three failed words, then one behind the corrector backlog");
+    for (int i = 0; i < 3; i++) begin
+      ingest_word(8 + i, tight, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+      if (i == 0) begin
+        first = word;
+      end
+    end
+    start = words[first].end_edge;
+    while (edge_count < start + 3200 - 128) @(posedge clk);
+    ingest_word(11, late, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, word);
+    ingest_word(12, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, waiter);
+    ingest_word(12, urgent, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    while (!words[word].done) @(posedge clk);
+    $display("soft_dr20: job behind the backlog %s, %s", words[waiter].side.reason.name(),
+             words[waiter].started ? "started" : "never started");
+    if ((words[waiter].side.reason != REASON_EXPIRED) || words[waiter].started) begin
+      fail("dr20: the job behind the backlog must expire before it starts");
+    end
+
+    $display("soft_dr20: %0d failed words back to back, DEADLINE 40,000", jobs);
+    for (int i = 0; i < jobs; i++) begin
+      ingest_word(16 + (i % 8), roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    end
+  endtask
+
   // Drive one stage's message to arrive at a sweep of times around the job's expiry
   task automatic test_expiry();
     brc_profile_t profile;
@@ -1048,6 +1114,7 @@ module tb_brc_sched_soft;
     int           stages  [5];
     string        names   [5];
     $display("soft_expiry: every handoff met by the expiry, with slot reuse");
+    slow_units();
     profile = make_profile(64, 48, 4, 4000, 60, 1200, 1'b1);
     stages = '{1, 2, 3, 4, 5};
     names = '{"record", "re-encoding", "dispatch", "decision", "correction"};
@@ -1088,6 +1155,7 @@ module tb_brc_sched_soft;
     brc_profile_t profile;
     int           word;
     $display("soft_saturate: failures every 1,000 cycles, engines 300 cycles slower than planned");
+    slow_units();
     profile         = make_profile(458, 410, 10, 8500, 283, 6316, 1'b1);
     interp_extra    = 300;
     check_deadlines = 1'b1;
@@ -1122,6 +1190,7 @@ module tb_brc_sched_soft;
     brc_profile_t profile;
     int           word;
     $display("soft_queue_full: four waiting jobs and a fifth failure");
+    slow_units();
     profile    = make_profile(458, 410, 10, 200000, 283, 6316, 1'b1);
     reenc_hold = 1'b1;
     for (int i = 0; i < 4; i++) begin
@@ -1138,6 +1207,7 @@ module tb_brc_sched_soft;
     brc_profile_t profiles[2];
     int           word;
     $display("soft_random: %0d words on 32 streams with output backpressure", count);
+    slow_units();
     profiles[0] = make_profile(458, 410, 10, 20000, 283, 6316, 1'b1);
     profiles[1] = make_profile(200, 168, 6, 9000, 150, 2500, 1'b1);
     for (int i = 0; i < count; i++) begin
@@ -1199,14 +1269,15 @@ module tb_brc_sched_soft;
     sel_queue.delete();
     dec_queue.delete();
     verdict_order.delete();
-    reenc_busy  = 1'b0;
-    load_busy   = 1'b0;
-    engine_busy = 1'b0;
-    corr_busy   = 1'b0;
-    late_kind   = 0;
-    output_busy = 0;
-    done_word_1 = -1;
-    done_word_2 = -1;
+    reenc_busy     = 1'b0;
+    load_busy      = 1'b0;
+    engine_busy    = 1'b0;
+    engine_free_at = 0;
+    corr_busy      = 1'b0;
+    late_kind      = 0;
+    output_busy    = 0;
+    done_word_1    = -1;
+    done_word_2    = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     test_basic();
@@ -1221,6 +1292,7 @@ module tb_brc_sched_soft;
     int           word;
     int           job_word;
     $display("soft_behind: short-deadline words held behind soft jobs");
+    slow_units();
     relaxed = make_profile(458, 410, 10, 30000, 283, 6316, 1'b1);
     urgent = make_profile(458, 410, 10, 7000, 283, 6316, 1'b0);
     check_deadlines = 1'b1;
@@ -1279,7 +1351,7 @@ module tb_brc_sched_soft;
     done_word_2         = -1;
     sel_time            = 245;
     reenc_time          = 1000;
-    corr_time           = 458 + 610;
+    corr_time           = -1;
     handover            = 20;
     interp_extra        = 0;
     check_deadlines     = 1'b0;
@@ -1343,6 +1415,7 @@ module tb_brc_sched_soft;
       "random": test_random((count != 0) ? count : 3000);
       "reset": test_reset();
       "behind": test_behind();
+      "dr20": test_dr20((count != 0) ? count : 16);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1403,6 +1476,11 @@ module tb_brc_sched_soft;
       "expiry": begin
         if ((expired_count == 0) || (corrected_count == 0) || (late_count == 0)) begin
           fail("expiry: the sweep must see both outcomes and late messages");
+        end
+      end
+      "dr20": begin
+        if ((expired_count != 1) || (corrected_count != admitted_count - 1)) begin
+          fail("dr20: every admitted job but the one behind the backlog must be corrected");
         end
       end
       "saturate": begin

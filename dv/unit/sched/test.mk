@@ -87,3 +87,8 @@ TESTS += sched_soft_behind
 sched_soft_behind_TB   := dv/unit/sched/tb_soft.f
 sched_soft_behind_TOP  := tb_brc_sched_soft
 sched_soft_behind_ARGS := +seed=10 +test=behind
+
+TESTS += sched_soft_dr20
+sched_soft_dr20_TB   := dv/unit/sched/tb_soft.f
+sched_soft_dr20_TOP  := tb_brc_sched_soft
+sched_soft_dr20_ARGS := +seed=11 +test=dr20 +count=16

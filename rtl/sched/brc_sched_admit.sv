@@ -1,0 +1,369 @@
+// Soft admission pipeline
+
+`include "brc_assert.svh"
+
+module brc_sched_admit
+  import brc_pkg::*;
+  import brc_soft_pkg::*;
+#(
+    parameter int P = 8
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    input time_t time_i,
+
+    // Candidate, one cycle after its verdict
+    input logic                         cand_valid_i,
+    input brc_job_tag_t                 cand_job_i,
+    input logic         [ STREAM_W-1:0] cand_stream_i,
+    input brc_geom_t                    cand_geom_i,
+    input logic         [ERASCNT_W-1:0] cand_rho_i,
+    input logic                         cand_soft_en_i,
+    input logic         [    ETA_W-1:0] cand_eta_i,
+    input logic         [ BUDGET_W-1:0] cand_budget_i,
+
+    // Verdict that needs no admission decision
+    input logic         pass_valid_i,
+    input brc_job_tag_t pass_job_i,
+
+    // Guarded urgency of every stream
+    input time_t ug_i[STREAMS],
+
+    // Load of the jobs ahead
+    input time_t                        start_base_i,
+    input logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_i,
+    input time_t                        corr_free_i,
+    input logic                         room_i,
+    input logic  [     REC_ENTRIES-1:0] free_i,
+    input logic                         ahead_i,
+
+    // New job table entry
+    output logic             [REC_ENTRIES-1:0] alloc_o,
+    output brc_sched_entry_t                   entry_o,
+    output time_t                              estimate_o,
+
+    // Decision, and the verdict passed through beside it
+    output logic         admit_valid_o,
+    output brc_admit_t   admit_o,
+    output logic         pass_valid_o,
+    output brc_job_tag_t pass_job_o
+);
+
+  localparam int ENTRIES = REC_ENTRIES;
+  localparam logic [ENGINE_W-1:0] ENGINES_LOG2 = ENGINE_W'($clog2(P));
+  localparam int PACE_W = 7;
+  localparam int FIRST_W = 12;
+  localparam int GROUP_W = TV_W + 1;
+  localparam int PRODUCT_W = N_W + 14;
+
+  // Engine handover gap after the last iteration of a job
+  localparam int HANDOVER = 25;
+
+  // Last root count and decision after the last iteration
+  localparam int DECIDE_FIXED = 16;
+
+  // Selection margin and the re-encoding bound, the fixed part of a new job's preparation
+  localparam int PREP_FIXED = 24 + 1000;
+
+  // Fixed part of T_corr, and the cycles from one commit's end to the next corrector start
+  localparam int CORR_FIXED = 626;
+  localparam int CORR_GAP = 4;
+
+  // Reciprocal of 18 for the root counter's pace, exact for n up to N_MAX
+  localparam int RECIP18 = 3641;
+  localparam int RECIP18_SHIFT = 16;
+
+  typedef logic [ENTRIES-1:0] mask_t;
+
+  if (P < 1 || P > P_MAX || (1 << $clog2(P)) != P) begin : g_bad_p
+    $error("P must be a power of two from 1 to %0d", P_MAX);
+  end
+
+  // Wrap-safe time order
+  function automatic logic earlier(input time_t a, input time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TIME_W-1];
+  endfunction
+
+  logic a1_valid;
+  logic a2_valid_q;
+  logic a3_valid_q;
+  logic a4_valid_q;
+  logic a5_valid_q;
+  logic a2_pass_q;
+  logic a3_pass_q;
+  logic a4_pass_q;
+  logic a5_pass_q;
+
+  // Job description, filled in over the first stage and carried to the decision
+  typedef struct packed {
+    brc_soft_job_t       info;
+    logic [STREAM_W-1:0] stream;
+    logic                allowed;
+    logic [BUDGET_W-1:0] budget;
+  } cand_t;
+
+  cand_t                     a1;
+  cand_t                     a2_q;
+  cand_t                     a3_q;
+  cand_t                     a4_q;
+  cand_t                     a5_q;
+
+  logic      [ ROWCNT_W-1:0] a2_rows_q;
+  logic      [   PACE_W-1:0] a2_pace_q;
+  logic      [  FIRST_W-1:0] a3_first_q;
+  logic      [  GROUP_W-1:0] a3_groups_q;
+  logic      [   PACE_W-1:0] a3_step_q;
+  logic      [   PACE_W-1:0] a3_pace_q;
+  job_span_t                 a3_corr_q;
+  job_span_t                 a3_corr_room_q;
+  job_span_t                 a3_prep_len_q;
+  time_t                     a3_prep_end_q;
+  logic      [  FIRST_W-1:0] a4_first_q;
+  job_span_t                 a4_rest_q;
+  logic      [   PACE_W-1:0] a4_pace_q;
+  job_span_t                 a4_corr_q;
+  job_span_t                 a4_floor_q;
+  time_t                     a4_prep_end_q;
+  time_t                     a4_finish_prep_q;
+  job_span_t                 a5_span_q;
+  job_span_t                 a5_decide_q;
+  job_span_t                 a5_corr_q;
+  job_span_t                 a5_floor_q;
+  time_t                     a5_prep_end_q;
+  time_t                     a5_finish_prep_q;
+  time_t                     a5_finish_queue_q;
+  time_t                     a5_finish_corr_q;
+  time_t                     a5_urgency_q;
+
+  // Points, test-vector exponent and root counter pace
+  logic      [  ERASCNT_W:0] a1_rho_limit;
+  logic      [    PAR_W-1:0] a1_points;
+  logic      [PRODUCT_W-1:0] a1_pace_product;
+  logic      [   PACE_W-1:0] a1_pace;
+
+  assign a1_valid = cand_valid_i || pass_valid_i;
+
+  always_comb begin
+    a1_rho_limit = {1'b0, cand_rho_i} + (ERASCNT_W + 1)'(2);
+    a1_points = cand_geom_i.parity - cand_rho_i[PAR_W-1:0];
+    a1_pace_product = (PRODUCT_W'(cand_geom_i.n) + PRODUCT_W'(17)) * PRODUCT_W'(RECIP18);
+    a1_pace = PACE_W'(a1_pace_product >> RECIP18_SHIFT);
+
+    a1 = '0;
+    a1.info.job = pass_valid_i ? pass_job_i : cand_job_i;
+    a1.info.n = cand_geom_i.n;
+    a1.info.parity = cand_geom_i.parity;
+    a1.info.rho = cand_rho_i[PAR_W-1:0];
+    a1.info.points = PTS_W'(a1_points);
+    a1.info.eta_job = ({2'b00, cand_eta_i} < a1_points) ? cand_eta_i : ETA_W'(a1_points);
+    a1.stream = cand_stream_i;
+    a1.budget = cand_budget_i;
+    a1.allowed = cand_soft_en_i && (a1_rho_limit <= (ERASCNT_W + 1)'(cand_geom_i.parity));
+  end
+
+  // Iteration length and the first interpolation
+  logic [  PTS_W-1:0] a2_iter;
+  logic [GROUP_W-1:0] a2_group;
+
+  always_comb begin
+    a2_iter  = PTS_W'((a2_q.info.points + PTS_W'(3)) >> 1) + PTS_W'(4);
+    a2_group = group_size(a2_q.info.eta_job, ENGINES_LOG2);
+  end
+
+  // Verdicts of both kinds share the valid pipeline, so a pass leaves in the decision's cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a2_valid_q <= 1'b0;
+      a3_valid_q <= 1'b0;
+      a4_valid_q <= 1'b0;
+      a5_valid_q <= 1'b0;
+      a2_pass_q  <= 1'b0;
+      a3_pass_q  <= 1'b0;
+      a4_pass_q  <= 1'b0;
+      a5_pass_q  <= 1'b0;
+    end else begin
+      a2_valid_q <= a1_valid;
+      a3_valid_q <= a2_valid_q;
+      a4_valid_q <= a3_valid_q;
+      a5_valid_q <= a4_valid_q;
+      a2_pass_q  <= pass_valid_i;
+      a3_pass_q  <= a2_pass_q;
+      a4_pass_q  <= a3_pass_q;
+      a5_pass_q  <= a4_pass_q;
+    end
+  end
+
+  // Engine span, the job's charge and the three finish estimates
+  always_ff @(posedge clk_i) begin
+    if (a1_valid) begin
+      a2_q      <= a1;
+      a2_rows_q <= cand_geom_i.rows;
+      a2_pace_q <= a1_pace;
+    end
+    if (a2_valid_q) begin
+      a3_q <= a2_q;
+      a3_first_q <= FIRST_W'(a2_q.info.points * a2_iter);
+      a3_groups_q <= a2_group - 1'b1;
+      a3_step_q <= (PACE_W'(a2_iter) > a2_pace_q) ? PACE_W'(a2_iter) : a2_pace_q;
+      a3_pace_q <= a2_pace_q;
+      a3_corr_q <= job_span_t'(a2_q.info.n) + job_span_t'(a2_rows_q)
+                   + job_span_t'(CORR_FIXED + CORR_GAP);
+      a3_corr_room_q <= job_span_t'(a2_q.info.n) + job_span_t'(a2_rows_q)
+                        + job_span_t'(CORR_FIXED + 2 * CORR_GAP);
+      a3_prep_len_q <= job_span_t'(a2_rows_q) + job_span_t'(a2_q.info.parity)
+                       + job_span_t'(PREP_FIXED);
+      a3_prep_end_q <= time_i + time_t'(a2_rows_q) + time_t'(a2_q.info.parity)
+                       + time_t'(PREP_FIXED);
+      a4_finish_prep_q <= time_i + time_t'(a2_rows_q) + time_t'(a2_q.info.parity)
+                          + time_t'(PREP_FIXED) + time_t'(a2_q.budget);
+    end
+    if (a3_valid_q) begin
+      a4_q          <= a3_q;
+      a4_first_q    <= a3_first_q;
+      a4_rest_q     <= job_span_t'(job_span_t'(a3_groups_q) * job_span_t'(a3_step_q));
+      a4_pace_q     <= a3_pace_q;
+      a4_corr_q     <= a3_corr_q;
+      a4_floor_q    <= (a3_corr_room_q > a3_prep_len_q) ? a3_corr_room_q : a3_prep_len_q;
+      a4_prep_end_q <= a3_prep_end_q;
+    end
+    if (a4_valid_q) begin
+      a5_q <= a4_q;
+      a5_span_q <= job_span_t'(a4_first_q) + a4_rest_q + job_span_t'(HANDOVER);
+      a5_decide_q       <= job_span_t'(a4_first_q) + a4_rest_q + job_span_t'(a4_pace_q)
+                           + job_span_t'(DECIDE_FIXED);
+      a5_corr_q <= a4_corr_q;
+      a5_floor_q <= a4_floor_q;
+      a5_prep_end_q <= a4_prep_end_q;
+      a5_finish_prep_q <= a4_finish_prep_q;
+      a5_finish_queue_q <= start_base_i + time_t'(waiting_charge_i) + time_t'(a4_q.budget);
+      a5_finish_corr_q <= corr_free_i + time_t'(waiting_charge_i) + time_t'(a4_corr_q);
+      a5_urgency_q <= ug_i[a4_q.stream];
+    end
+  end
+
+  // Decision
+  logic  a5_late_prep;
+  logic  a5_late_queue;
+  logic  a5_late_corr;
+  logic  a5_fits;
+  logic  a5_admit;
+  mask_t free_pick;
+
+  always_comb begin
+    free_pick = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (free_i[e]) begin
+        free_pick = mask_t'(1) << e;
+      end
+    end
+  end
+
+  assign a5_late_prep  = earlier(a5_urgency_q, a5_finish_prep_q);
+  assign a5_late_queue = earlier(a5_urgency_q, a5_finish_queue_q);
+  assign a5_late_corr  = earlier(a5_urgency_q, a5_finish_corr_q);
+  assign a5_fits       = !a5_late_prep && !a5_late_queue && !a5_late_corr;
+  assign a5_admit      = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
+  assign alloc_o       = free_pick & {ENTRIES{a5_admit}};
+
+  // New entry
+  always_comb begin
+    entry_o.info     = a5_q.info;
+    entry_o.stream   = a5_q.stream;
+    entry_o.budget   = a5_q.budget;
+    entry_o.charge   = (a5_span_q > a5_floor_q) ? a5_span_q : a5_floor_q;
+    entry_o.decide   = a5_decide_q;
+    entry_o.corr     = a5_corr_q;
+    entry_o.prep_end = a5_prep_end_q;
+  end
+
+  // Latest of the three finish estimates, kept only for the checks
+  time_t estimate_prep_queue;
+
+  assign estimate_prep_queue = earlier(
+      a5_finish_prep_q, a5_finish_queue_q
+  ) ? a5_finish_queue_q : a5_finish_prep_q;
+  assign estimate_o = earlier(
+      estimate_prep_queue, a5_finish_corr_q
+  ) ? a5_finish_corr_q : estimate_prep_queue;
+
+  // -------------------------------------------------------------------------
+  // Outputs
+
+  logic         admit_valid_q;
+  brc_admit_t   admit_q;
+  logic         pass_valid_q;
+  brc_job_tag_t pass_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_valid_q <= 1'b0;
+      pass_valid_q  <= 1'b0;
+    end else begin
+      admit_valid_q <= a5_valid_q && !a5_pass_q;
+      pass_valid_q  <= a5_valid_q && a5_pass_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a5_valid_q) begin
+      admit_q.admitted <= a5_admit;
+      admit_q.info     <= a5_q.info;
+      admit_q.info.rec <= '0;
+      pass_job_q       <= a5_q.info.job;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (free_pick[e] && a5_admit) begin
+          admit_q.info.rec <= rec_idx_t'(e);
+        end
+      end
+    end
+  end
+
+  assign admit_valid_o = admit_valid_q;
+  assign admit_o       = admit_q;
+  assign pass_valid_o  = pass_valid_q;
+  assign pass_job_o    = pass_job_q;
+
+  logic unused_geom;
+  assign unused_geom = ^{cand_geom_i.k, cand_geom_i.fill};
+
+  // -------------------------------------------------------------------------
+  // Checks
+
+`ifndef BRC_NO_ASSERT
+  logic [ADMIT_STAGES-1:0] cand_delay_q;
+  logic [ADMIT_STAGES-1:0] pass_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_delay_q <= '0;
+      pass_delay_q <= '0;
+    end else begin
+      cand_delay_q <= {cand_delay_q[ADMIT_STAGES-2:0], cand_valid_i};
+      pass_delay_q <= {pass_delay_q[ADMIT_STAGES-2:0], pass_valid_i};
+    end
+  end
+
+  // Verdicts far enough apart for the queue state to settle, one decision or pass each
+  `BRC_ASSERT(a_cand_spacing, !(a1_valid && (a2_valid_q || a3_valid_q)), clk_i, rst_ni)
+  `BRC_ASSERT(a_cand_or_pass, !(cand_valid_i && pass_valid_i), clk_i, rst_ni)
+  `BRC_ASSERT(a_admit_timing, admit_valid_o == cand_delay_q[ADMIT_STAGES-1], clk_i, rst_ni)
+  `BRC_ASSERT(a_pass_timing, pass_valid_o == pass_delay_q[ADMIT_STAGES-1], clk_i, rst_ni)
+  `BRC_ASSERT(a_alloc_free, (alloc_o & ~free_i) == '0, clk_i, rst_ni)
+
+  `BRC_COVER(c_admit, a5_admit, clk_i, rst_ni)
+  `BRC_COVER(c_pass, pass_valid_o, clk_i, rst_ni)
+  `BRC_COVER(c_refuse_full, a5_valid_q && !a5_pass_q && a5_q.allowed && !room_i, clk_i, rst_ni)
+  `BRC_COVER(c_refuse_late, a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_fits, clk_i,
+             rst_ni)
+
+  // brc_corr the slower stage for a job admitted behind others, and its bound deciding
+  `BRC_COVER(c_admit_corr_slower, a5_admit && ahead_i && (a5_corr_q > a5_span_q), clk_i, rst_ni)
+  `BRC_COVER(
+      c_refuse_corr,
+      a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !a5_late_queue && a5_late_corr,
+      clk_i, rst_ni)
+`endif
+
+endmodule : brc_sched_admit
