@@ -12,14 +12,14 @@
 # only compared where the gold output is known.
 
 [gold]
-read_slang -D BRC_NO_ASSERT -I gold/include gold/pkg/brc_pkg.sv gold/pkg/brc_gf_pkg.sv gold/pkg/brc_gf_rom_pkg.sv gold/pkg/brc_soft_pkg.sv gold/soft/brc_era_core.sv gold/reenc/brc_reenc.sv --top brc_reenc --keep-hierarchy
+read_slang -D BRC_NO_ASSERT -I gold/include gold/pkg/brc_pkg.sv gold/pkg/brc_gf_pkg.sv gold/pkg/brc_gf_rom_pkg.sv gold/pkg/brc_soft_pkg.sv gold/soft/brc_era_pkg.sv gold/soft/brc_era_forney.sv gold/soft/brc_era_core.sv gold/reenc/brc_reenc.sv --top brc_reenc --keep-hierarchy
 blackbox brc_era_core*
 prep -top brc_reenc
 memory_map
 async2sync
 
 [gate]
-read_slang -D BRC_NO_ASSERT -I gate/include gate/pkg/brc_pkg.sv gate/pkg/brc_gf_pkg.sv gate/pkg/brc_gf_rom_pkg.sv gate/pkg/brc_soft_pkg.sv gate/soft/brc_era_core.sv gate/reenc/brc_reenc.sv --top brc_reenc --keep-hierarchy
+read_slang -D BRC_NO_ASSERT -I gate/include gate/pkg/brc_pkg.sv gate/pkg/brc_gf_pkg.sv gate/pkg/brc_gf_rom_pkg.sv gate/pkg/brc_soft_pkg.sv gate/soft/brc_era_pkg.sv gate/soft/brc_era_forney.sv gate/soft/brc_era_core.sv gate/reenc/brc_reenc.sv --top brc_reenc --keep-hierarchy
 blackbox brc_era_core*
 prep -top brc_reenc
 memory_map

@@ -71,19 +71,13 @@ module brc_corr
   logic                                         pass_q;
   logic             [      TV_W-1:0]            index_q;
   logic             [      TV_W-1:0]            mask_q;
-  logic             [(1<<ETA_W)-1:0]            mask_ext;
   logic             [     PTS_W-1:0]            limit;
   logic                                         accept;
   logic                                         drop;
   logic                                         held;
 
   // Unreliable entries
-  pos_t             [   PAR_MAX-1:0]            rbar_pos_q;
-  sym_t             [   PAR_MAX-1:0]            rbar_hard_q;
-  sym_t             [   PAR_MAX-1:0]            rbar_tv_q;
-  logic             [   PAR_MAX-1:0]            rbar_erased_q;
-  logic             [     PAR_W-1:0]            rank_q;
-  logic                                         flip;
+  pos_t             [   PAR_MAX-1:0]            rbar_pos;
 
   // Record reader
   logic                                         rd_active_q;
@@ -150,13 +144,9 @@ module brc_corr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Final values of the unreliable set
-  logic                                         out_valid_q;
-  logic             [     PAR_W-1:0]            out_index_q;
-  logic                                         out_erased_q;
-  sym_t                                         out_hard_q;
-  sym_t                                         out_tv_q;
+  logic                                         out_valid;
+  logic             [     PAR_W-1:0]            out_index;
   logic                                         out_off_tv;
-  sym_t                                         out_value_q;
   logic                                         solve_done_q;
   logic             [   COUNT_W-1:0]            dist_q;
   logic             [   COUNT_W-1:0]            dist_d;
@@ -229,31 +219,25 @@ module brc_corr
   assign rec_rd_o.row = REC_ROW_W'(rd_row_q);
   assign rd_idle = !rd_active_q && !row_valid_q;
 
-  // Rank the non-erased entries and form the chosen test vector
-  assign mask_ext = (1 << ETA_W)'(mask_q);
-  assign flip = !rec_rd_data_i.unrel.erased && (rank_q < PAR_W'(job_q.eta_job))
-             && mask_ext[rank_q[ETA_W-1:0]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rank_q <= '0;
-    end else if (accept) begin
-      rank_q <= '0;
-    end else if (row_valid_q && !rec_rd_data_i.unrel.erased) begin
-      rank_q <= rank_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < PAR_MAX; m++) begin
-      if (row_valid_q && row_index_q == PAR_W'(m)) begin
-        rbar_pos_q[m]    <= rec_rd_data_i.unrel.pos;
-        rbar_hard_q[m]   <= rec_rd_data_i.unrel.hard;
-        rbar_tv_q[m]     <= flip ? rec_rd_data_i.unrel.second : rec_rd_data_i.unrel.hard;
-        rbar_erased_q[m] <= rec_rd_data_i.unrel.erased;
-      end
-    end
-  end
+  // Keep the unreliable set and the test vector, and return each final value with them
+  brc_corr_unreliable u_unreliable (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (accept),
+      .eta_i        (job_q.eta_job),
+      .mask_i       (mask_q),
+      .row_valid_i  (row_valid_q),
+      .row_index_i  (row_index_q),
+      .row_i        (rec_rd_data_i.unrel),
+      .pos_o        (rbar_pos),
+      .value_valid_i(solve_out_valid && state_q == CORR_SOLVE && !drop),
+      .value_index_i(solve_out_index),
+      .value_i      (solve_out_value),
+      .out_valid_o  (out_valid),
+      .out_index_o  (out_index),
+      .out_change_o (rbar_change),
+      .out_off_tv_o (out_off_tv)
+  );
 
   // Build V(x) from the positions as they arrive
   brc_corr_vpoly u_vpoly (
@@ -277,7 +261,7 @@ module brc_corr
       .q0_i        (dec_i.q0),
       .q1_i        (dec_i.q1),
       .v_i         (v_coef),
-      .rbar_pos_i  (rbar_pos_q),
+      .rbar_pos_i  (rbar_pos),
       .rbar_count_i(job_q.parity),
       .busy_o      (chien_busy),
       .corr_valid_o(chien_corr_valid),
@@ -310,9 +294,9 @@ module brc_corr
       .corr_count_o   (corr_count),
       .corr_overflow_o(corr_overflow),
       .rbar_wr_i      (rbar_wr),
-      .rbar_index_i   (out_index_q),
+      .rbar_index_i   (out_index),
       .rbar_value_i   (rbar_change),
-      .rbar_pos_i     (rbar_pos_q),
+      .rbar_pos_i     (rbar_pos),
       .rbar_count_i   (job_q.parity),
       .term_rbar_i    (term_rbar),
       .term_index_i   (term_index),
@@ -442,45 +426,22 @@ module brc_corr
     end
   end
 
-  // Compare the final values with the hard word and the test vector
+  // Align the end of the solve with its last value
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_index_q  <= '0;
-      out_value_q  <= '0;
       solve_done_q <= 1'b0;
     end else begin
-      out_valid_q  <= solve_out_valid && state_q == CORR_SOLVE && !drop;
-      out_index_q  <= solve_out_index;
-      out_value_q  <= solve_out_value;
       solve_done_q <= solve_done && state_q == CORR_SOLVE && !drop;
     end
   end
 
-  // Read the position's symbols with its value, because the distance count that follows is on
-  // the way to the finish decision. The rows are all loaded before the first value.
-  always_ff @(posedge clk_i) begin
-    if (solve_out_index < PAR_W'(PAR_MAX)) begin
-      out_erased_q <= rbar_erased_q[solve_out_index];
-      out_hard_q   <= rbar_hard_q[solve_out_index];
-      out_tv_q     <= rbar_tv_q[solve_out_index];
-    end else begin
-      out_erased_q <= 1'b1;
-      out_hard_q   <= '0;
-      out_tv_q     <= '0;
-    end
-  end
+  assign rbar_wr = out_valid;
 
-  assign rbar_wr = out_valid_q;
-  assign rbar_change = out_value_q ^ out_hard_q;
-
-  // Count a value off the test vector at a reliable position
-  assign out_off_tv = !out_erased_q && (out_value_q != out_tv_q);
-
+  // Count the values off the test vector at reliable positions, and the changes
   always_comb begin
     dist_d    = dist_q;
     changed_d = changed_q;
-    if (out_valid_q) begin
+    if (out_valid) begin
       if (out_off_tv) begin
         dist_d = dist_q + 1'b1;
       end
@@ -503,7 +464,7 @@ module brc_corr
       dist_q    <= dist_d;
       changed_q <= changed_d;
       if (rbar_wr) begin
-        rbar_avail_q <= out_index_q + 1'b1;
+        rbar_avail_q <= out_index + 1'b1;
       end
     end
   end
@@ -736,11 +697,10 @@ module brc_corr
   // Core and Chien sequencing
   `BRC_ASSERT(a_chien_idle, chien_start |-> !chien_busy, clk_i, rst_ni)
   `BRC_ASSERT(a_corr_in_chien, chien_corr_valid |-> state_q == CORR_CHIEN, clk_i, rst_ni)
-  `BRC_ASSERT(a_out_in_range, out_valid_q |-> out_index_q < job_q.parity, clk_i, rst_ni)
-  `BRC_ASSERT(a_out_index, out_valid_q |-> out_index_q < PAR_W'(PAR_MAX), clk_i, rst_ni)
+  `BRC_ASSERT(a_out_in_range, out_valid |-> out_index < job_q.parity, clk_i, rst_ni)
   `BRC_ASSERT(a_rows_before_out, !(row_valid_q && solve_out_valid && state_q == CORR_SOLVE), clk_i,
               rst_ni)
-  `BRC_ASSERT(a_out_order, out_valid_q |-> out_index_q == rbar_avail_q, clk_i, rst_ni)
+  `BRC_ASSERT(a_out_order, out_valid |-> out_index == rbar_avail_q, clk_i, rst_ni)
   `BRC_ASSERT(a_solve_v_match, solve_done && state_q == CORR_SOLVE |-> solve_v_coef == v_coef,
               clk_i, rst_ni)
   `BRC_ASSERT(a_solve_vprime, solve_out_valid && state_q == CORR_SOLVE |-> solve_out_vprime != '0,

@@ -6,6 +6,7 @@ module brc_era_core
   import brc_pkg::*;
   import brc_gf_pkg::*;
   import brc_soft_pkg::*;
+  import brc_era_pkg::*;
 (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -33,10 +34,6 @@ module brc_era_core
     input  logic             abort_i
 );
 
-  localparam int ERA_LANES = 16;
-  localparam int LANE_W = 4;
-  localparam int CHUNK_W = 2;
-  localparam int STEP_W = 7;
   localparam int BANK_W = LANE_W + 1;
   localparam int SIGNED_W = PAR_W + 2;
 
@@ -48,23 +45,6 @@ module brc_era_core
     ST_EVALUATOR,
     ST_FORNEY
   } state_e;
-
-  // Step of one Forney lane
-  typedef enum logic [2:0] {
-    TOKEN_NONE,
-    TOKEN_START,
-    TOKEN_OMEGA,
-    TOKEN_VPRIME,
-    TOKEN_DENOM,
-    TOKEN_WAIT,
-    TOKEN_FINAL
-  } token_kind_e;
-
-  typedef struct packed {
-    token_kind_e        kind;
-    logic [CHUNK_W-1:0] round;
-    sym_t               coef;
-  } token_t;
 
   // Control state
   state_e                      state_q;
@@ -103,16 +83,8 @@ module brc_era_core
   logic        [  CHUNK_W-1:0] eval_chunk_d;
   logic        [    PAR_W-1:0] eval_step_q;
   logic        [    PAR_W-1:0] eval_step_d;
-  logic                        fs_run_q;
-  logic                        fs_run_d;
-  logic        [  CHUNK_W-1:0] fs_round_q;
-  logic        [  CHUNK_W-1:0] fs_round_d;
-  logic        [   STEP_W-1:0] fs_step_q;
-  logic        [   STEP_W-1:0] fs_step_d;
-  logic        [    PAR_W-1:0] fs_vindex_q;
-  logic        [    PAR_W-1:0] fs_vindex_d;
-  token_t      [ERA_LANES-1:0] token_q;
-  token_t      [ERA_LANES-1:0] token_d;
+  era_token_t  [ERA_LANES-1:0] token_q;
+  era_token_t  [ERA_LANES-1:0] token_d;
   logic        [ERA_LANES-1:0] active_q;
   logic        [ERA_LANES-1:0] active_d;
   logic                        out_valid_q;
@@ -153,8 +125,7 @@ module brc_era_core
   sym_t        [ERA_LANES-1:0] lane_vp_d;
   sym_t                        bcast_q;
   sym_t                        bcast_d;
-  sym_t                        x_start_q;
-  sym_t                        x_start_d;
+  sym_t                        x_start;
   sym_t                        denom_q;
   sym_t                        denom_d;
   sym_t                        inv_q;
@@ -188,29 +159,12 @@ module brc_era_core
   logic signed [ SIGNED_W-1:0] eval_tindex;
   logic signed [ SIGNED_W-1:0] eval_vindex;
   logic        [    PAR_W-1:0] fs_top;
-  logic        [   STEP_W-1:0] fs_half;
-  logic        [   STEP_W-1:0] fs_period;
-  logic        [   STEP_W-1:0] fs_vp_end;
-  token_t                      token_emit;
+  logic                        forney_begin;
+  era_token_t                  token_emit;
   logic                        syn_all_zero;
   logic        [ERA_LANES-1:0] final_hit;
   sym_t                        final_value;
   sym_t                        final_vprime;
-
-  // Entry of one lane in a group of sixteen
-  function automatic logic [PAR_W-1:0] lane_entry(input logic [CHUNK_W-1:0] chunk, input int lane);
-    return PAR_W'(int'({chunk, {LANE_W{1'b0}}}) + lane);
-  endfunction
-
-  // Read an entry, or zero past the end of the array
-  function automatic sym_t read_entry(input sym_t [PAR_MAX-1:0] array,
-                                      input logic [PAR_W-1:0] index);
-    return (index < PAR_W'(PAR_MAX)) ? array[index] : '0;
-  endfunction
-
-  function automatic sym_t read_coef(input sym_t [PAR_MAX:0] poly, input logic [PAR_W-1:0] index);
-    return (index < PAR_W'(PAR_MAX + 1)) ? poly[index] : '0;
-  endfunction
 
   assign clear = start_i || abort_i;
   assign ld_fire = ld_valid_i && (state_q == ST_FOLD);
@@ -254,36 +208,25 @@ module brc_era_core
   assign eval_vindex = eval_load_q ? SIGNED_W'(parity_q) :
                                      SIGNED_W'(parity_q) - SIGNED_W'(1) - SIGNED_W'(eval_step_q);
 
-  // Lane schedule
-  // A lane evaluates X^(n-k-1) Omega(1/X) and V'(X) by Horner's rule, V' in steps of X^2 over the
-  // odd coefficients of V. The value is the first divided by X V'(X), which equals
-  // X^(n-k-1) Lambda'(1/X) at a root.
-  assign fs_top = parity_q[0] ? parity_q : parity_q - 1'b1;
-  assign fs_half = STEP_W'(fs_top >> 1);
-  assign fs_vp_end = STEP_W'(parity_q) + fs_half;
-  assign fs_period = fs_vp_end + STEP_W'(3);
+  // Start the lane schedule after the last evaluator step
+  assign forney_begin = (state_q == ST_EVALUATOR) && !eval_load_q
+                        && (eval_step_q == eval_step_last) && eval_chunk_last;
 
-  always_comb begin
-    token_emit = '{kind: TOKEN_NONE, round: fs_round_q, coef: '0};
-    if (fs_run_q) begin
-      if (fs_step_q == '0) begin
-        token_emit.kind = TOKEN_START;
-        token_emit.coef = omega_q[0];
-      end else if (fs_step_q < STEP_W'(parity_q)) begin
-        token_emit.kind = TOKEN_OMEGA;
-        token_emit.coef = read_entry(omega_q, fs_step_q[PAR_W-1:0]);
-      end else if (fs_step_q < fs_vp_end) begin
-        token_emit.kind = TOKEN_VPRIME;
-        token_emit.coef = read_coef(vpoly_q, fs_vindex_q);
-      end else if (fs_step_q == fs_vp_end) begin
-        token_emit.kind = TOKEN_DENOM;
-      end else if (fs_step_q == fs_vp_end + STEP_W'(1)) begin
-        token_emit.kind = TOKEN_WAIT;
-      end else begin
-        token_emit.kind = TOKEN_FINAL;
-      end
-    end
-  end
+  brc_era_forney u_forney (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .begin_i  (forney_begin),
+      .run_i    (state_q == ST_FORNEY),
+      .clear_i  (clear),
+      .parity_i (parity_q),
+      .groups_i (groups),
+      .point_i  (point_q),
+      .omega_i  (omega_q),
+      .vpoly_i  (vpoly_q),
+      .token_o  (token_emit),
+      .x_start_o(x_start),
+      .top_o    (fs_top)
+  );
 
   // Multiplier operands
   always_comb begin
@@ -346,10 +289,6 @@ module brc_era_core
     eval_load_d       = 1'b0;
     eval_chunk_d      = eval_chunk_q;
     eval_step_d       = eval_step_q;
-    fs_run_d          = fs_run_q;
-    fs_round_d        = fs_round_q;
-    fs_step_d         = fs_step_q;
-    fs_vindex_d       = fs_vindex_q;
     token_d           = {token_q[ERA_LANES-2:0], token_emit};
     active_d          = active_q;
     out_valid_d       = 1'b0;
@@ -370,7 +309,6 @@ module brc_era_core
     lane_acc_d        = lane_acc_q;
     lane_vp_d         = lane_vp_q;
     bcast_d           = bcast_q;
-    x_start_d         = x_start_q;
     denom_d           = '0;
     out_value_d       = out_value_q;
     out_vprime_d      = out_vprime_q;
@@ -500,10 +438,6 @@ module brc_era_core
           if (eval_step_q == eval_step_last) begin
             if (eval_chunk_last) begin
               state_d     = ST_FORNEY;
-              fs_run_d    = 1'b1;
-              fs_round_d  = '0;
-              fs_step_d   = '0;
-              fs_vindex_d = fs_top - PAR_W'(2);
               out_count_d = '0;
             end else begin
               eval_load_d  = 1'b1;
@@ -516,29 +450,11 @@ module brc_era_core
       // Lane t runs the schedule of lane 0 delayed by t cycles, so the lanes finish one a cycle in
       // point order and share one inverse table.
       ST_FORNEY: begin
-        if (fs_run_q) begin
-          if (fs_step_q < STEP_W'(ERA_LANES)) begin
-            x_start_d = read_entry(point_q, lane_entry(fs_round_q, int'(fs_step_q)));
-          end
-          if (fs_step_q >= STEP_W'(parity_q) && fs_step_q < fs_vp_end) begin
-            fs_vindex_d = fs_vindex_q - PAR_W'(2);
-          end
-          fs_step_d = fs_step_q + 1'b1;
-          if (fs_step_q == fs_period - 1'b1) begin
-            fs_step_d   = '0;
-            fs_round_d  = fs_round_q + 1'b1;
-            fs_vindex_d = fs_top - PAR_W'(2);
-            if ((CHUNK_W + 1)'(fs_round_q) == groups - 1'b1) begin
-              fs_run_d = 1'b0;
-            end
-          end
-        end
-
         for (int t = 0; t < ERA_LANES; t++) begin
           unique case (token_q[t].kind)
             TOKEN_START: begin
-              lane_x_d[t]   = x_start_q;
-              lane_y_d[t]   = gf_square(x_start_q);
+              lane_x_d[t]   = x_start;
+              lane_y_d[t]   = gf_square(x_start);
               lane_acc_d[t] = token_q[t].coef;
               lane_vp_d[t]  = read_coef(vpoly_q, fs_top);
               active_d[t]   = (lane_entry(token_q[t].round, t) < parity_q);
@@ -584,7 +500,6 @@ module brc_era_core
       loc_issue_d  = 1'b0;
       loc_valid_d  = 1'b0;
       eval_load_d  = 1'b0;
-      fs_run_d     = 1'b0;
       token_d      = '0;
       active_d     = '0;
       out_valid_d  = 1'b0;
@@ -640,10 +555,6 @@ module brc_era_core
       eval_load_q       <= 1'b0;
       eval_chunk_q      <= '0;
       eval_step_q       <= '0;
-      fs_run_q          <= 1'b0;
-      fs_round_q        <= '0;
-      fs_step_q         <= '0;
-      fs_vindex_q       <= '0;
       token_q           <= '0;
       active_q          <= '0;
       out_valid_q       <= 1'b0;
@@ -670,10 +581,6 @@ module brc_era_core
       eval_load_q       <= eval_load_d;
       eval_chunk_q      <= eval_chunk_d;
       eval_step_q       <= eval_step_d;
-      fs_run_q          <= fs_run_d;
-      fs_round_q        <= fs_round_d;
-      fs_step_q         <= fs_step_d;
-      fs_vindex_q       <= fs_vindex_d;
       token_q           <= token_d;
       active_q          <= active_d;
       out_valid_q       <= out_valid_d;
@@ -698,7 +605,6 @@ module brc_era_core
     lane_acc_q   <= lane_acc_d;
     lane_vp_q    <= lane_vp_d;
     bcast_q      <= bcast_d;
-    x_start_q    <= x_start_d;
     denom_q      <= denom_d;
     inv_q        <= brc_gf_rom_pkg::gf_inv(denom_q);
     out_value_q  <= out_value_d;
@@ -776,11 +682,6 @@ module brc_era_core
       a_evaluator_tindex,
       (state_q == ST_EVALUATOR) && !eval_load_q && (eval_tindex >= 0) |-> eval_tindex < SIGNED_W'(PAR_MAX),
       clk_i, rst_ni)
-  `BRC_ASSERT(a_omega_index, token_emit.kind == TOKEN_OMEGA |-> fs_step_q < STEP_W'(PAR_MAX),
-              clk_i, rst_ni)
-  `BRC_ASSERT(a_vprime_index, token_emit.kind == TOKEN_VPRIME |-> fs_vindex_q <= PAR_W'(PAR_MAX),
-              clk_i, rst_ni)
-  `BRC_ASSERT(a_forney_top, state_q == ST_FORNEY |-> fs_top <= PAR_W'(PAR_MAX), clk_i, rst_ni)
 
   `BRC_COVER(c_check_nonzero, done_o && check_q && !syn_zero_o, clk_i, rst_ni)
   `BRC_COVER(c_term_stall, term_valid_i && !term_ready_o, clk_i, rst_ni)
