@@ -27,6 +27,8 @@ rtl/sel/brc_sel_syn.sv
 rtl/sel/brc_sel_hold.sv
 rtl/sel/brc_sel_store.sv
 rtl/sel/brc_sel.sv
+rtl/soft/brc_era_pkg.sv
+rtl/soft/brc_era_forney.sv
 rtl/soft/brc_era_core.sv
 rtl/reenc/brc_reenc.sv
 rtl/interp/brc_interp_pkg.sv
@@ -42,10 +44,18 @@ rtl/corr/brc_corr_chien.sv
 rtl/corr/brc_corr_change.sv
 rtl/corr/brc_corr_terms.sv
 rtl/corr/brc_corr_commit.sv
+rtl/corr/brc_corr_unreliable.sv
 rtl/corr/brc_corr.sv
 rtl/sched/brc_sched_order.sv
 rtl/sched/brc_sched_urgency.sv
+rtl/sched/brc_sched_admit.sv
+rtl/sched/brc_sched_load.sv
+rtl/sched/brc_sched_expiry.sv
 rtl/sched/brc_sched_soft.sv
+rtl/sched/brc_sched_free.sv
+rtl/sched/brc_sched_table.sv
+rtl/sched/brc_sched_candidate.sv
+rtl/sched/brc_sched_record.sv
 rtl/sched/brc_sched.sv
 rtl/obuf/brc_obuf_store.sv
 rtl/obuf/brc_obuf.sv
