@@ -364,8 +364,9 @@ module brc_enc
 
   assign m_tvalid_o = !out_empty;
   assign m_tdata_o  = out_head.sym;
-  assign m_tuser_o  = out_head.lane_valid;
-  assign m_tlast_o  = out_head.last;
+  // Qualify the sideband so that it is known while the queue is empty after reset
+  assign m_tuser_o  = out_empty ? '0 : out_head.lane_valid;
+  assign m_tlast_o  = !out_empty && out_head.last;
 
   // Checks
 
@@ -392,5 +393,7 @@ module brc_enc
       {s_tdata_i, s_tuser_i, s_tlast_i}
   ));
   `BRC_ASSERT_KNOWN(a_valid_known, m_tvalid_o, clk_i, rst_ni)
+  `BRC_ASSERT(a_idle_sideband, !m_tvalid_o |-> !m_tlast_o && (m_tuser_o == '0), clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_last_known, m_tlast_o, clk_i, rst_ni)
 
 endmodule : brc_enc
