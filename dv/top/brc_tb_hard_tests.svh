@@ -3,17 +3,23 @@
 // Back-to-back (458, 410): latency and input stalls. With parity output the input leaves
 // one cycle in ten idle, as the output port needs.
 task automatic test_hard_b2b(bit parity);
+  localparam int HOLD_GAP = 4;
   brc_word words[$];
   int mixes[$][2];
+  brc_word by_out[$];
   int latency;
   int first_latency;
   int soft_words;
-  bit soft_ahead[STREAMS];
+  int held_words;
   int worst;
   bit differs;
+  bit off_path;
+  bit prev_off_path;
+  longint prev_last_out;
   longint stalls_before;
 
   soft_words = 0;
+  held_words = 0;
   if (parity) begin
     brc_tb_profile_t prof;
     prof = stim.prof[0];
@@ -69,18 +75,14 @@ task automatic test_hard_b2b(bit parity);
            det.stall_cycles - stalls_before);
   drain(20000);
 
-  // Latency from last input beat to last output beat. A soft result and the words of its
-  // stream held behind it are off the hard path.
-  first_latency = -1;
-  worst = 0;
-  differs = 0;
-  foreach (soft_ahead[s]) soft_ahead[s] = 0;
+  // Print each word's timing in input order
   foreach (words[i]) begin
-    latency = words[i].latency;
-    $display("latency: word %0d errors %0d erasures %0d %s %s: in %0d..%0d, out %0d, %0d cycles",
-             words[i].id, words[i].inj_errors, words[i].inj_erasures, words[i].exp_outcome.name(),
-             words[i].exp_reason.name(), words[i].t_first_in, words[i].t_last_in,
-             words[i].t_last_out, latency);
+    $display(
+        "latency: word %0d stream %0d errors %0d erasures %0d %s %s: in %0d..%0d, out %0d..%0d, %0d cycles",
+        words[i].id, words[i].stream, words[i].inj_errors, words[i].inj_erasures,
+        words[i].exp_outcome.name(), words[i].exp_reason.name(), words[i].t_first_in,
+        words[i].t_last_in, (words[i].out != null) ? words[i].out.t_first : -1,
+        words[i].t_last_out, words[i].latency);
     if (words[i].stall_cycles > 0)
       $display(
           "stall: word %0d waited %0d cycles, first at beat %0d (first beat accepted at %0d)",
@@ -89,10 +91,32 @@ task automatic test_hard_b2b(bit parity);
           words[i].first_stall_beat,
           words[i].t_first_in
       );
-    if (words[i].t_last_out < 0) continue;
-    if (words[i].exp_soft || soft_ahead[words[i].stream]) begin
-      soft_ahead[words[i].stream] = 1;
+    if (words[i].t_last_out >= 0) by_out.push_back(words[i]);
+  end
+
+  // Check the latency of every word on the hard path, in output order. A soft result is off
+  // the hard path, and so is a word that started on the output within HOLD_GAP cycles of an
+  // off-path word's last beat, because it was released and waiting behind it.
+  by_out.sort(w) with (w.t_last_out);
+  first_latency = -1;
+  worst = 0;
+  differs = 0;
+  prev_off_path = 0;
+  prev_last_out = -1;
+  foreach (by_out[i]) begin
+    latency = by_out[i].latency;
+    off_path = by_out[i].exp_soft ||
+        (prev_off_path && by_out[i].out.t_first - prev_last_out <= HOLD_GAP);
+    prev_off_path = off_path;
+    prev_last_out = by_out[i].t_last_out;
+    if (by_out[i].exp_soft) begin
       soft_words++;
+      continue;
+    end
+    if (off_path) begin
+      $display("held: word %0d stream %0d waited behind the word before it, %0d cycles",
+               by_out[i].id, by_out[i].stream, latency);
+      held_words++;
       continue;
     end
     if (first_latency < 0) first_latency = latency;
@@ -100,7 +124,7 @@ task automatic test_hard_b2b(bit parity);
     if (latency > worst) worst = latency;
     if (latency > HARD_LATENCY_MAX)
       sb.fail($sformatf(
-              "word %0d: hard latency %0d above %0d", words[i].id, latency, HARD_LATENCY_MAX));
+              "word %0d: hard latency %0d above %0d", by_out[i].id, latency, HARD_LATENCY_MAX));
   end
   if (differs) sb.fail("hard latency is not constant over the back-to-back run");
   if (det.stall_cycles != stalls_before)
@@ -110,8 +134,8 @@ task automatic test_hard_b2b(bit parity);
             ));
   $display("hard_b2b: latency %0d cycles (worst %0d, constant %0d), input stall cycles %0d",
            first_latency, worst, !differs, det.stall_cycles - stalls_before);
-  $display("hard_b2b: %0d words on the soft path or held behind one, %s", soft_words,
-           sb.soft_summary());
+  $display("hard_b2b: %0d words on the soft path, %0d held behind them, %s", soft_words,
+           held_words, sb.soft_summary());
 endtask
 
 // Three more profiles over APB, long and short words mixed back to back
