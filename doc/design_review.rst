@@ -262,6 +262,23 @@ reviewed in the same way.
        still in the stream plus the beats that have left.
      - sched_soft_dr19 (5,000 words on one stream, corrections to the end),
        top_soft_single_stream
+   * - DR-20
+     - (512, 504) with η = 6: a job takes about 300 cycles in brc_interp and
+       1,270 in brc_corr. Of four failed words a few word times apart, the
+       fourth is admitted because the three jobs ahead are charged only their
+       interpolator intervals. It reaches brc_corr about 2,900 cycles after its
+       estimate and expires, so a correction is lost and engine time wasted.
+     - medium
+     - Each job ahead is charged the largest of its interval, its correction
+       time and the re-encoding of the job behind it, the oldest waiting job
+       counts from the end of its own preparation, and a bound on the
+       corrector backlog of the started jobs gives a third finish estimate.
+       The dispatch test also sees the backlog.
+     - sched_soft_dr20 (the fourth of four words refused, then 16 more with
+       every admitted job corrected, each finish checked against its estimate
+       by a_finish_bound), top_soft_dr20 and top_soft_dr20_b (runs of failed
+       words at (512, 504) and (498, 482) as close as admission allows, no
+       admitted job expires)
 
 Register block
 --------------

@@ -28,6 +28,15 @@ Parameter       Default  Meaning
 Three builds are supported: full (``SOFT_EN`` = 1, ``COMBINE_EN`` = 1),
 hard-only (0, 1) and hard-only without combining (0, 0).
 
+The layout is made of the full build at a reduced size, with P = 2 and
+``OBUF_SLOTS`` = 8. A store slot is held from a word's first beat to the cycle
+after its last output beat. Back-to-back (458, 410) words start every 115
+cycles and leave within 256 cycles of their last beat, so they hold three or
+four slots, and eight slots keep the hard-path figures. A soft job holds one
+more slot, which takes the free count to the reserve of four or below. At this
+size, therefore, every soft job under back-to-back traffic expires soon after
+its admission (see `Store and slot reserve`_).
+
 Ports
 -----
 
@@ -319,7 +328,8 @@ beat to the cycle of its last output beat, is constant whatever the number of
 errors. It holds with ``m_dec_tready_i`` high and no released words of any
 stream waiting for the output ahead of the word, which is the case for
 back-to-back hard-path traffic. At (458, 410) it is at most 256 cycles, in both
-output modes.
+output modes. Note that a word leaving the soft path, corrected or expired, is
+such a released word, and so is every word that waits behind it.
 
 Hard decoder timing
 ~~~~~~~~~~~~~~~~~~~
@@ -502,7 +512,8 @@ CORR) expires when any of the following holds:
 * TIME reaches Ug_s, so a word of the stream would otherwise miss its
   deadline, whether it is j or a final word held behind j,
 * j is waiting (QUEUED, REENC or READY), brc_interp is free, and
-  TIME + SOFT_BUDGET_j > Ug_s, so the job could not finish,
+  TIME + SOFT_BUDGET_j > Ug_s or K + C_j > Ug_s, so the job could not finish
+  (K and C_j as defined below),
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job (oldest last input beat).
 
@@ -518,18 +529,68 @@ the output port (at most 136 cycles), and the eight cycles of abort. You should
 use at least ⌈n/4⌉ + 168.
 
 When brc_interp becomes free it takes the ready job if it can still finish
-(second rule above), and otherwise expires it. A failed word is admitted only
-if
+(second rule above), and otherwise expires it.
 
-   S + SOFT_BUDGET_j ≤ Ug_s,
+Admission test
+~~~~~~~~~~~~~~
 
-where S is the estimated start of the job in brc_interp. With no job in
-brc_interp and none waiting, S = TIME + R + (n − k) + 1,024 (R = ⌈n/4⌉), the
-end of the job's own selection and re-encoding. Otherwise S is the larger of
-that and the start of the job in brc_interp plus the sum of the job intervals
-I + 25 of that job and of every job waiting ahead (QUEUED, REENC and READY).
-Each job ahead is charged only its time in the interpolators, because
-brc_corr overlaps the next job.
+A failed word j is admitted only if its estimated finish E_j is not later than
+Ug_s. E_j is the latest of three bounds, taken when the admission is decided:
+
+   E_prep = TIME + R + (n − k) + 1,024 + SOFT_BUDGET_j,
+   E_queue = B + W + SOFT_BUDGET_j,
+   E_corr = K + W + C_j,
+
+with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. The terms are the
+following, each for the code, ρ and η of its own job.
+
+===========  ===================================================================
+Term         Value
+===========  ===================================================================
+J            Interval bound N·d + (G − 1)·max(d, ⌈n/18⌉) + 25 (5,100 at
+             (458, 410) with η = 10, 300 at (512, 504) with η = 6)
+D            Decision bound J − 9 + ⌈n/18⌉, from the start in brc_interp
+C            T_corr + 4, the correction and commit and the cycles before
+             brc_corr takes the next decision
+Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,274 in
+             the two examples above)
+W            Sum of Q over the waiting jobs (QUEUED, REENC and READY)
+B            Latest of TIME, the start of the job in the engines plus its Q
+             while the engines run it, and the end of the oldest waiting job's
+             own selection and re-encoding (its admission TIME + R + (n − k) +
+             1,024) while that job is QUEUED or REENC
+K            Corrector bound, below
+===========  ===================================================================
+
+K is TIME while no job is in INTERP, CORR or COMMIT. When a job starts in
+brc_interp at cycle τ, K becomes max(K, τ + D) + C of that job. When a job
+enters brc_corr at cycle τ, at least five cycles after the last start in
+brc_interp, K is lowered to τ + C of that job if no other job is in INTERP,
+and otherwise to max(τ_b + D_b + C_b, τ + C + C_b), where b is the job behind
+it, started at τ_b. K never rises at a corrector start.
+
+The bound holds because jobs pass brc_interp, brc_psel and brc_corr in
+admission order. brc_psel decides the oldest job first, and at most two jobs
+are in INTERP, so a third job starts only when the oldest has entered
+brc_corr. The start of a job and the end of its commit then follow a max-plus
+recursion over the jobs ahead: a job starts when the engines and brc_psel are
+free and its points are loaded, and enters brc_corr at the later of its
+decision and the end of the commit ahead. K is that recursion for the jobs
+already started. A waiting job holds the engines for at most J, brc_corr for at
+most C, and the re-encoding of the job behind it for at most 1,024 cycles
+from its own start, so charging it the largest of the three bounds the
+recursion. The new job therefore starts no later than max(E_prep, E_queue) −
+SOFT_BUDGET_j, reaches brc_corr no later than the later of its start plus D
+and K + W, and finishes within SOFT_BUDGET_j of its start or within C_j of
+reaching brc_corr. When
+brc_interp is the slower stage, as at (458, 410), the charges are the job
+intervals and E_corr never decides. Jobs ahead that expire only make the
+others earlier.
+
+The bound holds as stated when the waiting jobs and the new job share one code
+and η. A waiting job of another profile with a larger D or a larger
+preparation time can delay the new job by at most the difference. Deadlines
+are kept in every case by the expiry rules.
 
 Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
@@ -741,6 +802,9 @@ Fields
 ===============  ======  =================================================================
 Register         Bits    Field
 ===============  ======  =================================================================
+ID               31:16   Block code 0x4252
+ID               15:8    Major release, 1
+ID               7:0     Minor release, 0
 BUILD            3:0     P
 BUILD            10:4    OBUF_SLOTS
 BUILD            16      SOFT_EN

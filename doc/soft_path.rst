@@ -32,6 +32,13 @@ together, one is INTERP in the engines, one more can hold a decided vector in
 brc_psel, one is CORR or COMMIT and one record can be in writing, so eight
 entries never run out.
 
+Jobs enter brc_reenc, brc_interp and brc_corr in admission order, and brc_psel
+decides the oldest job first. brc_sched keeps each entry's charge, decision
+bound and correction time, and from them the corrector backlog of the jobs
+already started, for the admission test of the interface specification. The
+admission pipeline (brc_sched_admit), the load bookkeeping (brc_sched_load) and
+the expiry tests (brc_sched_expiry) are submodules of brc_sched_soft.
+
 Every message between the soft units carries the job tag (slot and
 generation). brc_sched broadcasts an abort with the tag of an expired job.
 Every unit that holds that tag drops the job in the next cycle and is free for
