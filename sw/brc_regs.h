@@ -6,6 +6,12 @@
 /* Identification */
 #define BRC_ID                      0x000u
 #define BRC_ID_VALUE                0x42520100u
+#define BRC_ID_CODE_SHIFT           16u
+#define BRC_ID_CODE_MASK            0xFFFF0000u
+#define BRC_ID_MAJOR_SHIFT          8u
+#define BRC_ID_MAJOR_MASK           0x0000FF00u
+#define BRC_ID_MINOR_SHIFT          0u
+#define BRC_ID_MINOR_MASK           0x000000FFu
 
 #define BRC_BUILD                   0x004u
 #define BRC_BUILD_P_SHIFT           0u

@@ -47,7 +47,8 @@ module brc_csr
   localparam int COUNT_W = 32;
   localparam int COUNTER_IDX_W = $clog2(COUNTERS);
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4252_0100;
+  // Block code, major and minor release
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd0};
 
   // Word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(12'h000 >> 2);
