@@ -6,7 +6,9 @@ module brc_sel
   import brc_pkg::*;
   import brc_sel_pkg::*;
 #(
-    parameter int REC_ENTRIES = 8
+    parameter int REC_ENTRIES = 8,
+    parameter int CAPACITY    = PAR_MAX,
+    parameter int STAGE_ROWS  = SEL_STAGE_ROWS
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -107,15 +109,15 @@ module brc_sel
   sym_t            [    LANES-1:0]            row_hard;
   logic                                       accept;
   logic                                       take;
-  logic            [  PAR_MAX-1:0]            array_valid;
-  sel_key_t        [  PAR_MAX-1:0]            array_key;
-  sel_entry_t      [  PAR_MAX-1:0]            array_entry;
-  sym_t            [  PAR_MAX-1:0]            syn;
+  logic            [ CAPACITY-1:0]            array_valid;
+  sel_key_t        [ CAPACITY-1:0]            array_key;
+  sel_entry_t      [ CAPACITY-1:0]            array_entry;
+  sym_t            [ CAPACITY-1:0]            syn;
   logic                                       pend_drop;
   logic                                       load;
   logic                                       discard;
   logic                                       move;
-  brc_unrel_t      [  PAR_MAX-1:0]            load_unrel;
+  brc_unrel_t      [ CAPACITY-1:0]            load_unrel;
   logic            [    PAR_W-1:0]            load_limit;
   logic            [    ROW_W+1:0]            rows_twice;
   logic                                       alloc_ready;
@@ -225,7 +227,7 @@ module brc_sel
   end
 
   brc_sel_sort #(
-      .CAPACITY(PAR_MAX),
+      .CAPACITY(CAPACITY),
       .KEY_W   (SEL_KEY_W),
       .DATA_W  (SEL_ENTRY_W),
       .WAYS    (LANES)
@@ -241,7 +243,9 @@ module brc_sel
       .data_o    (array_entry)
   );
 
-  brc_sel_syn u_syn (
+  brc_sel_syn #(
+      .SYNDROMES(CAPACITY)
+  ) u_syn (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_valid_i(take),
@@ -261,12 +265,12 @@ module brc_sel
   assign discard = pending_q && pend_drop;
   assign load = pending_q && !pend_drop && hold_ready;
 
-  `BRC_ASSERT(a_load_filled, load |-> array_valid[load_limit-1'b1], clk_i, rst_ni)
+  `BRC_ASSERT(a_load_filled, !load || array_valid[load_limit-1'b1], clk_i, rst_ni)
   assign move = load || discard;
 
   // Place the entries by position, now that the row count is known
   always_comb begin
-    for (int i = 0; i < PAR_MAX; i++) begin
+    for (int i = 0; i < CAPACITY; i++) begin
       logic [ROW_W-1:0] rows_below;
       rows_below = last_row_q - array_entry[i].row;
       load_unrel[i].pos = {rows_below, ~array_entry[i].lane};
@@ -278,10 +282,12 @@ module brc_sel
 
   // Write at most 2 rows per pass-2 row until n - k is known, because k >= n - k
   assign rows_twice = {1'b0, last_row_q, 1'b0} + (ROW_W + 2)'(2);
-  assign load_limit = (rows_twice > (ROW_W + 2)'(PAR_MAX)) ? PAR_W'(PAR_MAX) : PAR_W'(rows_twice);
+  assign load_limit = (rows_twice > (ROW_W + 2)'(CAPACITY)) ? PAR_W'(CAPACITY) : PAR_W'(rows_twice);
 
   brc_sel_hold #(
-      .PHYS_W(PHYS_W)
+      .PHYS_W    (PHYS_W),
+      .CAPACITY  (CAPACITY),
+      .STAGE_ROWS(STAGE_ROWS)
   ) u_hold (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -318,8 +324,9 @@ module brc_sel
       && !head_abort;
 
   brc_sel_store #(
-      .ENTRIES(REC_ENTRIES),
-      .SPARES (SEL_SPARES)
+      .ENTRIES  (REC_ENTRIES),
+      .SPARES   (SEL_SPARES),
+      .BANK_ROWS(CAPACITY / SEL_BANKS)
   ) u_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -470,38 +477,38 @@ module brc_sel
   assign rec_done_job_o   = rec_done_job_q;
 
   // Candidate queue
-  `BRC_ASSERT(a_cand_overflow, verdict_cand |-> !cand_full || commit, clk_i, rst_ni)
-  `BRC_ASSERT(a_admit_expected, admit_valid_i |-> decide_q != tail_q, clk_i, rst_ni)
-  `BRC_ASSERT(a_admit_order, admit_valid_i |-> admit_i.info.job == cand_job_q[decide_idx], clk_i,
+  `BRC_ASSERT(a_cand_overflow, !verdict_cand || !cand_full || commit, clk_i, rst_ni)
+  `BRC_ASSERT(a_admit_expected, !admit_valid_i || (decide_q != tail_q), clk_i, rst_ni)
+  `BRC_ASSERT(a_admit_order, !admit_valid_i || (admit_i.info.job == cand_job_q[decide_idx]), clk_i,
               rst_ni)
   `BRC_ASSERT(a_admit_rec_range,
-              admit_valid_i && admit_i.admitted |-> int'(admit_i.info.rec) < REC_ENTRIES, clk_i,
-              rst_ni)
+              !(admit_valid_i && admit_i.admitted) || (int'(admit_i.info.rec) < REC_ENTRIES),
+              clk_i, rst_ni)
   `BRC_ASSERT(
       a_admit_parity,
-      admit_valid_i && admit_i.admitted |-> (admit_i.info.parity >= 2) && (int'(admit_i.info.parity) <= PAR_MAX),
+      !(admit_valid_i && admit_i.admitted) || ((admit_i.info.parity >= 2) && (int'(admit_i.info.parity) <= CAPACITY)),
       clk_i, rst_ni)
-  `BRC_ASSERT(a_keep_written, commit && keep |-> cand_has_phys_q[head_idx], clk_i, rst_ni)
-  `BRC_ASSERT(a_hold_owner, hold_busy |-> cand_valid_q[hold_busy_idx], clk_i, rst_ni)
-  `BRC_ASSERT(a_start_owner, hold_start |-> cand_valid_q[hold_start_idx], clk_i, rst_ni)
+  `BRC_ASSERT(a_keep_written, !(commit && keep) || cand_has_phys_q[head_idx], clk_i, rst_ni)
+  `BRC_ASSERT(a_hold_owner, !hold_busy || cand_valid_q[hold_busy_idx], clk_i, rst_ni)
+  `BRC_ASSERT(a_start_owner, !hold_start || cand_valid_q[hold_start_idx], clk_i, rst_ni)
   `BRC_ASSERT(a_skip_owner,
-              hold_skip |-> cand_valid_q[hold_skip_idx] && !cand_has_phys_q[hold_skip_idx], clk_i,
-              rst_ni)
+              !hold_skip || (cand_valid_q[hold_skip_idx] && !cand_has_phys_q[hold_skip_idx]),
+              clk_i, rst_ni)
 
   // Every candidate finds the array free
-  `BRC_ASSERT(a_array_free, s0_valid_q && s0_sop_q |-> accept, clk_i, rst_ni)
+  `BRC_ASSERT(a_array_free, !(s0_valid_q && s0_sop_q) || accept, clk_i, rst_ni)
 
   // Row framing
-  `BRC_ASSERT(a_first_row_sop, row_match && !in_word_q |-> p2_i.sop, clk_i, rst_ni)
-  `BRC_ASSERT(a_no_sop_in_word, row_match && in_word_q |-> !p2_i.sop, clk_i, rst_ni)
-  `BRC_ASSERT(a_word_rows, p2_valid_i && in_word_q |-> row_match, clk_i, rst_ni)
+  `BRC_ASSERT(a_first_row_sop, !(row_match && !in_word_q) || p2_i.sop, clk_i, rst_ni)
+  `BRC_ASSERT(a_no_sop_in_word, !(row_match && in_word_q) || !p2_i.sop, clk_i, rst_ni)
+  `BRC_ASSERT(a_word_rows, !(p2_valid_i && in_word_q) || row_match, clk_i, rst_ni)
 
   // Sorted array order, later arrivals first on equal keys
-  for (genvar i = 0; i + 1 < PAR_MAX; i++) begin : g_order
+  for (genvar i = 0; i + 1 < CAPACITY; i++) begin : g_order
     `BRC_ASSERT(a_arrival_order,
-                array_valid[i+1] && (array_key[i] == array_key[i+1]) |->
-                {array_entry[i].row, array_entry[i].lane} >
-                {array_entry[i+1].row, array_entry[i+1].lane},
+                !(array_valid[i+1] && (array_key[i] == array_key[i+1]))
+                || ({array_entry[i].row, array_entry[i].lane} >
+                    {array_entry[i+1].row, array_entry[i+1].lane}),
                 clk_i, rst_ni)
   end
 
@@ -518,20 +525,22 @@ module brc_sel
         end
       end
     end
-    `BRC_ASSERT(a_rd_in_writing, rec_rd_valid_i[port] |-> !writing, clk_i, rst_ni)
+    `BRC_ASSERT(a_rd_in_writing, !rec_rd_valid_i[port] || !writing, clk_i, rst_ni)
   end
 `endif
 
-  // Known handshakes
+  // Known handshakes, which the proof tools do not read
+`ifndef FORMAL
   `BRC_ASSERT_KNOWN(a_verdict_valid_known, verdict_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_p2_valid_known, p2_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_admit_valid_known, admit_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_abort_valid_known, abort_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_rd_valid_known, rec_rd_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_rec_done_known, rec_done_valid_o, clk_i, rst_ni)
-  `BRC_ASSERT(a_verdict_known, verdict_valid_i |-> !$isunknown(verdict_i), clk_i, rst_ni)
-  `BRC_ASSERT(a_row_known, row_match |-> !$isunknown(p2_i.metric), clk_i, rst_ni)
-  `BRC_ASSERT(a_admit_known, admit_valid_i |-> !$isunknown(admit_i), clk_i, rst_ni)
+  `BRC_ASSERT(a_verdict_known, !verdict_valid_i || !$isunknown(verdict_i), clk_i, rst_ni)
+  `BRC_ASSERT(a_row_known, !row_match || !$isunknown(p2_i.metric), clk_i, rst_ni)
+  `BRC_ASSERT(a_admit_known, !admit_valid_i || !$isunknown(admit_i), clk_i, rst_ni)
+`endif
 
   // Rare paths
   `BRC_COVER(c_discard, discard, clk_i, rst_ni)

@@ -7,14 +7,16 @@ module brc_sel_hold
   import brc_soft_pkg::*;
   import brc_sel_pkg::*;
 #(
-    parameter int PHYS_W = 4
+    parameter int PHYS_W     = 4,
+    parameter int CAPACITY   = PAR_MAX,
+    parameter int STAGE_ROWS = SEL_STAGE_ROWS
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     load_i,
     input  logic         [SEL_CAND_W-1:0]            load_idx_i,
-    input  brc_unrel_t   [   PAR_MAX-1:0]            load_unrel_i,
-    input  sym_t         [   PAR_MAX-1:0]            load_syn_i,
+    input  brc_unrel_t   [  CAPACITY-1:0]            load_unrel_i,
+    input  sym_t         [  CAPACITY-1:0]            load_syn_i,
     input  logic         [     PAR_W-1:0]            load_limit_i,
     output logic                                     load_ready_o,
     input  logic                                     alloc_ready_i,
@@ -43,49 +45,49 @@ module brc_sel_hold
   typedef logic [SEL_STAGE_W-1:0] stage_ptr_t;
 
   // Record in writing
-  brc_unrel_t [       PAR_MAX-1:0]                     unrel_q;
-  brc_unrel_t [       PAR_MAX-1:0]                     unrel_d;
-  sym_t       [       PAR_MAX-1:0]                     syn_q;
-  sym_t       [       PAR_MAX-1:0]                     syn_d;
-  logic                                                busy_q;
-  logic                                                busy_d;
-  cand_idx_t                                           idx_q;
-  cand_idx_t                                           idx_d;
-  logic       [        PHYS_W-1:0]                     phys_q;
-  logic       [        PHYS_W-1:0]                     phys_d;
-  logic       [         PAR_W-1:0]                     limit_q;
-  logic       [         PAR_W-1:0]                     limit_d;
-  logic       [     REC_ROW_W-1:0]                     row_q;
-  logic       [     REC_ROW_W-1:0]                     row_d;
+  brc_unrel_t [     CAPACITY-1:0]                 unrel_q;
+  brc_unrel_t [     CAPACITY-1:0]                 unrel_d;
+  sym_t       [     CAPACITY-1:0]                 syn_q;
+  sym_t       [     CAPACITY-1:0]                 syn_d;
+  logic                                           busy_q;
+  logic                                           busy_d;
+  cand_idx_t                                      idx_q;
+  cand_idx_t                                      idx_d;
+  logic       [       PHYS_W-1:0]                 phys_q;
+  logic       [       PHYS_W-1:0]                 phys_d;
+  logic       [        PAR_W-1:0]                 limit_q;
+  logic       [        PAR_W-1:0]                 limit_d;
+  logic       [    REC_ROW_W-1:0]                 row_q;
+  logic       [    REC_ROW_W-1:0]                 row_d;
 
   // Records waiting for the writer, oldest at the head
-  brc_unrel_t [    SEL_STAGES-1:0][SEL_STAGE_ROWS-1:0] stage_unrel_q;
-  sym_t       [    SEL_STAGES-1:0][SEL_STAGE_ROWS-1:0] stage_syn_q;
-  cand_idx_t  [    SEL_STAGES-1:0]                     stage_idx_q;
-  logic       [    SEL_STAGES-1:0][         PAR_W-1:0] stage_limit_q;
-  stage_ptr_t                                          head_q;
-  stage_ptr_t                                          head_d;
-  stage_ptr_t                                          tail_q;
-  stage_ptr_t                                          tail_d;
-  logic       [ STAGE_COUNT_W-1:0]                     count_q;
-  logic       [ STAGE_COUNT_W-1:0]                     count_d;
-  brc_unrel_t [SEL_STAGE_ROWS-1:0]                     head_unrel;
-  sym_t       [SEL_STAGE_ROWS-1:0]                     head_syn;
-  cand_idx_t                                           head_idx;
-  logic       [         PAR_W-1:0]                     head_limit;
+  brc_unrel_t [   SEL_STAGES-1:0][STAGE_ROWS-1:0] stage_unrel_q;
+  sym_t       [   SEL_STAGES-1:0][STAGE_ROWS-1:0] stage_syn_q;
+  cand_idx_t  [   SEL_STAGES-1:0]                 stage_idx_q;
+  logic       [   SEL_STAGES-1:0][     PAR_W-1:0] stage_limit_q;
+  stage_ptr_t                                     head_q;
+  stage_ptr_t                                     head_d;
+  stage_ptr_t                                     tail_q;
+  stage_ptr_t                                     tail_d;
+  logic       [STAGE_COUNT_W-1:0]                 count_q;
+  logic       [STAGE_COUNT_W-1:0]                 count_d;
+  brc_unrel_t [   STAGE_ROWS-1:0]                 head_unrel;
+  sym_t       [   STAGE_ROWS-1:0]                 head_syn;
+  cand_idx_t                                      head_idx;
+  logic       [        PAR_W-1:0]                 head_limit;
 
-  logic       [       COUNT_W-1:0]                     limit;
-  logic       [       COUNT_W-1:0]                     next_row;
-  logic       [     SEL_BANKS-1:0]                     write;
-  logic                                                finish;
-  logic                                                writer_free;
-  logic                                                staged;
-  logic                                                head_drop;
-  logic                                                from_stage;
-  logic                                                direct;
-  logic                                                push;
-  logic                                                pop;
-  logic                                                fits;
+  logic       [      COUNT_W-1:0]                 limit;
+  logic       [      COUNT_W-1:0]                 next_row;
+  logic       [    SEL_BANKS-1:0]                 write;
+  logic                                           finish;
+  logic                                           writer_free;
+  logic                                           staged;
+  logic                                           head_drop;
+  logic                                           from_stage;
+  logic                                           direct;
+  logic                                           push;
+  logic                                           pop;
+  logic                                           fits;
 
   function automatic stage_ptr_t next_ptr(input stage_ptr_t ptr);
     return (ptr == stage_ptr_t'(SEL_STAGES - 1)) ? '0 : ptr + 1'b1;
@@ -128,7 +130,7 @@ module brc_sel_hold
   // Take a finished array straight to the writer, else queue it if it fits
   assign direct = load_i && !staged && writer_free && alloc_ready_i;
   assign push = load_i && !direct;
-  assign fits = int'(load_limit_i) <= SEL_STAGE_ROWS;
+  assign fits = int'(load_limit_i) <= STAGE_ROWS;
   assign load_ready_o = (!staged && writer_free && alloc_ready_i)
       || (fits && ((count_q != STAGE_COUNT_W'(SEL_STAGES)) || pop));
 
@@ -149,7 +151,7 @@ module brc_sel_hold
     limit_d = limit_q;
     row_d   = row_q;
     if (busy_q) begin
-      for (int i = 0; i + SEL_BANKS < PAR_MAX; i++) begin
+      for (int i = 0; i + SEL_BANKS < CAPACITY; i++) begin
         unrel_d[i] = unrel_q[i+SEL_BANKS];
         syn_d[i]   = syn_q[i+SEL_BANKS];
       end
@@ -164,7 +166,7 @@ module brc_sel_hold
     if (from_stage) begin
       unrel_d = '0;
       syn_d   = '0;
-      for (int i = 0; i < SEL_STAGE_ROWS; i++) begin
+      for (int i = 0; i < STAGE_ROWS; i++) begin
         unrel_d[i] = head_unrel[i];
         syn_d[i]   = head_syn[i];
       end
@@ -212,7 +214,7 @@ module brc_sel_hold
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < SEL_STAGES; slot++) begin
       if (push && (tail_q == stage_ptr_t'(slot))) begin
-        for (int i = 0; i < SEL_STAGE_ROWS; i++) begin
+        for (int i = 0; i < STAGE_ROWS; i++) begin
           stage_unrel_q[slot][i] <= load_unrel_i[i];
           stage_syn_q[slot][i]   <= load_syn_i[i];
         end
@@ -244,16 +246,18 @@ module brc_sel_hold
   `BRC_ASSERT(a_count_range, int'(count_q) <= SEL_STAGES, clk_i, rst_ni)
   `BRC_ASSERT(a_head_range, int'(head_q) < SEL_STAGES, clk_i, rst_ni)
   `BRC_ASSERT(a_tail_range, int'(tail_q) < SEL_STAGES, clk_i, rst_ni)
-  `BRC_ASSERT(a_load_limit, !load_i || ((load_limit_i != '0) && (int'(load_limit_i) <= PAR_MAX)),
+  `BRC_ASSERT(a_load_limit, !load_i || ((load_limit_i != '0) && (int'(load_limit_i) <= CAPACITY)),
               clk_i, rst_ni)
-  `BRC_ASSERT(a_parity_range, !(busy_q && decided_i[idx_q]) || (int'(parity_i[idx_q]) <= PAR_MAX),
+  `BRC_ASSERT(a_parity_range, !(busy_q && decided_i[idx_q]) || (int'(parity_i[idx_q]) <= CAPACITY),
               clk_i, rst_ni)
   `BRC_ASSERT(a_parity_in_limit,
               !(busy_q && decided_i[idx_q] && !drop_i[idx_q]) || (parity_i[idx_q] <= limit_q),
               clk_i, rst_ni)
   `BRC_ASSERT(a_row_aligned, row_q[SEL_BANK_W-1:0] == '0, clk_i, rst_ni)
+`ifndef FORMAL
   `BRC_ASSERT_KNOWN(a_load_known, load_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_write_known, write, clk_i, rst_ni)
+`endif
 
   `BRC_COVER(c_stage_full, count_q == STAGE_COUNT_W'(SEL_STAGES), clk_i, rst_ni)
   `BRC_COVER(c_stage_skip, head_drop, clk_i, rst_ni)

@@ -7,10 +7,11 @@ module brc_sel_store
   import brc_soft_pkg::*;
   import brc_sel_pkg::*;
 #(
-    parameter  int ENTRIES = REC_ENTRIES,
-    parameter  int SPARES  = 2,
-    localparam int PHYS    = ENTRIES + SPARES,
-    localparam int PHYS_W  = $clog2(PHYS)
+    parameter  int ENTRIES   = REC_ENTRIES,
+    parameter  int SPARES    = 2,
+    parameter  int BANK_ROWS = SEL_BANK_ROWS,
+    localparam int PHYS      = ENTRIES + SPARES,
+    localparam int PHYS_W    = $clog2(PHYS)
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -31,7 +32,7 @@ module brc_sel_store
     output brc_rec_row_t [          1:0] rd_data_o
 );
 
-  localparam int DEPTH = PHYS * SEL_BANK_ROWS;
+  localparam int DEPTH = PHYS * BANK_ROWS;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(PHYS + 1);
 
@@ -96,11 +97,11 @@ module brc_sel_store
   end
 
   // Bank rows, row r of a record sitting in bank r mod 4
-  assign wr_addr = addr_t'(wr_phys_i) * addr_t'(SEL_BANK_ROWS) + addr_t'(wr_row_i[REC_ROW_W-1:SEL_BANK_W]);
+  assign wr_addr = addr_t'(wr_phys_i) * addr_t'(BANK_ROWS) + addr_t'(wr_row_i[REC_ROW_W-1:SEL_BANK_W]);
 
   for (genvar port = 0; port < 2; port++) begin : g_port
     assign rd_bank[port] = rd_i[port].row[SEL_BANK_W-1:0];
-    assign rd_addr[port] = addr_t'(map_q[rd_i[port].entry]) * addr_t'(SEL_BANK_ROWS)
+    assign rd_addr[port] = addr_t'(map_q[rd_i[port].entry]) * addr_t'(BANK_ROWS)
         + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
 
     // One copy of every bank for each read port, written together
@@ -136,7 +137,9 @@ module brc_sel_store
     `BRC_ASSERT(a_rd_not_written,
                 !(rd_valid_i[port] && (|wr_valid_i) && (map_q[rd_i[port].entry] == wr_phys_i)),
                 clk_i, rst_ni)
+`ifndef FORMAL
     `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i[port], clk_i, rst_ni)
+`endif
   end
 
   // Spare accounting
@@ -176,8 +179,10 @@ module brc_sel_store
   `BRC_ASSERT(a_commit_release, !(commit_i && release_i), clk_i, rst_ni)
   `BRC_ASSERT(a_wr_row_range, !(|wr_valid_i) || (int'(wr_row_i) < REC_ROWS), clk_i, rst_ni)
   `BRC_ASSERT(a_wr_spare, !(|wr_valid_i) || !free_q[wr_phys_i], clk_i, rst_ni)
+`ifndef FORMAL
   `BRC_ASSERT_KNOWN(a_wr_valid_known, wr_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_commit_known, commit_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_release_known, release_i, clk_i, rst_ni)
+`endif
 
 endmodule : brc_sel_store

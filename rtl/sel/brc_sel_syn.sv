@@ -5,13 +5,15 @@
 module brc_sel_syn
   import brc_pkg::*;
   import brc_hdd_pkg::*;
-(
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               in_valid_i,
-    input  logic               in_sop_i,
-    input  sym_t [  LANES-1:0] in_hard_i,
-    output sym_t [PAR_MAX-1:0] syn_o
+#(
+    parameter int SYNDROMES = PAR_MAX
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 in_valid_i,
+    input  logic                 in_sop_i,
+    input  sym_t [    LANES-1:0] in_hard_i,
+    output sym_t [SYNDROMES-1:0] syn_o
 );
 
   // Constant multipliers
@@ -20,13 +22,13 @@ module brc_sel_syn
   localparam hdd_pow_t POW_3 = hdd_pow_table(3, 0);
   localparam hdd_pow_t POW_4 = hdd_pow_table(4, 0);
 
-  sym_t [PAR_MAX-1:0] syn_q;
-  sym_t [PAR_MAX-1:0] syn_d;
+  sym_t [SYNDROMES-1:0] syn_q;
+  sym_t [SYNDROMES-1:0] syn_d;
 
   // Fold one row into S_j, lane 0 being the highest power
   always_comb begin
     syn_d = syn_q;
-    for (int j = 1; j <= PAR_MAX; j++) begin
+    for (int j = 1; j <= SYNDROMES; j++) begin
       sym_t base;
       base = in_sop_i ? '0 : syn_q[j-1];
       if (in_valid_i) begin
@@ -47,7 +49,9 @@ module brc_sel_syn
 
   assign syn_o = syn_q;
 
+`ifndef FORMAL
   `BRC_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_ni)
   `BRC_ASSERT(a_hard_known, !in_valid_i || !$isunknown(in_hard_i), clk_i, rst_ni)
+`endif
 
 endmodule : brc_sel_syn

@@ -14,5 +14,6 @@ rtl/sel/brc_sel_syn.sv
 rtl/sel/brc_sel_hold.sv
 rtl/sel/brc_sel_store.sv
 rtl/sel/brc_sel.sv
+dv/formal/sel/brc_sel_check.sv
 dv/model/brc_model_pkg.sv
 dv/unit/sel/tb_brc_sel.sv

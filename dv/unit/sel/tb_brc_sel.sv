@@ -63,6 +63,38 @@ module tb_brc_sel
       .abort_job_i     (abort_job)
   );
 
+  // Record and progress properties at full size, following one candidate at a time
+  logic         [1:0] check_rows;
+  logic               following;
+  brc_job_tag_t       following_job;
+
+  brc_sel_check #(
+      .ROWS_LIMIT (ROWS_MAX),
+      .RECORD_ROWS(PAR_MAX),
+      .LATENCY    (RECORD_LATENCY)
+  ) u_check (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .track_i         (1'b1),
+      .release_i       (verdict_valid && !verdict.ok && (verdict.reason == REASON_NONE)),
+      .verdict_valid_i (verdict_valid),
+      .verdict_i       (verdict),
+      .p2_valid_i      (p2_valid),
+      .p2_i            (p2),
+      .admit_valid_i   (admit_valid),
+      .admit_i         (admit),
+      .abort_valid_i   (abort_valid),
+      .abort_job_i     (abort_job),
+      .rec_done_valid_i(rec_done_valid),
+      .rec_done_job_i  (rec_done_job),
+      .rec_rd_valid_i  (rd_valid),
+      .rec_rd_i        (rd),
+      .rec_rd_data_i   (rd_data),
+      .following_o     (following),
+      .following_job_o (following_job),
+      .checks_o        (check_rows)
+  );
+
   // One word with its plan and expected record
   class sel_word;
     int           index;
@@ -152,6 +184,8 @@ module tb_brc_sel
   int    no_entry = 0;
   int    last_done_index = -1;
   int    max_waiting = 0;
+  int    followed = 0;
+  int    followed_rows = 0;
   int    oldest_open = 0;
   int    lat_max = -1;
   int    lat_min = 1 << 30;
@@ -506,6 +540,12 @@ module tb_brc_sel
       issued_valid[p] = 1'b0;
     end
 
+    // Records and rows that the property checker saw
+    if (!in_reset) begin
+      if (rec_done_valid && following && (rec_done_job == following_job)) followed++;
+      followed_rows += int'(check_rows[0]) + int'(check_rows[1]);
+    end
+
     // Record done
     if (rec_done_valid && !in_reset) begin
       if (!word_of_tag.exists(int'(rec_done_job))) begin
@@ -798,6 +838,8 @@ module tb_brc_sel
       $display("tb_brc_sel: at most %0d admitted records unwritten after their last pass-2 row",
                max_waiting);
     end
+    $display("tb_brc_sel: property checker followed %0d records and checked %0d rows read",
+             followed, followed_rows);
     if (no_entry > 0) begin
       $display("tb_brc_sel: %0d candidates refused for want of a free record entry", no_entry);
     end
