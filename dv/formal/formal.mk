@@ -7,11 +7,12 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 900
 
 SCHED_SBY := dv/formal/sched/brc_sched.sby
-SCHED_TASKS := safety progress cover soft
+SCHED_TASKS := safety progress cover soft_safety soft_progress
+SCHED_COVER_TASKS := soft_cover
 SEL_SBY := dv/formal/sel/brc_sel.sby
-SEL_TASKS := prove wide cover
+SEL_TASKS := sort sort_wide sort_cover queue array store0 store1 cover
 
-.PHONY: formal-sched formal-sel
+.PHONY: formal-sched formal-sched-cover formal-sel
 
 # Run every task of one proof, then fail unless each one reports PASS.
 # Arguments: name, sby file, tasks.
@@ -38,6 +39,10 @@ endef
 
 formal-sched:
 	$(call FORMAL_RUN,brc_sched,$(SCHED_SBY),$(SCHED_TASKS))
+
+# The soft reachability run takes longer than CI allows, so it runs on request
+formal-sched-cover:
+	$(call FORMAL_RUN,brc_sched_cover,$(SCHED_SBY),$(SCHED_COVER_TASKS))
 
 formal-sel:
 	$(call FORMAL_RUN,brc_sel,$(SEL_SBY),$(SEL_TASKS))

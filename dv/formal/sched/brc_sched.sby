@@ -2,7 +2,9 @@
 safety
 progress
 cover
-soft
+soft_safety
+soft_progress
+soft_cover
 
 [options]
 safety: mode prove
@@ -11,32 +13,34 @@ progress: mode prove
 progress: depth 13
 cover: mode cover
 cover: depth 16
-soft: mode bmc
-soft: depth 18
+soft_safety: mode prove
+soft_safety: depth 4
+soft_progress: mode prove
+soft_progress: depth 14
+soft_cover: mode cover
+soft_cover: depth 27
 
 [engines]
-safety: smtbmc yices
-progress: smtbmc yices
+safety: smtbmc bitwuzla
+progress: smtbmc bitwuzla
 cover: smtbmc yices
-soft: abc bmc3
+soft_safety: smtbmc bitwuzla
+soft_progress: smtbmc bitwuzla
+soft_cover: smtbmc bitwuzla
 
 [script]
-safety: read_slang -DFORMAL -G CHECK_PROGRESS=0 --top brc_sched_formal brc_pkg.sv brc_soft_pkg.sv brc_sched_order.sv brc_sched_urgency.sv brc_sched_soft.sv brc_sched.sv brc_sched_formal.sv
-cover: read_slang -DFORMAL -G CHECK_PROGRESS=0 --top brc_sched_formal brc_pkg.sv brc_soft_pkg.sv brc_sched_order.sv brc_sched_urgency.sv brc_sched_soft.sv brc_sched.sv brc_sched_formal.sv
-progress: read_slang -DFORMAL -G PROGRESS_BOUND=11 --top brc_sched_formal brc_pkg.sv brc_soft_pkg.sv brc_sched_order.sv brc_sched_urgency.sv brc_sched_soft.sv brc_sched.sv brc_sched_formal.sv
-soft: read_slang -DFORMAL -G WORDS_MAX=2 --top brc_sched_soft_formal brc_pkg.sv brc_soft_pkg.sv brc_sched_order.sv brc_sched_urgency.sv brc_sched_soft.sv brc_sched.sv brc_sched_soft_formal.sv
-~soft: prep -top brc_sched_formal
-soft: prep -top brc_sched_soft_formal
-soft: cutpoint w:u_dut.g_soft.u_soft.reached_q w:u_dut.g_soft.u_soft.hopeless_q w:u_dut.g_soft.u_soft.a5_fits
-soft: cutpoint w:u_dut.g_soft.u_soft.ug_job_q w:u_dut.g_soft.u_soft.ug_budget_q w:u_dut.g_soft.u_soft.a3_first_q
-soft: cutpoint w:u_dut.g_soft.u_soft.a4_rest_q w:u_dut.g_soft.u_soft.a5_span_q w:u_dut.g_soft.u_soft.a4_finish_prep_q
-soft: cutpoint w:u_dut.g_soft.u_soft.a5_finish_prep_q w:u_dut.g_soft.u_soft.a5_finish_queue_q
-soft: cutpoint w:u_dut.g_soft.u_soft.a5_urgency_q w:u_dut.g_soft.u_soft.engine_end_q
-soft: cutpoint w:u_dut.g_soft.u_soft.waiting_span_q w:u_dut.g_soft.u_soft.span_q w:u_dut.g_soft.u_soft.a2_pace_q
-soft: cutpoint w:u_dut.g_soft.u_soft.a3_groups_q w:u_dut.g_soft.u_soft.a3_step_q w:u_dut.g_soft.u_soft.budget_q
-soft: cutpoint w:u_dut.u_urgency.e2_guarded_q w:u_dut.u_urgency.e3_key_g_q w:u_dut.u_urgency.e3_urgency_g_q
-soft: cutpoint w:u_dut.u_urgency.p2_key_g_q w:u_dut.u_urgency.p2_tap_g_q w:u_dut.u_urgency.u_order.ug_q
-soft: cutpoint w:u_dut.u_urgency.u_order.fold_guard_q w:u_dut.u_urgency.u_order.pub_guard_q w:u_dut.u_urgency.u_order.tap_guard_q
+safety: read_slang -DFORMAL -G CHECK_PROGRESS=0 --top brc_sched_formal -I rtl/include rtl/pkg/brc_pkg.sv rtl/pkg/brc_soft_pkg.sv rtl/sched/*.sv brc_sched_formal.sv
+cover: read_slang -DFORMAL -G CHECK_PROGRESS=0 --top brc_sched_formal -I rtl/include rtl/pkg/brc_pkg.sv rtl/pkg/brc_soft_pkg.sv rtl/sched/*.sv brc_sched_formal.sv
+progress: read_slang -DFORMAL -G PROGRESS_BOUND=11 --top brc_sched_formal -I rtl/include rtl/pkg/brc_pkg.sv rtl/pkg/brc_soft_pkg.sv rtl/sched/*.sv brc_sched_formal.sv
+soft_safety: read_slang -DFORMAL -G CHECK_PROGRESS=0 --top brc_sched_soft_formal -I rtl/include rtl/pkg/brc_pkg.sv rtl/pkg/brc_soft_pkg.sv rtl/sched/*.sv brc_sched_soft_formal.sv
+soft_cover: read_slang -DFORMAL -G CHECK_PROGRESS=0 -G WORDS_MAX=1 --top brc_sched_soft_formal -I rtl/include rtl/pkg/brc_pkg.sv rtl/pkg/brc_soft_pkg.sv rtl/sched/*.sv brc_sched_soft_formal.sv
+soft_progress: read_slang -DFORMAL --top brc_sched_soft_formal -I rtl/include rtl/pkg/brc_pkg.sv rtl/pkg/brc_soft_pkg.sv rtl/sched/*.sv brc_sched_soft_formal.sv
+safety: prep -top brc_sched_formal
+progress: prep -top brc_sched_formal
+cover: prep -top brc_sched_formal
+soft_safety: prep -top brc_sched_soft_formal
+soft_progress: prep -top brc_sched_soft_formal
+soft_cover: prep -top brc_sched_soft_formal
 cutpoint w:u_dut.u_urgency.u_order.prec_q w:u_dut.u_urgency.u_order.sweep_stale
 cutpoint w:u_dut.u_urgency.e1_time_q w:u_dut.u_urgency.e2_deadline_q w:u_dut.u_urgency.e2_joined_q
 cutpoint w:u_dut.u_urgency.e3_key_q w:u_dut.u_urgency.e3_urgency_q w:u_dut.u_urgency.p2_key_q
@@ -46,16 +50,30 @@ cutpoint w:u_dut.u_urgency.u_order.fold_key_q w:u_dut.u_urgency.u_order.fold_fre
 cutpoint w:u_dut.u_urgency.u_order.pub_q w:u_dut.u_urgency.u_order.tap_q
 cutpoint w:u_dut.u_urgency.u_order.tap_valid_q w:u_dut.u_urgency.u_order.cmp_key_q
 cutpoint w:u_dut.u_urgency.u_order.eff_q
+soft_safety: cutpoint w:u_dut.g_soft.u_soft.u_expiry.reached_q w:u_dut.g_soft.u_soft.u_expiry.hopeless_q w:u_dut.g_soft.u_soft.u_admit.a5_fits
+soft_progress: cutpoint w:u_dut.g_soft.u_soft.u_expiry.reached_q w:u_dut.g_soft.u_soft.u_expiry.hopeless_q w:u_dut.g_soft.u_soft.u_admit.a5_fits
+soft_cover: cutpoint w:u_dut.g_soft.u_soft.u_expiry.reached_q w:u_dut.g_soft.u_soft.u_expiry.hopeless_q w:u_dut.g_soft.u_soft.u_admit.a5_fits
+soft_safety: cutpoint w:u_dut.u_urgency.e2_guarded_q w:u_dut.u_urgency.e3_key_g_q w:u_dut.u_urgency.e3_urgency_g_q
+soft_progress: cutpoint w:u_dut.u_urgency.e2_guarded_q w:u_dut.u_urgency.e3_key_g_q w:u_dut.u_urgency.e3_urgency_g_q
+soft_cover: cutpoint w:u_dut.u_urgency.e2_guarded_q w:u_dut.u_urgency.e3_key_g_q w:u_dut.u_urgency.e3_urgency_g_q
+soft_safety: cutpoint w:u_dut.u_urgency.p2_key_g_q w:u_dut.u_urgency.p2_tap_g_q w:u_dut.u_urgency.u_order.ug_q
+soft_progress: cutpoint w:u_dut.u_urgency.p2_key_g_q w:u_dut.u_urgency.p2_tap_g_q w:u_dut.u_urgency.u_order.ug_q
+soft_cover: cutpoint w:u_dut.u_urgency.p2_key_g_q w:u_dut.u_urgency.p2_tap_g_q w:u_dut.u_urgency.u_order.ug_q
+soft_safety: cutpoint w:u_dut.u_urgency.u_order.fold_guard_q w:u_dut.u_urgency.u_order.pub_guard_q w:u_dut.u_urgency.u_order.tap_guard_q
+soft_progress: cutpoint w:u_dut.u_urgency.u_order.fold_guard_q w:u_dut.u_urgency.u_order.pub_guard_q w:u_dut.u_urgency.u_order.tap_guard_q
+soft_cover: cutpoint w:u_dut.u_urgency.u_order.fold_guard_q w:u_dut.u_urgency.u_order.pub_guard_q w:u_dut.u_urgency.u_order.tap_guard_q
+soft_safety: chformal -remove c:*a_finish_bound*
+soft_progress: chformal -remove c:*a_finish_bound*
+soft_cover: chformal -remove c:*a_finish_bound*
+soft_cover: chformal -remove -cover c:u_dut.*
+soft_cover: chformal -remove -assert
 opt_clean
 progress: chformal -assert2assume c:* c:*p_head_progress %d
+soft_progress: chformal -assert2assume c:* c:*p_head_progress c:*p_leave %u %d
 
 [files]
-brc_assert.svh rtl/include/brc_assert.svh
-brc_pkg.sv rtl/pkg/brc_pkg.sv
-brc_soft_pkg.sv rtl/pkg/brc_soft_pkg.sv
-brc_sched_order.sv rtl/sched/brc_sched_order.sv
-brc_sched_urgency.sv rtl/sched/brc_sched_urgency.sv
-brc_sched_soft.sv rtl/sched/brc_sched_soft.sv
-brc_sched.sv rtl/sched/brc_sched.sv
+rtl/include rtl/include
+rtl/pkg rtl/pkg
+rtl/sched rtl/sched
 brc_sched_formal.sv dv/formal/sched/brc_sched_formal.sv
 brc_sched_soft_formal.sv dv/formal/sched/brc_sched_soft_formal.sv

@@ -418,32 +418,32 @@ module brc_sched_formal
   // Stream lists
 
   for (genvar s = 0; s < STREAMS_USED; s++) begin : g_list
-    `SCHED_CHECK(p_list_count, u_dut.count_q[s] == SLOT_CNT_W'(joined_count[s]))
-    `SCHED_CHECK(p_list_head, (joined_count[s] == '0) || (u_dut.head_q[s] == head_slot[s]))
-    `SCHED_CHECK(p_list_tail, (joined_count[s] == '0) || (u_dut.tail_q[s] == tail_slot[s]))
+    `SCHED_CHECK(p_list_count, u_dut.u_table.count_q[s] == SLOT_CNT_W'(joined_count[s]))
+    `SCHED_CHECK(p_list_head, (joined_count[s] == '0) || (u_dut.u_table.head_q[s] == head_slot[s]))
+    `SCHED_CHECK(p_list_tail, (joined_count[s] == '0) || (u_dut.u_table.tail_q[s] == tail_slot[s]))
   end
 
   for (genvar s = STREAMS_USED; s < STREAMS; s++) begin : g_idle_stream
-    `SCHED_CHECK(p_idle_empty, u_dut.count_q[s] == '0)
+    `SCHED_CHECK(p_idle_empty, u_dut.u_table.count_q[s] == '0)
   end
 
   // Never link a slot to itself, on append or in a list
   `SCHED_CHECK(
       p_append_self_link,
-      !take_last_q || (joined_count[taking_index] == '0) || (u_dut.tail_q[taking_index] != take_last_slot_q))
+      !take_last_q || (joined_count[taking_index] == '0) || (u_dut.u_table.tail_q[taking_index] != take_last_slot_q))
 
   for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_link
-    `SCHED_CHECK(p_no_self_link, !has_next[i] || (u_dut.next_q[i] != slot_t'(i)))
-    `SCHED_CHECK(p_link_next, !has_next[i] || (u_dut.next_q[i] == next_slot[i]))
+    `SCHED_CHECK(p_no_self_link, !has_next[i] || (u_dut.u_table.next_q[i] != slot_t'(i)))
+    `SCHED_CHECK(p_link_next, !has_next[i] || (u_dut.u_table.next_q[i] == next_slot[i]))
   end
 
   // -------------------------------------------------------------------------
   // Slot accounting
 
   `SCHED_CHECK(p_avail_count, slot_avail == (busy_count != SLOTS_ALL))
-  `SCHED_CHECK(p_used_count, u_dut.used_count_q == (busy_count - SLOT_CNT_W'(take_last_q)))
+  `SCHED_CHECK(p_used_count, u_dut.u_free.used_count_q == (busy_count - SLOT_CNT_W'(take_last_q)))
   `SCHED_CHECK(p_free_count,
-               u_dut.free_count_q == (SLOTS_ALL - busy_count + SLOT_CNT_W'(take_last_q)))
+               u_dut.u_free.free_count_q == (SLOTS_ALL - busy_count + SLOT_CNT_W'(take_last_q)))
 
   // -------------------------------------------------------------------------
   // Inductive invariants
@@ -465,37 +465,37 @@ module brc_sched_formal
   end
 
   for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_table
-    `SCHED_CHECK(q_state_free,
-                 ((state_q[i] == SHADOW_FREE) || taking[i]) == (u_dut.state_q[i] == JOB_FREE))
+    `SCHED_CHECK(
+        q_state_free,
+        ((state_q[i] == SHADOW_FREE) || taking[i]) == (u_dut.u_table.state_q[i] == JOB_FREE))
     `SCHED_CHECK(q_state_hard,
                  (((state_q[i] == SHADOW_TAKEN) && !taking[i])
-                 || (state_q[i] == SHADOW_ENDED)) == (u_dut.state_q[i] == JOB_HARD))
+                 || (state_q[i] == SHADOW_ENDED)) == (u_dut.u_table.state_q[i] == JOB_HARD))
     `SCHED_CHECK(q_taking, !taking[i] || (state_q[i] == SHADOW_TAKEN))
     `SCHED_CHECK(q_state_final,
                  ((state_q[i] == SHADOW_FINAL) || (state_q[i] == SHADOW_RELEASED))
-                 == (u_dut.state_q[i] == JOB_FINAL))
+                 == (u_dut.u_table.state_q[i] == JOB_FINAL))
     `SCHED_CHECK(q_state_range, state_q[i] <= SHADOW_RELEASED)
-    `SCHED_CHECK(q_ended,
-                 u_dut.ended_q[i] == ((state_q[i] != SHADOW_FREE) && (state_q[i] != SHADOW_TAKEN)))
-    `SCHED_CHECK(q_released, u_dut.released_q[i] == (state_q[i] == SHADOW_RELEASED))
     `SCHED_CHECK(
-        q_failed,
-        !u_dut.failed_q[i] || (state_q[i] == SHADOW_FINAL) || (state_q[i] == SHADOW_RELEASED))
+        q_ended,
+        u_dut.u_table.ended_q[i] == ((state_q[i] != SHADOW_FREE) && (state_q[i] != SHADOW_TAKEN)))
+    `SCHED_CHECK(q_released, u_dut.u_table.released_q[i] == (state_q[i] == SHADOW_RELEASED))
+    `SCHED_CHECK(q_failed,
+                 !u_dut.u_table.failed_q[i] || (state_q[i] == SHADOW_FINAL) || (state_q[i] == SHADOW_RELEASED))
     `SCHED_CHECK(q_keyed,
-                 !u_dut.keyed_q[i] || ((state_q[i] != SHADOW_FREE)
+                 !u_dut.u_table.keyed_q[i] || ((state_q[i] != SHADOW_FREE)
                  && (state_q[i] != SHADOW_TAKEN) && !key_in_flight[i]))
     `SCHED_CHECK(
         q_key_flight,
         !key_in_flight[i] || ((state_q[i] == SHADOW_ENDED) || (state_q[i] == SHADOW_FINAL)))
     `SCHED_CHECK(q_key_owed,
                  !((state_q[i] == SHADOW_ENDED) || (state_q[i] == SHADOW_FINAL))
-                 || u_dut.keyed_q[i] || key_in_flight[i])
+                 || u_dut.u_table.keyed_q[i] || key_in_flight[i])
     `SCHED_CHECK(q_job,
                  (state_q[i] == SHADOW_FREE)
-                 || (used_q[i] && (u_dut.gen_q[i] == job_q[i].gen) && (job_q[i].id == JOB_W'(i))))
-    `SCHED_CHECK(
-        q_job_next,
-        (state_q[i] != SHADOW_FREE) || (u_dut.gen_q[i] == (used_q[i] ? (job_q[i].gen + 1'b1) : '0)))
+                 || (used_q[i] && (u_dut.u_table.gen_q[i] == job_q[i].gen) && (job_q[i].id == JOB_W'(i))))
+    `SCHED_CHECK(q_job_next,
+                 (state_q[i] != SHADOW_FREE) || (u_dut.u_table.gen_q[i] == (used_q[i] ? (job_q[i].gen + 1'b1) : '0)))
     `SCHED_CHECK(q_stream, (state_q[i] == SHADOW_FREE) || (stream_q[i] < STREAM_W'(STREAMS_USED)))
     `SCHED_CHECK(q_data,
                  (state_q[i] == SHADOW_FREE) || taking[i]
@@ -521,23 +521,25 @@ module brc_sched_formal
   end
 
   // Pointers and entries of the free list
-  `SCHED_CHECK(q_free_ptr, u_dut.free_wr_q == slot_t'(u_dut.free_rd_q + u_dut.free_count_q))
-  `SCHED_CHECK(q_free_max, u_dut.free_count_q <= SLOTS_ALL)
+  `SCHED_CHECK(
+      q_free_ptr,
+      u_dut.u_free.free_wr_q == slot_t'(u_dut.u_free.free_rd_q + u_dut.u_free.free_count_q))
+  `SCHED_CHECK(q_free_max, u_dut.u_free.free_count_q <= SLOTS_ALL)
 
   `SCHED_CHECK(
       q_take_stage,
-      (u_dut.take_q == take_last_q) && (!take_last_q || ((u_dut.take_slot_q == take_last_slot_q) && (u_dut.free_count_q != '0) && (u_dut.free_mem_q[u_dut.free_rd_q] == take_last_slot_q) && (u_dut.take_data_q.stream == stream_q[take_last_slot_q]) && (u_dut.take_data_q.tag == TAG_W'(tag_q[take_last_slot_q])))))
+      (u_dut.take_q == take_last_q) && (!take_last_q || ((u_dut.take_slot_q == take_last_slot_q) && (u_dut.u_free.free_count_q != '0) && (u_dut.u_free.free_mem_q[u_dut.u_free.free_rd_q] == take_last_slot_q) && (u_dut.take_data_q.stream == stream_q[take_last_slot_q]) && (u_dut.take_data_q.tag == TAG_W'(tag_q[take_last_slot_q])))))
 
   for (genvar k = 0; k < OBUF_SLOTS; k++) begin : g_free
     `SCHED_CHECK(q_free_entry,
-                 (u_dut.free_count_q <= SLOT_CNT_W'(k))
-                 || (state_q[u_dut.free_mem_q[slot_t'(u_dut.free_rd_q + k)]] == SHADOW_FREE)
+                 (u_dut.u_free.free_count_q <= SLOT_CNT_W'(k))
+                 || (state_q[u_dut.u_free.free_mem_q[slot_t'(u_dut.u_free.free_rd_q + k)]] == SHADOW_FREE)
                  || ((k == 0) && take_last_q))
     for (genvar m = k + 1; m < OBUF_SLOTS; m++) begin : g_pair
       `SCHED_CHECK(q_free_distinct,
-                   (u_dut.free_count_q <= SLOT_CNT_W'(m))
-                   || (u_dut.free_mem_q[slot_t'(u_dut.free_rd_q + k)]
-                       != u_dut.free_mem_q[slot_t'(u_dut.free_rd_q + m)]))
+                   (u_dut.u_free.free_count_q <= SLOT_CNT_W'(m))
+                   || (u_dut.u_free.free_mem_q[slot_t'(u_dut.u_free.free_rd_q + k)]
+                       != u_dut.u_free.free_mem_q[slot_t'(u_dut.u_free.free_rd_q + m)]))
     end
   end
 
@@ -551,7 +553,7 @@ module brc_sched_formal
   `SCHED_CHECK(
       q_cmp_job,
       !(u_dut.u_urgency.u_order.cmp_valid_q && u_dut.u_urgency.u_order.cmp_word_q) || (u_dut.u_urgency.u_order.cmp_job_q < JOB_W'(OBUF_SLOTS)))
-  `SCHED_CHECK(q_rel_keyed, !rel_valid || u_dut.keyed_q[offer_slot])
+  `SCHED_CHECK(q_rel_keyed, !rel_valid || u_dut.u_table.keyed_q[offer_slot])
 
   // Suffix fold and recomputed urgency after a word leaves
   `SCHED_CHECK(q_fold_e3, u_dut.u_urgency.e3_valid_q == u_dut.u_urgency.u_order.fold_valid_q)

@@ -31,13 +31,27 @@
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 `endif
 
+// Design state read by the invariants
+`define SCHED u_dut
+`define TABLE u_dut.u_table
+`define FREE u_dut.u_free
+`define URGENCY u_dut.u_urgency
+`define CAND u_dut.g_soft.u_candidate
+`define SOFT u_dut.g_soft.u_soft
+`define ADMIT u_dut.g_soft.u_soft.u_admit
+`define LOAD u_dut.g_soft.u_soft.u_load
+
 module brc_sched_soft_formal
   import brc_pkg::*;
   import brc_soft_pkg::*;
 #(
-    parameter int OBUF_SLOTS   = 4,
-    parameter int STREAMS_USED = 2,
-    parameter int WORDS_MAX    = 3
+    parameter int OBUF_SLOTS     = 4,
+    parameter int STREAMS_USED   = 2,
+    parameter int WORDS_MAX      = 0,
+    parameter int PROGRESS_BOUND = 11,
+    parameter int LEAVE_BOUND    = 8,
+    parameter bit CHECK_PROGRESS = 1'b1,
+    parameter bit LIMIT_QUEUE    = 1'b1
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -74,12 +88,30 @@ module brc_sched_soft_formal
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
-  localparam int SEQ_W = $clog2(OBUF_SLOTS + 1) + 1;
+  localparam int SLOT_CNT_W = $clog2(OBUF_SLOTS + 1);
+  localparam int SEQ_W = SLOT_CNT_W + 1;
   localparam int INDEX_W = (STREAMS_USED > 1) ? $clog2(STREAMS_USED) : 1;
+  localparam int ENTRIES = REC_ENTRIES;
+  localparam int WAIT_W = $clog2(PROGRESS_BOUND + 1);
+  localparam int LEAVE_W = $clog2(LEAVE_BOUND + 1);
+  localparam int AGE_W = 3;
+  localparam int BEHIND_W = 3;
+
+  // Shortest re-encoding and shortest spacing of interpolator starts
+  localparam int REENC_MIN = 4;
+  localparam int GO_SETTLE = 4;
+  localparam logic [SLOT_CNT_W-1:0] SLOTS_ALL = SLOT_CNT_W'(OBUF_SLOTS);
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(PROGRESS_BOUND);
+  localparam logic [LEAVE_W-1:0] LEAVE_LIMIT = LEAVE_W'(LEAVE_BOUND);
+
+  // Cycles from a verdict to its admission decision
+  localparam logic [AGE_W-1:0] DECIDE_AGE = AGE_W'(ADMIT_STAGES + 1);
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [OBUF_SLOTS-1:0] slots_t;
+  typedef logic [ENTRIES-1:0] entries_t;
 
   // Life of a slot as seen at the ports
   typedef enum logic [2:0] {
@@ -102,6 +134,9 @@ module brc_sched_soft_formal
   logic           record_valid;
   brc_record_t    record;
   brc_final_evt_t final_evt;
+  logic           final_valid;
+  brc_job_tag_t   final_job;
+  logic           final_corrected;
   logic           admit_valid;
   brc_admit_t     admit;
   logic           reenc_start_valid;
@@ -141,9 +176,9 @@ module brc_sched_soft_formal
       .retain_valid_i        (1'b0),
       .retain_job_i          ('0),
       .retain_slot_i         ('0),
-      .soft_final_valid_o    (),
-      .soft_final_job_o      (),
-      .soft_final_corrected_o(),
+      .soft_final_valid_o    (final_valid),
+      .soft_final_job_o      (final_job),
+      .soft_final_corrected_o(final_corrected),
       .record_valid_o        (record_valid),
       .record_o              (record),
       .final_evt_o           (final_evt),
@@ -179,56 +214,85 @@ module brc_sched_soft_formal
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{record_valid, record, final_evt, reenc_start, interp_start,
-                            corr_start, admit.info.rec};
+  assign unused_outputs = ^{record_valid, record, final_evt, reenc_start.rec, interp_start.rec,
+                            corr_start.rec, admit.info.rec};
 
   // -------------------------------------------------------------------------
-  // Shadow of the slots and of the soft units
+  // Shadow of the slots
 
-  shadow_state_e                  state_q           [  OBUF_SLOTS];
-  brc_job_tag_t                   job_q             [  OBUF_SLOTS];
-  logic          [  STREAM_W-1:0] stream_q          [  OBUF_SLOTS];
-  seq_t                           seq_q             [  OBUF_SLOTS];
-  logic          [OBUF_SLOTS-1:0] admitted_q;
-  seq_t                           alloc_seq_q       [STREAMS_USED];
-  seq_t                           release_seq_q     [STREAMS_USED];
-  logic                           verdict_gap_q     [           3];
+  shadow_state_e                state_q           [  OBUF_SLOTS];
+  brc_job_tag_t                 job_q             [  OBUF_SLOTS];
+  logic          [STREAM_W-1:0] stream_q          [  OBUF_SLOTS];
+  seq_t                         seq_q             [  OBUF_SLOTS];
+  slots_t                       used_q;
+  logic          [   AGE_W-1:0] age_q             [  OBUF_SLOTS];
+  slots_t                       cand_q;
+  slots_t                       admitted_q;
+  brc_outcome_e                 hard_outcome_q    [  OBUF_SLOTS];
+  brc_reason_e                  hard_reason_q     [  OBUF_SLOTS];
+  logic          [ERRCNT_W-1:0] err_count_q       [  OBUF_SLOTS];
+  seq_t                         alloc_seq_q       [STREAMS_USED];
+  seq_t                         release_seq_q     [STREAMS_USED];
+  logic          [         2:0] verdict_gap_q;
+  logic                         end_last_q;
+  logic          [         3:0] words_q;
+  logic                         take_last_q;
+  slot_t                        take_last_slot_q;
+  logic                         hold_q;
+  brc_release_t                 hold_rel_q;
+  logic                         fire_last_q;
+  logic          [  WAIT_W-1:0] wait_q            [  OBUF_SLOTS];
 
-  // Units holding a job, by slot
-  logic          [OBUF_SLOTS-1:0] sel_q;
-  logic          [OBUF_SLOTS-1:0] reenc_q;
-  logic          [OBUF_SLOTS-1:0] engine_q;
-  logic          [OBUF_SLOTS-1:0] psel_q;
-  logic          [OBUF_SLOTS-1:0] corr_q;
-  logic          [OBUF_SLOTS-1:0] corr_go_q;
-  logic          [OBUF_SLOTS-1:0] commit_q;
-  logic                           dec_held_q;
-  brc_decision_t                  dec_prev_q;
-  logic                           end_last_q;
-  logic          [           3:0] words_q;
-  logic                           take_last_q;
-  slot_t                          take_last_slot_q;
+  // Soft job history: answers taken, expiry seen, commit granted and ended
+  slots_t                       failed_q;
+  slots_t                       expired_q;
+  slots_t                       committed_q;
+  slots_t                       commit_ended_q;
+  slots_t                       integrity_q;
+  logic          [ LEAVE_W-1:0] leave_q           [  OBUF_SLOTS];
+  logic          [BEHIND_W-1:0] behind_q          [  OBUF_SLOTS];
 
-  slot_t                          take_slot;
-  slot_t                          end_slot;
-  slot_t                          verdict_slot;
-  slot_t                          done_slot;
-  slot_t                          offer_slot;
-  slot_t                          admit_slot;
-  slot_t                          soft_done_slot;
-  slot_t                          abort_slot;
-  slot_t                          rec_slot;
-  slot_t                          reenc_start_slot;
-  slot_t                          reenc_done_slot;
-  slot_t                          interp_start_slot;
-  slot_t                          interp_done_slot;
-  slot_t                          dec_slot;
-  slot_t                          corr_start_slot;
-  slot_t                          result_slot;
-  slot_t                          commit_go_slot;
-  slot_t                          commit_done_slot;
-  logic                           rel_fire;
-  logic                           candidate;
+  // Soft units holding a job, and units whose job was aborted in the last cycle
+  slots_t                       sel_q;
+  slots_t                       reenc_q;
+  slots_t                       psel_q;
+  slots_t                       corr_q;
+  slots_t                       corr_go_q;
+  slots_t                       commit_q;
+  slots_t                       sel_stale_q;
+  slots_t                       reenc_stale_q;
+  slots_t                       psel_stale_q;
+  slots_t                       corr_stale_q;
+  logic          [ERRCNT_W-1:0] result_count_q    [  OBUF_SLOTS];
+  logic                         dec_held_q;
+  brc_decision_t                dec_prev_q;
+  logic          [         2:0] reenc_age_q;
+  slots_t                       before_q          [  OBUF_SLOTS];
+  logic          [         2:0] go_gap_q;
+
+  slot_t                        take_slot;
+  slot_t                        end_slot;
+  slot_t                        verdict_slot;
+  slot_t                        done_slot;
+  slot_t                        offer_slot;
+  slot_t                        admit_slot;
+  slot_t                        final_slot;
+  slot_t                        abort_slot;
+  slot_t                        rec_slot;
+  slot_t                        reenc_start_slot;
+  slot_t                        reenc_done_slot;
+  slot_t                        interp_start_slot;
+  slot_t                        dec_slot;
+  slot_t                        corr_start_slot;
+  slot_t                        result_slot;
+  slot_t                        commit_go_slot;
+  slot_t                        commit_done_slot;
+  index_t                       take_index;
+  index_t                       offer_index;
+  logic                         rel_fire;
+  logic                         candidate;
+  brc_outcome_e                 verdict_outcome;
+  brc_reason_e                  verdict_reason;
 
   assign take_slot         = slot_tag.id[SLOT_W-1:0];
   assign end_slot          = word_end_job_i.id[SLOT_W-1:0];
@@ -236,98 +300,385 @@ module brc_sched_soft_formal
   assign done_slot         = out_done_slot_i[SLOT_W-1:0];
   assign offer_slot        = rel.slot[SLOT_W-1:0];
   assign admit_slot        = admit.info.job.id[SLOT_W-1:0];
-  assign soft_done_slot    = u_dut.soft_done_job.id[SLOT_W-1:0];
+  assign final_slot        = final_job.id[SLOT_W-1:0];
   assign abort_slot        = abort_job.id[SLOT_W-1:0];
   assign rec_slot          = rec_done_job_i.id[SLOT_W-1:0];
   assign reenc_start_slot  = reenc_start.job.id[SLOT_W-1:0];
   assign reenc_done_slot   = reenc_done_job_i.id[SLOT_W-1:0];
   assign interp_start_slot = interp_start.job.id[SLOT_W-1:0];
-  assign interp_done_slot  = interp_done_job_i.id[SLOT_W-1:0];
   assign dec_slot          = dec_i.job.id[SLOT_W-1:0];
   assign corr_start_slot   = corr_start.job.id[SLOT_W-1:0];
   assign result_slot       = corr_result_i.job.id[SLOT_W-1:0];
   assign commit_go_slot    = commit_job.id[SLOT_W-1:0];
   assign commit_done_slot  = commit_done_i.job.id[SLOT_W-1:0];
+  assign take_index        = slot_desc_i.stream[INDEX_W-1:0];
+  assign offer_index       = rel.side.stream[INDEX_W-1:0];
   assign rel_fire          = rel_valid && rel_ready_i;
   assign candidate         = !verdict_i.ok && (verdict_i.reason == REASON_NONE);
 
-  // A message names a job that the sending unit holds
-  function automatic logic holds(input logic [OBUF_SLOTS-1:0] unit, input brc_job_tag_t tag,
+  // Outcome of a word that does not go down the soft path
+  always_comb begin
+    verdict_outcome = OUTCOME_UNCORRECTABLE;
+    verdict_reason  = candidate ? REASON_NOT_ADMITTED : verdict_i.reason;
+    if (verdict_i.ok) begin
+      verdict_outcome = (verdict_i.err_count == '0) ? OUTCOME_CLEAN : OUTCOME_CORRECTED;
+      verdict_reason  = REASON_NONE;
+    end
+  end
+
+  // A message names the job of its slot, which the sending unit holds
+  function automatic logic holds(input slots_t unit, input brc_job_tag_t tag,
                                  input brc_job_tag_t job[OBUF_SLOTS]);
     return (tag.id < JOB_W'(OBUF_SLOTS)) && unit[tag.id[SLOT_W-1:0]]
            && (job[tag.id[SLOT_W-1:0]] == tag);
   endfunction
 
+  // Outcome that the word's own verdict and soft answers explain
+  function automatic logic outcome_ok(input slot_t slot, input brc_outcome_e outcome,
+                                      input brc_reason_e reason, input logic [ERRCNT_W-1:0] count);
+    if (!admitted_q[slot]) begin
+      return (outcome == hard_outcome_q[slot]) && (reason == hard_reason_q[slot])
+             && (count == err_count_q[slot]);
+    end
+    if (committed_q[slot] && integrity_q[slot]) begin
+      return (outcome == OUTCOME_CORRECTED) && (reason == REASON_NONE)
+             && (count == result_count_q[slot]);
+    end
+    if (count != '0) begin
+      return 1'b0;
+    end
+    if (committed_q[slot]) begin
+      return (outcome == OUTCOME_UNCORRECTABLE) && (reason == REASON_INTEGRITY);
+    end
+    return (outcome == OUTCOME_UNCORRECTABLE)
+           && (((reason == REASON_SOFT_FAILED) && failed_q[slot])
+               || ((reason == REASON_EXPIRED) && expired_q[slot]));
+  endfunction
+
+  // Accepted answers of the soft units
+  logic answer_fail;
+  logic answer_result;
+  logic answer_commit;
+  logic result_ok;
+
+  assign answer_fail = dec_valid_i && dec_ready && !dec_i.pass && holds(psel_q, dec_i.job, job_q);
+  assign answer_result = corr_result_valid_i && holds(corr_q, corr_result_i.job, job_q);
+  assign answer_commit = commit_done_valid_i && holds(commit_q, commit_done_i.job, job_q);
+  assign result_ok = answer_result && corr_result_i.ok;
+
+  // Candidates and live soft jobs, and those that have seen seven later candidates
+  slots_t queue_waiting;
+  slots_t queue_limit;
+
+  always_comb begin
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      queue_waiting[i] = ((state_q[i] == SHADOW_JUDGED) && cand_q[i])
+                         || (state_q[i] == SHADOW_SOFT);
+      queue_limit[i] = queue_waiting[i] && (behind_q[i] == '1);
+    end
+  end
+
+  // Candidates judged and not yet past their admission stage
+  logic [2:0] judging;
+
+  always_comb begin
+    judging = '0;
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      judging = judging + 3'((state_q[i] == SHADOW_JUDGED) && cand_q[i] && (age_q[i] < DECIDE_AGE));
+    end
+  end
+
+  // Jobs in brc_psel that an older one waits ahead of, in the order they entered the engines
+  slots_t psel_older;
+
+  always_comb begin
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      psel_older[i] = ((before_q[i] & psel_q) != '0);
+    end
+  end
+
+  // Jobs that reach their expiry in this cycle
+  slots_t expiring;
+
+  always_comb begin
+    expiring = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (`SOFT.expire[e]) begin
+        expiring[`SOFT.info_q[e].job.id[SLOT_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // Lists that the shadow implies
+  logic   [STREAMS_USED-1:0] head_final;
+  slot_t                     head_slot    [STREAMS_USED];
+  slot_t                     tail_slot    [STREAMS_USED];
+  seq_t                      listed       [STREAMS_USED];
+  slots_t                    in_list;
+  slots_t                    taking;
+  slots_t                    joined;
+  logic   [STREAMS_USED-1:0] joining;
+  seq_t                      joined_count [STREAMS_USED];
+  index_t                    taking_index;
+  slots_t                    has_next;
+  slot_t                     next_slot    [  OBUF_SLOTS];
+  slots_t                    waiting;
+  slots_t                    live;
+  logic   [  SLOT_CNT_W-1:0] busy_count;
+  seq_t                      members      [STREAMS_USED];
+
+  always_comb begin
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      in_list[i] = (state_q[i] != SHADOW_FREE) && (state_q[i] != SHADOW_RELEASED);
+      taking[i]  = take_last_q && (take_last_slot_q == slot_t'(i));
+      joined[i]  = in_list[i] && !taking[i];
+      live[i]    = (state_q[i] == SHADOW_SOFT);
+    end
+
+    // The job table takes a slot one edge after the port
+    taking_index = stream_q[take_last_slot_q][INDEX_W-1:0];
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      joining[s]      = take_last_q && (taking_index == index_t'(s));
+      joined_count[s] = alloc_seq_q[s] - release_seq_q[s] - seq_t'(joining[s]);
+    end
+
+    busy_count = '0;
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      busy_count = busy_count + SLOT_CNT_W'(state_q[i] != SHADOW_FREE);
+    end
+
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      members[s] = '0;
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        members[s] = members[s] + seq_t'(in_list[i] && (stream_q[i] == STREAM_W'(s)));
+      end
+    end
+
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      listed[s]     = alloc_seq_q[s] - release_seq_q[s];
+      head_slot[s]  = '0;
+      tail_slot[s]  = '0;
+      head_final[s] = 1'b0;
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        if (in_list[i] && (stream_q[i] == STREAM_W'(s))) begin
+          if (seq_q[i] == release_seq_q[s]) begin
+            head_slot[s]  = slot_t'(i);
+            head_final[s] = (state_q[i] == SHADOW_FINAL);
+          end
+          if (seq_q[i] == seq_t'(alloc_seq_q[s] - 1'b1 - seq_t'(joining[s]))) begin
+            tail_slot[s] = slot_t'(i);
+          end
+        end
+      end
+    end
+
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      has_next[i]  = 1'b0;
+      next_slot[i] = '0;
+      for (int j = 0; j < OBUF_SLOTS; j++) begin
+        if (joined[i] && joined[j] && (stream_q[j] == stream_q[i])
+            && (seq_q[j] == seq_t'(seq_q[i] + 1'b1))) begin
+          has_next[i]  = 1'b1;
+          next_slot[i] = slot_t'(j);
+        end
+      end
+    end
+
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      waiting[i] = 1'b0;
+      for (int s = 0; s < STREAMS_USED; s++) begin
+        if (head_final[s] && (head_slot[s] == slot_t'(i))) begin
+          waiting[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow every slot through take, end, verdict, admission, release and done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < OBUF_SLOTS; i++) begin
-        state_q[i]  <= SHADOW_FREE;
-        job_q[i]    <= '0;
-        stream_q[i] <= '0;
-        seq_q[i]    <= '0;
+        state_q[i]        <= SHADOW_FREE;
+        job_q[i]          <= '0;
+        stream_q[i]       <= '0;
+        seq_q[i]          <= '0;
+        age_q[i]          <= '0;
+        hard_outcome_q[i] <= OUTCOME_CLEAN;
+        hard_reason_q[i]  <= REASON_NONE;
+        err_count_q[i]    <= '0;
+        result_count_q[i] <= '0;
+        wait_q[i]         <= '0;
+        leave_q[i]        <= '0;
+        behind_q[i]       <= '0;
       end
       for (int s = 0; s < STREAMS_USED; s++) begin
         alloc_seq_q[s]   <= '0;
         release_seq_q[s] <= '0;
       end
-      verdict_gap_q    <= '{default: 1'b0};
+      used_q           <= '0;
+      cand_q           <= '0;
       admitted_q       <= '0;
-      sel_q            <= '0;
-      reenc_q          <= '0;
-      engine_q         <= '0;
-      psel_q           <= '0;
-      corr_q           <= '0;
-      corr_go_q        <= '0;
-      commit_q         <= '0;
-      dec_held_q       <= 1'b0;
-      dec_prev_q       <= '0;
+      verdict_gap_q    <= '0;
       end_last_q       <= 1'b0;
       words_q          <= '0;
       take_last_q      <= 1'b0;
       take_last_slot_q <= '0;
+      hold_q           <= 1'b0;
+      hold_rel_q       <= '0;
+      fire_last_q      <= 1'b0;
+      failed_q         <= '0;
+      expired_q        <= '0;
+      committed_q      <= '0;
+      commit_ended_q   <= '0;
+      integrity_q      <= '0;
+      sel_q            <= '0;
+      reenc_q          <= '0;
+      psel_q           <= '0;
+      corr_q           <= '0;
+      corr_go_q        <= '0;
+      commit_q         <= '0;
+      sel_stale_q      <= '0;
+      reenc_stale_q    <= '0;
+      psel_stale_q     <= '0;
+      corr_stale_q     <= '0;
+      dec_held_q       <= 1'b0;
+      dec_prev_q       <= '0;
+      reenc_age_q      <= '0;
+      before_q         <= '{default: '0};
+      go_gap_q         <= '0;
     end else begin
-      end_last_q       <= word_end_i;
-      take_last_q      <= slot_take_i;
+      end_last_q <= word_end_i;
+      take_last_q <= slot_take_i;
       take_last_slot_q <= take_slot;
-      verdict_gap_q    <= '{verdict_valid_i, verdict_gap_q[0], verdict_gap_q[1]};
-      dec_held_q       <= dec_valid_i && !dec_ready && !(abort_valid && (abort_job == dec_i.job));
-      dec_prev_q       <= dec_i;
+      verdict_gap_q <= {verdict_gap_q[1:0], verdict_valid_i};
+      hold_q <= rel_valid && !rel_ready_i;
+      hold_rel_q <= rel;
+      fire_last_q <= rel_fire;
+      dec_held_q <= dec_valid_i && !dec_ready && holds(
+          psel_q, dec_i.job, job_q
+      ) && !(abort_valid && (abort_job == dec_i.job));
+      dec_prev_q <= dec_i;
+      expired_q <= expired_q | (expiring & live);
+
+      // Count later candidates while a job is live
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        if (verdict_valid_i && candidate && queue_waiting[i] && (behind_q[i] != '1)) begin
+          behind_q[i] <= behind_q[i] + 1'b1;
+        end
+      end
 
       // Slots
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        if ((state_q[i] == SHADOW_JUDGED) && (age_q[i] != DECIDE_AGE)) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+        if ((state_q[i] == SHADOW_JUDGED) && (age_q[i] == DECIDE_AGE) && !cand_q[i]) begin
+          state_q[i] <= SHADOW_FINAL;
+        end
+      end
       if (slot_take_i) begin
-        words_q <= words_q + 1'b1;
-        state_q[take_slot] <= SHADOW_TAKEN;
-        job_q[take_slot] <= slot_tag;
-        stream_q[take_slot] <= slot_desc_i.stream;
-        seq_q[take_slot] <= alloc_seq_q[slot_desc_i.stream[INDEX_W-1:0]];
-        admitted_q[take_slot] <= 1'b0;
-        alloc_seq_q[slot_desc_i.stream[INDEX_W-1:0]] <=
-            alloc_seq_q[slot_desc_i.stream[INDEX_W-1:0]] + 1'b1;
+        words_q                   <= words_q + 1'b1;
+        state_q[take_slot]        <= SHADOW_TAKEN;
+        job_q[take_slot]          <= slot_tag;
+        stream_q[take_slot]       <= slot_desc_i.stream;
+        seq_q[take_slot]          <= alloc_seq_q[take_index];
+        used_q[take_slot]         <= 1'b1;
+        admitted_q[take_slot]     <= 1'b0;
+        failed_q[take_slot]       <= 1'b0;
+        expired_q[take_slot]      <= 1'b0;
+        committed_q[take_slot]    <= 1'b0;
+        commit_ended_q[take_slot] <= 1'b0;
+        integrity_q[take_slot]    <= 1'b0;
+        alloc_seq_q[take_index]   <= alloc_seq_q[take_index] + 1'b1;
       end
       if (word_end_i) begin
         state_q[end_slot] <= SHADOW_ENDED;
       end
       if (verdict_valid_i) begin
-        state_q[verdict_slot] <= candidate ? SHADOW_JUDGED : SHADOW_FINAL;
+        state_q[verdict_slot]        <= SHADOW_JUDGED;
+        age_q[verdict_slot]          <= AGE_W'(1);
+        cand_q[verdict_slot]         <= candidate;
+        behind_q[verdict_slot]       <= '0;
+        hard_outcome_q[verdict_slot] <= verdict_outcome;
+        hard_reason_q[verdict_slot]  <= verdict_reason;
+        err_count_q[verdict_slot]    <= verdict_i.err_count;
       end
       if (admit_valid) begin
         state_q[admit_slot]    <= admit.admitted ? SHADOW_SOFT : SHADOW_FINAL;
         admitted_q[admit_slot] <= admit.admitted;
         sel_q[admit_slot]      <= admit.admitted;
       end
-      if (u_dut.soft_done_valid) begin
-        state_q[soft_done_slot] <= SHADOW_FINAL;
+      if (final_valid) begin
+        state_q[final_slot] <= SHADOW_FINAL;
+        leave_q[final_slot] <= '0;
       end
       if (rel_fire) begin
-        state_q[offer_slot] <= SHADOW_RELEASED;
-        release_seq_q[rel.side.stream[INDEX_W-1:0]] <=
-            release_seq_q[rel.side.stream[INDEX_W-1:0]] + 1'b1;
+        state_q[offer_slot]        <= SHADOW_RELEASED;
+        release_seq_q[offer_index] <= release_seq_q[offer_index] + 1'b1;
       end
       if (out_done_i) begin
         state_q[done_slot] <= SHADOW_FREE;
       end
 
+      // Soft job history
+      if (answer_fail) begin
+        failed_q[dec_slot] <= 1'b1;
+      end
+      if (answer_result && !corr_result_i.ok) begin
+        failed_q[result_slot] <= 1'b1;
+      end
+      if (result_ok) begin
+        result_count_q[result_slot] <= corr_result_i.err_count;
+      end
+      if (commit_go) begin
+        committed_q[commit_go_slot] <= 1'b1;
+      end
+      if (answer_commit) begin
+        commit_ended_q[commit_done_slot] <= 1'b1;
+        integrity_q[commit_done_slot]    <= commit_done_i.integrity_ok;
+      end
+
+      // Count from the first expiry or finishing answer of a live job to its end
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        if (!live[i] || (final_valid && (final_slot == slot_t'(i)))) begin
+          leave_q[i] <= '0;
+        end else if (leave_q[i] != '0) begin
+          if (leave_q[i] != LEAVE_LIMIT) begin
+            leave_q[i] <= leave_q[i] + 1'b1;
+          end
+        end else if (expiring[i] || (answer_fail && (dec_slot == slot_t'(i)))
+                     || (answer_result && !corr_result_i.ok && (result_slot == slot_t'(i)))
+                     || (answer_commit && (commit_done_slot == slot_t'(i)))) begin
+          leave_q[i] <= LEAVE_W'(1);
+        end
+      end
+
+      // Count the cycles that a final head waits with the output ready
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        if (!waiting[i] || !rel_ready_i || (rel_fire && (offer_slot == slot_t'(i)))) begin
+          wait_q[i] <= '0;
+        end else if (wait_q[i] != WAIT_LIMIT) begin
+          wait_q[i] <= wait_q[i] + 1'b1;
+        end
+      end
+
+      // Cycles since the last re-encoder start and the last interpolator start
+      if (reenc_start_valid && reenc_start_ready_i) begin
+        reenc_age_q <= 3'd1;
+      end else if (reenc_age_q != 3'd7) begin
+        reenc_age_q <= reenc_age_q + 1'b1;
+      end
+      if (interp_start_valid && interp_start_ready_i) begin
+        go_gap_q <= '0;
+      end else if (go_gap_q != 3'(GO_SETTLE)) begin
+        go_gap_q <= go_gap_q + 1'b1;
+      end
+
       // Soft units
+      sel_stale_q   <= '0;
+      reenc_stale_q <= '0;
+      psel_stale_q  <= '0;
+      corr_stale_q  <= '0;
       if (rec_done_valid_i) begin
         sel_q[rec_slot] <= 1'b0;
       end
@@ -338,11 +689,11 @@ module brc_sched_soft_formal
         reenc_q[reenc_done_slot] <= 1'b0;
       end
       if (interp_start_valid && interp_start_ready_i) begin
-        engine_q[interp_start_slot] <= 1'b1;
-        psel_q[interp_start_slot]   <= 1'b1;
-      end
-      if (interp_done_valid_i) begin
-        engine_q[interp_done_slot] <= 1'b0;
+        psel_q[interp_start_slot] <= 1'b1;
+        for (int i = 0; i < OBUF_SLOTS; i++) begin
+          before_q[i][interp_start_slot] <= 1'b0;
+        end
+        before_q[interp_start_slot] <= psel_q;
       end
       if (dec_valid_i && dec_ready) begin
         psel_q[dec_slot] <= 1'b0;
@@ -350,7 +701,7 @@ module brc_sched_soft_formal
       if (corr_start_valid && corr_start_ready_i) begin
         corr_q[corr_start_slot] <= 1'b1;
       end
-      if (corr_result_valid_i) begin
+      if (answer_result) begin
         corr_q[result_slot]    <= 1'b0;
         corr_go_q[result_slot] <= corr_result_i.ok;
       end
@@ -358,18 +709,21 @@ module brc_sched_soft_formal
         corr_go_q[commit_go_slot] <= 1'b0;
         commit_q[commit_go_slot]  <= 1'b1;
       end
-      if (commit_done_valid_i) begin
+      if (answer_commit) begin
         commit_q[commit_done_slot] <= 1'b0;
       end
 
-      // Every unit drops an aborted job
+      // Every unit drops an aborted job, and may still send one message of it
       if (abort_valid) begin
-        sel_q[abort_slot]     <= 1'b0;
-        reenc_q[abort_slot]   <= 1'b0;
-        engine_q[abort_slot]  <= 1'b0;
-        psel_q[abort_slot]    <= 1'b0;
-        corr_q[abort_slot]    <= 1'b0;
-        corr_go_q[abort_slot] <= 1'b0;
+        sel_q[abort_slot]         <= 1'b0;
+        reenc_q[abort_slot]       <= 1'b0;
+        psel_q[abort_slot]        <= 1'b0;
+        corr_q[abort_slot]        <= 1'b0;
+        corr_go_q[abort_slot]     <= 1'b0;
+        sel_stale_q[abort_slot]   <= sel_q[abort_slot] && !rec_done_valid_i;
+        reenc_stale_q[abort_slot] <= reenc_q[abort_slot] && !reenc_done_valid_i;
+        psel_stale_q[abort_slot]  <= psel_q[abort_slot] && !(dec_valid_i && dec_ready);
+        corr_stale_q[abort_slot]  <= corr_q[abort_slot] && !corr_result_valid_i;
       end
     end
   end
@@ -392,71 +746,560 @@ module brc_sched_soft_formal
   // -------------------------------------------------------------------------
   // Interface contract
 
-  // A few words keep the interleavings within reach of the bounded check, and 0 lifts the limit
+  // Take only an offered slot, with its tag, on a used stream, and a few words for a bounded run
   `SOFT_ASSUME(m_take_avail, !slot_take_i || slot_avail)
   `SOFT_ASSUME(m_take_count, !slot_take_i || (WORDS_MAX == 0) || (words_q < 4'(WORDS_MAX)))
   `SOFT_ASSUME(m_take_tag, !slot_take_i || (slot_desc_i.job == slot_tag))
   `SOFT_ASSUME(m_take_stream, !slot_take_i || (slot_desc_i.stream < STREAM_W'(STREAMS_USED)))
+
+  // End a word once, from the second cycle after its take, never in two cycles running
   `SOFT_ASSUME(
       m_end_taken,
-      !word_end_i || ((word_end_job_i.id < JOB_W'(OBUF_SLOTS)) && (state_q[end_slot] == SHADOW_TAKEN) && (job_q[end_slot] == word_end_job_i) && !(take_last_q && (take_last_slot_q == end_slot))))
+      !word_end_i || ((word_end_job_i.id < JOB_W'(OBUF_SLOTS)) && (state_q[end_slot] == SHADOW_TAKEN) && !taking[end_slot] && (job_q[end_slot] == word_end_job_i)))
   `SOFT_ASSUME(m_end_spacing, !(word_end_i && end_last_q))
+
+  // Give one verdict for an ended word, at least four cycles after the last one
   `SOFT_ASSUME(
       m_verdict_ended,
       !verdict_valid_i || ((verdict_i.job.id < JOB_W'(OBUF_SLOTS)) && (state_q[verdict_slot] == SHADOW_ENDED) && (job_q[verdict_slot] == verdict_i.job)))
-  `SOFT_ASSUME(m_verdict_spacing,
-               !(verdict_valid_i && (verdict_gap_q[0] || verdict_gap_q[1] || verdict_gap_q[2])))
+  `SOFT_ASSUME(m_verdict_spacing, !(verdict_valid_i && (verdict_gap_q != '0)))
   `SOFT_ASSUME(m_verdict_rho, !verdict_valid_i || (verdict_i.erasures < ERASCNT_W'(64)))
+  `SOFT_ASSUME(m_verdict_behind,
+               !LIMIT_QUEUE || !(verdict_valid_i && candidate) || (queue_limit == '0))
+  `SOFT_ASSUME(
+      m_verdict_reason,
+      !verdict_valid_i || (verdict_i.ok ? (verdict_i.reason == REASON_NONE) : (verdict_i.reason <= REASON_ERASURES)))
+  `SOFT_ASSUME(m_verdict_count, !verdict_valid_i || verdict_i.ok || (verdict_i.err_count == '0))
+
+  // Finish a released word once, after its release cycle
   `SOFT_ASSUME(
       m_done_released,
       !out_done_i || ((out_done_slot_i < JOB_W'(OBUF_SLOTS)) && (state_q[done_slot] == SHADOW_RELEASED)))
 
-  // Soft units answer only for jobs they hold, and the selector holds its decision
-  `SOFT_ASSUME(m_rec_done, !rec_done_valid_i || holds(sel_q, rec_done_job_i, job_q))
-  `SOFT_ASSUME(m_reenc_done, !reenc_done_valid_i || holds(reenc_q, reenc_done_job_i, job_q))
-  `SOFT_ASSUME(m_interp_done, !interp_done_valid_i || holds(engine_q, interp_done_job_i, job_q))
-  `SOFT_ASSUME(m_dec, !dec_valid_i || holds(psel_q, dec_i.job, job_q))
+  // Soft units answer only for a job they hold or dropped in the last cycle
+  `SOFT_ASSUME(m_rec_done, !rec_done_valid_i || holds(sel_q | sel_stale_q, rec_done_job_i, job_q))
+  `SOFT_ASSUME(m_reenc_ready, !reenc_start_ready_i || (reenc_q == '0))
+  `SOFT_ASSUME(m_reenc_time, !reenc_done_valid_i || (reenc_age_q >= 3'(REENC_MIN)))
+  `SOFT_ASSUME(m_interp_ready, !interp_start_ready_i || (go_gap_q == 3'(GO_SETTLE)))
+  `SOFT_ASSUME(m_reenc_done, !reenc_done_valid_i || holds(reenc_q | reenc_stale_q,
+                                                          reenc_done_job_i, job_q))
+  `SOFT_ASSUME(m_dec, !dec_valid_i || holds(psel_q | psel_stale_q, dec_i.job, job_q))
+  `SOFT_ASSUME(m_dec_order, !dec_valid_i || !psel_q[dec_slot] || !psel_older[dec_slot])
   `SOFT_ASSUME(m_dec_hold, !dec_held_q || (dec_valid_i && (dec_i == dec_prev_q)))
   `SOFT_ASSUME(m_corr_ready, !corr_start_ready_i || ((corr_q | corr_go_q | commit_q) == '0))
-  `SOFT_ASSUME(m_result, !corr_result_valid_i || holds(corr_q, corr_result_i.job, job_q))
+  `SOFT_ASSUME(m_result, !corr_result_valid_i || holds(corr_q | corr_stale_q, corr_result_i.job,
+                                                       job_q))
   `SOFT_ASSUME(m_commit_done, !commit_done_valid_i || holds(commit_q, commit_done_i.job, job_q))
-  `SOFT_ASSUME(m_reenc_ready, !reenc_start_ready_i || (reenc_q == '0))
 
   // -------------------------------------------------------------------------
   // Exactly once
 
+  // Offer only a free slot, with a new generation
+  `SOFT_CHECK(p_offer_range, !slot_avail || (slot_tag.id < JOB_W'(OBUF_SLOTS)))
   `SOFT_CHECK(p_offer_free, !slot_avail || (state_q[take_slot] == SHADOW_FREE))
+  `SOFT_CHECK(p_offer_gen,
+              !slot_avail || !used_q[take_slot] || (slot_tag.gen != job_q[take_slot].gen))
+
+  // Decide every candidate once, in the fixed cycle after its verdict
   `SOFT_CHECK(
       p_admit_candidate,
-      !admit_valid || ((state_q[admit_slot] == SHADOW_JUDGED) && (job_q[admit_slot] == admit.info.job)))
+      !admit_valid || ((admit.info.job.id < JOB_W'(OBUF_SLOTS)) && (state_q[admit_slot] == SHADOW_JUDGED) && cand_q[admit_slot] && (age_q[admit_slot] == DECIDE_AGE) && (job_q[admit_slot] == admit.info.job)))
+
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_decide
+    `SOFT_CHECK(p_admit_timely,
+                !((state_q[i] == SHADOW_JUDGED) && cand_q[i] && (age_q[i] == DECIDE_AGE))
+                || (admit_valid && (admit_slot == slot_t'(i))))
+  end
+
+  // End a soft job once, with an outcome that only its own answers explain
   `SOFT_CHECK(
-      p_soft_done_once,
-      !u_dut.soft_done_valid || ((state_q[soft_done_slot] == SHADOW_SOFT) && (job_q[soft_done_slot] == u_dut.soft_done_job)))
+      p_final_live,
+      !final_valid || ((final_job.id < JOB_W'(OBUF_SLOTS)) && live[final_slot] && (job_q[final_slot] == final_job)))
+  `SOFT_CHECK(p_final_commit,
+              !final_valid || !committed_q[final_slot] || commit_ended_q[final_slot])
   `SOFT_CHECK(
-      p_abort_live,
-      !abort_valid || ((state_q[abort_slot] == SHADOW_SOFT) && (job_q[abort_slot] == abort_job)))
-  `SOFT_CHECK(p_commit_held, !commit_go || holds(corr_go_q, commit_job, job_q))
+      p_final_corrected,
+      !final_valid || (final_corrected == (committed_q[final_slot] && integrity_q[final_slot])))
+
+  // Abort a job only as it expires, never in its commit, and free every unit that holds it
+  `SOFT_CHECK(
+      p_abort_final,
+      !abort_valid || (final_valid && (final_job == abort_job) && !committed_q[abort_slot] && expired_q[abort_slot]))
+  `SOFT_CHECK(
+      p_abort_needed,
+      !final_valid || !(sel_q[final_slot] || reenc_q[final_slot] || psel_q[final_slot] || corr_q[final_slot] || corr_go_q[final_slot]) || abort_valid)
+
+  // Grant a commit only to a passing result of a live job that has not expired
+  `SOFT_CHECK(p_commit_live, !commit_go || (holds(corr_go_q, commit_job, job_q
+              ) && live[commit_go_slot] && !expired_q[commit_go_slot]))
+
+  // Release each final word once, with its own stream and outcome
+  `SOFT_CHECK(p_rel_range, !rel_valid || (rel.slot < JOB_W'(OBUF_SLOTS)))
   `SOFT_CHECK(p_rel_final, !rel_valid || (state_q[offer_slot] == SHADOW_FINAL))
+  `SOFT_CHECK(p_rel_stream, !rel_valid || (rel.side.stream == stream_q[offer_slot]))
   `SOFT_CHECK(p_rel_path, !rel_valid || (rel.side.path.soft_dec == admitted_q[offer_slot]))
-  `SOFT_CHECK(p_rel_tag, !rel_valid || (rel.side.stream == stream_q[offer_slot]))
+  `SOFT_CHECK(p_rel_outcome, !rel_valid || outcome_ok(offer_slot, rel.side.outcome,
+                                                      rel.side.reason, rel.side.err_count))
+  `SOFT_CHECK(p_rel_hold, !hold_q || (rel_valid && (rel == hold_rel_q)))
 
   // -------------------------------------------------------------------------
   // Stream order
 
-  `SOFT_CHECK(p_rel_order,
-              !rel_valid || (seq_q[offer_slot] == release_seq_q[rel.side.stream[INDEX_W-1:0]]))
+  `SOFT_CHECK(p_rel_stream_range, !rel_valid || (rel.side.stream < STREAM_W'(STREAMS_USED)))
+  `SOFT_CHECK(p_rel_order, !rel_valid || (seq_q[offer_slot] == release_seq_q[offer_index]))
+  `SOFT_CHECK(p_rel_head, !rel_valid || (offer_slot == head_slot[offer_index]))
+
+  // -------------------------------------------------------------------------
+  // Deadline progress
+
+  // A passing result is granted its commit in the next cycle unless the job has expired
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_grant
+    `SOFT_CHECK(p_commit_next,
+                !corr_go_q[i] || (commit_go && (commit_go_slot == slot_t'(i))) || expired_q[i])
+  end
+
+  // A live job ends within the bound of its first expiry or finishing answer, and a final
+  // stream head leaves within its own bound while the output is ready
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_progress
+    if (CHECK_PROGRESS) begin : g_check
+      `SOFT_CHECK(p_leave, leave_q[i] != LEAVE_LIMIT)
+      `SOFT_CHECK(p_head_progress, wait_q[i] != WAIT_LIMIT)
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Inductive invariants
+  //
+  // These tie the shadow to the job table, the free list, the key pipeline, the
+  // admission pipeline and the soft job entries, so that the induction step starts
+  // only from states that reset can reach.
+
+  slots_t key_in_flight;
+
+  always_comb begin
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      key_in_flight[i] = (`URGENCY.e1_valid_q && (`URGENCY.e1_slot_q == slot_t'(i)))
+                         || (`URGENCY.e2_valid_q && (`URGENCY.e2_slot_q == slot_t'(i)))
+                         || (`URGENCY.u_order.fold_valid_q
+                             && (`URGENCY.u_order.fold_job_q == JOB_W'(i)))
+                         || (`URGENCY.u_order.cmp_valid_q && `URGENCY.u_order.cmp_word_q
+                             && (`URGENCY.u_order.cmp_job_q == JOB_W'(i)));
+    end
+  end
+
+  // Job table
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_table
+    logic hard;
+    logic queued;
+    logic final_state;
+
+    assign hard = ((state_q[i] == SHADOW_TAKEN) && !taking[i]) || (state_q[i] == SHADOW_ENDED)
+                  || (state_q[i] == SHADOW_JUDGED);
+    assign queued = (state_q[i] == SHADOW_SOFT);
+    assign final_state = (state_q[i] == SHADOW_FINAL) || (state_q[i] == SHADOW_RELEASED);
+
+    `SOFT_CHECK(q_state_free,
+                ((state_q[i] == SHADOW_FREE) || taking[i]) == (`TABLE.state_q[i] == JOB_FREE))
+    `SOFT_CHECK(q_state_hard, hard == (`TABLE.state_q[i] == JOB_HARD))
+    `SOFT_CHECK(q_state_queued, queued == (`TABLE.state_q[i] == JOB_QUEUED))
+    `SOFT_CHECK(q_state_final, final_state == (`TABLE.state_q[i] == JOB_FINAL))
+    `SOFT_CHECK(q_state_range, state_q[i] <= SHADOW_RELEASED)
+    `SOFT_CHECK(q_taking, !taking[i] || (state_q[i] == SHADOW_TAKEN))
+    `SOFT_CHECK(q_ended,
+                `TABLE.ended_q[i] == ((state_q[i] != SHADOW_FREE) && (state_q[i] != SHADOW_TAKEN)))
+    `SOFT_CHECK(q_released, `TABLE.released_q[i] == (state_q[i] == SHADOW_RELEASED))
+    `SOFT_CHECK(q_outcome, !final_state || outcome_ok(
+                slot_t'(i), `SCHED.outcome_q[i], `SCHED.reason_q[i], `SCHED.err_count_q[i]))
+    `SOFT_CHECK(q_verdict_data,
+                !((state_q[i] == SHADOW_JUDGED) || queued)
+                || ((`SCHED.outcome_q[i] == hard_outcome_q[i])
+                    && (`SCHED.reason_q[i] == hard_reason_q[i])
+                    && (`SCHED.err_count_q[i] == err_count_q[i])))
+    `SOFT_CHECK(q_cand_data,
+                !(((state_q[i] == SHADOW_JUDGED) && cand_q[i]) || queued)
+                || ((hard_outcome_q[i] == OUTCOME_UNCORRECTABLE)
+                    && (hard_reason_q[i] == REASON_NOT_ADMITTED) && (err_count_q[i] == '0)))
+    `SOFT_CHECK(q_soft,
+                (state_q[i] == SHADOW_FREE) || taking[i] || (`TABLE.soft_q[i] == admitted_q[i]))
+    `SOFT_CHECK(q_admitted, !admitted_q[i] || !hard)
+    `SOFT_CHECK(q_failed,
+                `TABLE.failed_q[i] == (((state_q[i] == SHADOW_JUDGED) || queued || final_state)
+                                       && (hard_outcome_q[i] == OUTCOME_UNCORRECTABLE)))
+    `SOFT_CHECK(q_queued, !queued || admitted_q[i])
+    `SOFT_CHECK(q_age,
+                (state_q[i] != SHADOW_JUDGED) || ((age_q[i] != '0) && (age_q[i] <= DECIDE_AGE)))
+    `SOFT_CHECK(q_keyed,
+                !`TABLE.keyed_q[i] || ((state_q[i] != SHADOW_FREE)
+                && (state_q[i] != SHADOW_TAKEN) && !key_in_flight[i]))
+    `SOFT_CHECK(q_key_flight,
+                !key_in_flight[i] || ((state_q[i] != SHADOW_FREE) && (state_q[i] != SHADOW_TAKEN)
+                                      && (state_q[i] != SHADOW_RELEASED)))
+    `SOFT_CHECK(
+        q_key_owed,
+        !in_list[i] || (state_q[i] == SHADOW_TAKEN) || `TABLE.keyed_q[i] || key_in_flight[i])
+    `SOFT_CHECK(q_job,
+                (state_q[i] == SHADOW_FREE)
+                || (used_q[i] && (`TABLE.gen_q[i] == job_q[i].gen) && (job_q[i].id == JOB_W'(i))))
+    `SOFT_CHECK(q_job_next,
+                (state_q[i] != SHADOW_FREE) || (`TABLE.gen_q[i] == (used_q[i] ? (job_q[i].gen + 1'b1) : '0)))
+    `SOFT_CHECK(q_stream, (state_q[i] == SHADOW_FREE) || (stream_q[i] < STREAM_W'(STREAMS_USED)))
+    `SOFT_CHECK(q_data,
+                (state_q[i] == SHADOW_FREE) || taking[i] || (`SCHED.stream_q[i] == stream_q[i]))
+    `SOFT_CHECK(q_seq, !joined[i] || (`SCHED.slot_seq_q[i] == seq_q[i]))
+    `SOFT_CHECK(q_seq_window,
+                !in_list[i]
+                || (seq_t'(seq_q[i] - release_seq_q[stream_q[i][INDEX_W-1:0]])
+                    < listed[stream_q[i][INDEX_W-1:0]]))
+    `SOFT_CHECK(q_wait, (wait_q[i] == '0) || waiting[i])
+    `SOFT_CHECK(q_leave, (leave_q[i] == '0) || live[i])
+    `SOFT_CHECK(q_leave_range, leave_q[i] <= LEAVE_LIMIT)
+    `SOFT_CHECK(q_wait_range, wait_q[i] <= WAIT_LIMIT)
+
+    // History of a soft job
+    `SOFT_CHECK(q_history,
+                admitted_q[i] || ((failed_q[i] | expired_q[i] | committed_q[i]
+                                   | commit_ended_q[i]) == 1'b0))
+    `SOFT_CHECK(q_commit_ended, !commit_ended_q[i] || committed_q[i])
+    `SOFT_CHECK(q_committed_alone, !committed_q[i] || !(failed_q[i] || expired_q[i]))
+    `SOFT_CHECK(q_integrity, !integrity_q[i] || commit_ended_q[i])
+
+    for (genvar j = i + 1; j < OBUF_SLOTS; j++) begin : g_pair
+      `SOFT_CHECK(q_age_spacing,
+                  !((state_q[i] == SHADOW_JUDGED) && (state_q[j] == SHADOW_JUDGED))
+                  || ({1'b0, age_q[i]} >= {1'b0, age_q[j]} + 4'd4)
+                  || ({1'b0, age_q[j]} >= {1'b0, age_q[i]} + 4'd4))
+      `SOFT_CHECK(
+          q_seq_unique,
+          !(in_list[i] && in_list[j] && (stream_q[i] == stream_q[j]) && (seq_q[i] == seq_q[j])))
+    end
+  end
+
+  for (genvar s = 0; s < STREAMS_USED; s++) begin : g_order
+    `SOFT_CHECK(q_alloc_seq, `SCHED.alloc_seq_q[s] == (alloc_seq_q[s] - seq_t'(joining[s])))
+    `SOFT_CHECK(q_release_seq, `SCHED.release_seq_q[s] == release_seq_q[s])
+    `SOFT_CHECK(q_listed, members[s] == listed[s])
+    `SOFT_CHECK(q_list_count, `TABLE.count_q[s] == SLOT_CNT_W'(joined_count[s]))
+    `SOFT_CHECK(q_list_head, (joined_count[s] == '0) || (`TABLE.head_q[s] == head_slot[s]))
+    `SOFT_CHECK(q_list_tail, (joined_count[s] == '0) || (`TABLE.tail_q[s] == tail_slot[s]))
+  end
+
+  for (genvar s = STREAMS_USED; s < STREAMS; s++) begin : g_idle_stream
+    `SOFT_CHECK(q_idle_empty, `TABLE.count_q[s] == '0)
+  end
+
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_link
+    `SOFT_CHECK(q_link_next, !has_next[i] || (`TABLE.next_q[i] == next_slot[i]))
+  end
+
+  // Slot accounting and the free list
+  `SOFT_CHECK(q_avail_count, slot_avail == (busy_count != SLOTS_ALL))
+  `SOFT_CHECK(q_used_count, `FREE.used_count_q == (busy_count - SLOT_CNT_W'(take_last_q)))
+  `SOFT_CHECK(q_free_count,
+              `FREE.free_count_q == (SLOTS_ALL - busy_count + SLOT_CNT_W'(take_last_q)))
+  `SOFT_CHECK(q_free_ptr, `FREE.free_wr_q == slot_t'(`FREE.free_rd_q + `FREE.free_count_q))
+  `SOFT_CHECK(
+      q_take_stage,
+      (`SCHED.take_q == take_last_q) && (!take_last_q || ((`SCHED.take_slot_q == take_last_slot_q) && (`FREE.free_count_q != '0) && (`FREE.free_mem_q[`FREE.free_rd_q] == take_last_slot_q) && (`SCHED.take_data_q.stream == stream_q[take_last_slot_q]))))
+
+  for (genvar k = 0; k < OBUF_SLOTS; k++) begin : g_free
+    `SOFT_CHECK(q_free_entry,
+                (`FREE.free_count_q <= SLOT_CNT_W'(k))
+                || (state_q[`FREE.free_mem_q[slot_t'(`FREE.free_rd_q + k)]] == SHADOW_FREE)
+                || ((k == 0) && take_last_q))
+    for (genvar m = k + 1; m < OBUF_SLOTS; m++) begin : g_pair
+      `SOFT_CHECK(q_free_distinct,
+                  (`FREE.free_count_q <= SLOT_CNT_W'(m))
+                  || (`FREE.free_mem_q[slot_t'(`FREE.free_rd_q + k)]
+                      != `FREE.free_mem_q[slot_t'(`FREE.free_rd_q + m)]))
+    end
+  end
+
+  // Key pipeline and held offer
+  `SOFT_CHECK(q_end_stage, `URGENCY.e1_valid_q == end_last_q)
+  `SOFT_CHECK(q_end_gap, !(`URGENCY.e1_valid_q && `URGENCY.e2_valid_q))
+  `SOFT_CHECK(q_fold_gap, !(`URGENCY.e2_valid_q && `URGENCY.u_order.fold_valid_q))
+  `SOFT_CHECK(q_fold_job,
+              !`URGENCY.u_order.fold_valid_q || (`URGENCY.u_order.fold_job_q < JOB_W'(OBUF_SLOTS)))
+  `SOFT_CHECK(
+      q_cmp_job,
+      !(`URGENCY.u_order.cmp_valid_q && `URGENCY.u_order.cmp_word_q) || (`URGENCY.u_order.cmp_job_q < JOB_W'(OBUF_SLOTS)))
+  `SOFT_CHECK(q_rel_keyed, !rel_valid || `TABLE.keyed_q[offer_slot])
+  `SOFT_CHECK(q_fold_e3, `URGENCY.e3_valid_q == `URGENCY.u_order.fold_valid_q)
+  `SOFT_CHECK(q_leave_stage, `URGENCY.p1_valid_q == fire_last_q)
+  `SOFT_CHECK(q_leave_gap, !(fire_last_q && rel_valid))
+  `SOFT_CHECK(q_pub_gap, !(`URGENCY.p1_valid_q && `URGENCY.p2_valid_q))
+  `SOFT_CHECK(q_pub_held,
+              !(`URGENCY.p2_valid_q && `URGENCY.u_order.pub_valid_q && !`URGENCY.u_order.pub_take))
+  `SOFT_CHECK(q_held,
+              (`SCHED.rel_held_q == hold_q) && (!hold_q || (`SCHED.rel_prev_q == hold_rel_q)))
+
+  // Admission pipeline: a word judged d cycles ago sits in stage d
+  logic         [DECIDE_AGE:1] stage_valid;
+  brc_job_tag_t                stage_job   [1:DECIDE_AGE];
+  logic         [DECIDE_AGE:1] stage_cand;
+
+  always_comb begin
+    stage_valid = '0;
+    stage_cand  = '0;
+    for (int d = 1; d <= DECIDE_AGE; d++) begin
+      stage_job[d] = '0;
+    end
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      if (state_q[i] == SHADOW_JUDGED) begin
+        stage_valid[age_q[i]] = 1'b1;
+        stage_job[age_q[i]]   = job_q[i];
+        stage_cand[age_q[i]]  = cand_q[i];
+      end
+    end
+  end
+
+  `SOFT_CHECK(q_verdict_gap, verdict_gap_q == {stage_valid[3], stage_valid[2], stage_valid[1]})
+  `SOFT_CHECK(
+      q_cand_stage,
+      (`CAND.cand_valid_q == (stage_valid[1] && stage_cand[1])) && (`CAND.pass_valid_q == (stage_valid[1] && !stage_cand[1])) && (!stage_valid[1] || (`CAND.cand_job_q == stage_job[1])))
+  `SOFT_CHECK(
+      q_a2_stage,
+      (`ADMIT.a2_valid_q == stage_valid[2]) && (`ADMIT.a2_pass_q == (stage_valid[2] && !stage_cand[2])) && (!stage_valid[2] || (`ADMIT.a2_q.info.job == stage_job[2])))
+  `SOFT_CHECK(
+      q_a3_stage,
+      (`ADMIT.a3_valid_q == stage_valid[3]) && (`ADMIT.a3_pass_q == (stage_valid[3] && !stage_cand[3])) && (!stage_valid[3] || (`ADMIT.a3_q.info.job == stage_job[3])))
+  `SOFT_CHECK(
+      q_a4_stage,
+      (`ADMIT.a4_valid_q == stage_valid[4]) && (`ADMIT.a4_pass_q == (stage_valid[4] && !stage_cand[4])) && (!stage_valid[4] || (`ADMIT.a4_q.info.job == stage_job[4])))
+  `SOFT_CHECK(
+      q_a5_stage,
+      (`ADMIT.a5_valid_q == stage_valid[5]) && (`ADMIT.a5_pass_q == (stage_valid[5] && !stage_cand[5])) && (!stage_valid[5] || (`ADMIT.a5_q.info.job == stage_job[5])))
+  `SOFT_CHECK(
+      q_decide_stage,
+      (`ADMIT.admit_valid_q == (stage_valid[6] && stage_cand[6])) && (`ADMIT.pass_valid_q == (stage_valid[6] && !stage_cand[6])) && (!stage_valid[6] || (`ADMIT.pass_job_q == stage_job[6])))
+
+  for (genvar d = 2; d <= DECIDE_AGE; d++) begin : g_delay
+    `SOFT_CHECK(q_cand_delay, `ADMIT.cand_delay_q[d-2] == (stage_valid[d] && stage_cand[d]))
+    `SOFT_CHECK(q_pass_delay, `ADMIT.pass_delay_q[d-2] == (stage_valid[d] && !stage_cand[d]))
+  end
+
+  // Soft job entries: each live entry holds a live job, every live job has one entry or
+  // is leaving, and the units hold what the entry state says
+  entries_t entry_live;
+  entries_t entry_final;
+  slot_t    entry_slot[ENTRIES];
+  slots_t   job_entries;
+  slots_t   job_leaving;
+
+  always_comb begin
+    job_entries = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_live[e]  = (`SOFT.state_q[e] != JOB_FREE);
+      entry_final[e] = (`SOFT.state_q[e] == JOB_FINAL);
+      entry_slot[e]  = `SOFT.info_q[e].job.id[SLOT_W-1:0];
+      if (entry_live[e]) begin
+        job_entries[entry_slot[e]] = 1'b1;
+      end
+    end
+    job_leaving = '0;
+    if (`SOFT.done_valid_q) begin
+      job_leaving[`SOFT.done_job_q.id[SLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    brc_job_state_e entry_state;
+    slot_t          slot;
+    logic           deciding;
+
+    assign entry_state = `SOFT.state_q[e];
+    assign slot = entry_slot[e];
+    assign deciding = `ADMIT.admit_valid_q && `ADMIT.admit_q.admitted
+                      && (`ADMIT.admit_q.info.job == `SOFT.info_q[e].job);
+
+    `SOFT_CHECK(q_entry_state, entry_state <= JOB_FINAL)
+    `SOFT_CHECK(q_entry_hard, entry_state != JOB_HARD)
+    `SOFT_CHECK(q_entry_job,
+                !entry_live[e] || ((`SOFT.info_q[e].job.id < JOB_W'(OBUF_SLOTS)) && (job_q[slot] == `SOFT.info_q[e].job) && (live[slot] || ((state_q[slot] == SHADOW_JUDGED) && deciding))))
+    `SOFT_CHECK(
+        q_entry_fresh,
+        !(entry_live[e] && deciding) || ((entry_state == JOB_QUEUED) && !`SOFT.rec_done_q[e]))
+    `SOFT_CHECK(q_entry_alone, !entry_live[e] || !job_leaving[slot])
+    `SOFT_CHECK(q_entry_final, !entry_final[e] || (leave_q[slot] != '0))
+    `SOFT_CHECK(q_entry_pending,
+                !entry_live[e] || entry_final[e]
+                || ((leave_q[slot] == '0) && !failed_q[slot] && !expired_q[slot]
+                    && (committed_q[slot] == ((entry_state == JOB_COMMIT) && commit_q[slot]))))
+
+    // Units that hold the job of each state
+    `SOFT_CHECK(q_sel,
+                !(entry_live[e] && sel_q[slot])
+                || ((entry_state == JOB_QUEUED) && !`SOFT.rec_done_q[e])
+                || (entry_final[e] && `SOFT.abort_need_q[e]))
+    `SOFT_CHECK(q_sel_owed,
+                !((entry_state == JOB_QUEUED) && !`SOFT.rec_done_q[e]) || sel_q[slot] || deciding)
+    `SOFT_CHECK(q_reenc,
+                !(entry_live[e] && reenc_q[slot]) || (entry_state == JOB_REENC)
+                || (entry_final[e] && `SOFT.abort_need_q[e]))
+    `SOFT_CHECK(q_reenc_owed, (entry_state != JOB_REENC) || reenc_q[slot])
+    `SOFT_CHECK(q_psel,
+                !(entry_live[e] && psel_q[slot]) || (entry_state == JOB_INTERP)
+                || (entry_final[e] && `SOFT.abort_need_q[e]))
+    `SOFT_CHECK(q_psel_owed, (entry_state != JOB_INTERP) || psel_q[slot])
+    `SOFT_CHECK(q_corr,
+                !(entry_live[e] && corr_q[slot]) || (entry_state == JOB_CORR)
+                || (entry_final[e] && `SOFT.abort_need_q[e]))
+    `SOFT_CHECK(q_corr_owed, (entry_state != JOB_CORR) || corr_q[slot])
+    `SOFT_CHECK(q_corr_go,
+                !(entry_live[e] && corr_go_q[slot])
+                || ((entry_state == JOB_COMMIT) && commit_go)
+                || (entry_final[e] && `SOFT.abort_need_q[e]))
+    `SOFT_CHECK(q_commit,
+                (entry_state != JOB_COMMIT) || commit_q[slot] || (corr_go_q[slot] && commit_go))
+    `SOFT_CHECK(q_commit_held, !(entry_live[e] && commit_q[slot]) || (entry_state == JOB_COMMIT))
+    `SOFT_CHECK(q_committed,
+                !entry_live[e] || (committed_q[slot] == (commit_q[slot] || (entry_final[e]
+                                                          && commit_ended_q[slot]))))
+    `SOFT_CHECK(q_queued_free,
+                !((entry_state == JOB_QUEUED) || (entry_state == JOB_READY))
+                || !(reenc_q[slot] || psel_q[slot] || corr_q[slot] || corr_go_q[slot]
+                     || commit_q[slot]))
+    `SOFT_CHECK(q_final_expired, !(entry_final[e] && `SOFT.abort_need_q[e]) || expired_q[slot])
+    `SOFT_CHECK(q_final_reason,
+                !entry_final[e] || (((`SOFT.reason_q[e] == REASON_EXPIRED) && expired_q[slot])
+                                    || ((`SOFT.reason_q[e] == REASON_SOFT_FAILED) && failed_q[slot]
+                                        && !`SOFT.abort_need_q[e])
+                                    || (committed_q[slot] && commit_ended_q[slot]
+                                        && !`SOFT.abort_need_q[e])))
+    `SOFT_CHECK(q_final_outcome,
+                !entry_final[e] || !committed_q[slot]
+                || ((`SOFT.outcome_q[e] == (integrity_q[slot] ? OUTCOME_CORRECTED
+                                                                : OUTCOME_UNCORRECTABLE))
+                    && (`SOFT.reason_q[e] == (integrity_q[slot] ? REASON_NONE
+                                                                : REASON_INTEGRITY))))
+    `SOFT_CHECK(
+        q_final_failed,
+        !entry_final[e] || committed_q[slot] || (`SOFT.outcome_q[e] == OUTCOME_UNCORRECTABLE))
+    `SOFT_CHECK(
+        q_entry_count,
+        !(entry_live[e] && committed_q[slot]) || (`SOFT.err_count_q[e] == result_count_q[slot]))
+    `SOFT_CHECK(q_entry_grant,
+                !(entry_live[e] && corr_go_q[slot] && commit_go)
+                || (`SOFT.err_count_q[e] == result_count_q[slot]))
+
+    `SOFT_CHECK(q_entry_unused, (e < OBUF_SLOTS) || !entry_live[e])
+    `SOFT_CHECK(q_entry_seq,
+                !entry_live[e] || entry_final[e] || (((`SOFT.alloc_seq_q - `SOFT.seq_q[e]) != '0)
+                && ({1'b0, `SOFT.alloc_seq_q - `SOFT.seq_q[e]} + 5'(judging)
+                    <= 5'(behind_q[slot]) + 5'd1)))
+
+    for (genvar f = 0; f < ENTRIES; f++) begin : g_order
+      if (f != e) begin : g_other
+        `SOFT_CHECK(q_queue_order,
+                    !(((entry_state == JOB_REENC) || (entry_state == JOB_READY))
+                      && (`SOFT.state_q[f] == JOB_QUEUED))
+                    || `SOFT.older(
+                    `SOFT.seq_q[e], `SOFT.seq_q[f]))
+        `SOFT_CHECK(q_engine_order,
+                    !((entry_state == JOB_INTERP)
+                      && ((`SOFT.state_q[f] == JOB_QUEUED) || (`SOFT.state_q[f] == JOB_REENC)
+                          || (`SOFT.state_q[f] == JOB_READY)))
+                    || `SOFT.older(
+                    `SOFT.seq_q[e], `SOFT.seq_q[f]))
+        `SOFT_CHECK(
+            q_interp_order,
+            !((entry_state == JOB_INTERP) && (`SOFT.state_q[f] == JOB_INTERP)) || (`SOFT.older(
+            `SOFT.seq_q[e], `SOFT.seq_q[f]) == before_q[entry_slot[f]][slot]))
+      end
+    end
+
+    for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+      `SOFT_CHECK(q_entry_unique,
+                  !(entry_live[e] && entry_live[f]) || (entry_slot[e] != entry_slot[f]))
+      `SOFT_CHECK(q_entry_seq_unique,
+                  !(entry_live[e] && !entry_final[e] && entry_live[f] && !entry_final[f])
+                  || (`SOFT.seq_q[e] != `SOFT.seq_q[f]))
+    end
+  end
+
+  // Every live job has an entry unless it is leaving, and the units hold live jobs only
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_job
+    `SOFT_CHECK(q_job_entry, !live[i] || (job_entries[i] != job_leaving[i]))
+    `SOFT_CHECK(q_job_leaving, !job_leaving[i] || (live[i] && (`SOFT.done_job_q == job_q[i])))
+    `SOFT_CHECK(q_units_live,
+                live[i] || !(sel_q[i] || reenc_q[i] || psel_q[i] || corr_q[i] || corr_go_q[i]
+                             || commit_q[i]))
+    `SOFT_CHECK(q_units_entry,
+                !(sel_q[i] || reenc_q[i] || psel_q[i] || corr_q[i] || corr_go_q[i] || commit_q[i])
+                || job_entries[i] || (abort_valid && (abort_slot == slot_t'(i))))
+    `SOFT_CHECK(q_stale_live,
+                !(sel_stale_q[i] || reenc_stale_q[i] || psel_stale_q[i]
+                                || corr_stale_q[i]) || !live[i] || !job_entries[i])
+    `SOFT_CHECK(q_leave_count, !job_leaving[i] || (leave_q[i] != '0))
+  end
+
+  // Start estimates of the engines
+  entries_t next_pick;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      next_pick[e] = (`SOFT.state_q[e] == JOB_REENC) || (`SOFT.state_q[e] == JOB_READY);
+    end
+  end
+
+  `SOFT_CHECK(q_go_gap, `LOAD.since_go_q == go_gap_q)
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_reenc_age
+    `SOFT_CHECK(q_reenc_age,
+                ((`SOFT.state_q[e] != JOB_REENC) || (reenc_age_q != '0))
+                && ((`SOFT.state_q[e] != JOB_READY) || (reenc_age_q > 3'(REENC_MIN))))
+  end
+  `SOFT_CHECK(
+      q_next_age,
+      (next_pick == '0) || ((`LOAD.next_age_q == ((reenc_age_q < 3'd3) ? 2'd0 : (reenc_age_q > 3'd4) ? 2'd3 : 2'(reenc_age_q - 3'd2))) && (`LOAD.next_last_q == ((reenc_age_q < 3'd2) ? '0 : next_pick))))
+
+  // One job at a time in the re-encoder and in the corrector
+  `SOFT_CHECK(q_reenc_one, $countones(reenc_q) <= 1)
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_psel
+    `SOFT_CHECK(q_before_self, !before_q[i][i])
+    for (genvar k = i + 1; k < OBUF_SLOTS; k++) begin : g_pair
+      `SOFT_CHECK(q_before_pair, !(psel_q[i] && psel_q[k]) || (before_q[i][k] != before_q[k][i]))
+    end
+  end
+  `SOFT_CHECK(q_corr_one, $countones(corr_q | corr_go_q | commit_q) <= 1)
+  `SOFT_CHECK(
+      q_abort_done,
+      !`SOFT.abort_valid_q || (`SOFT.done_valid_q && (`SOFT.abort_job_q == `SOFT.done_job_q)))
+  `SOFT_CHECK(q_commit_go, !commit_go || corr_go_q[commit_go_slot])
+  `SOFT_CHECK(
+      q_admit_entry,
+      !(`ADMIT.admit_valid_q && `ADMIT.admit_q.admitted) || ((`SOFT.state_q[`ADMIT.admit_q.info.rec] == JOB_QUEUED) && (`SOFT.info_q[`ADMIT.admit_q.info.rec].job == `ADMIT.admit_q.info.job) && !`SOFT.rec_done_q[`ADMIT.admit_q.info.rec]))
 
   // -------------------------------------------------------------------------
   // Reachability
 
-  `SOFT_COVER(c_soft_release,
+  `SOFT_COVER(c_soft_corrected,
               rel_fire && admitted_q[offer_slot] && (rel.side.outcome == OUTCOME_CORRECTED))
-  `SOFT_COVER(c_expired_release, rel_fire && (rel.side.reason == REASON_EXPIRED))
-  `SOFT_COVER(c_abort, abort_valid)
-  `SOFT_COVER(c_commit, commit_go)
+  `SOFT_COVER(c_integrity, rel_fire && (rel.side.reason == REASON_INTEGRITY))
+  `SOFT_COVER(c_soft_failed, rel_fire && (rel.side.reason == REASON_SOFT_FAILED))
+  `SOFT_COVER(c_expired, rel_fire && (rel.side.reason == REASON_EXPIRED))
+  `SOFT_COVER(c_refused, rel_fire && (rel.side.reason == REASON_NOT_ADMITTED))
+  `SOFT_COVER(c_abort_sel, abort_valid && sel_q[abort_slot])
+  `SOFT_COVER(c_abort_reenc, abort_valid && reenc_q[abort_slot])
+  `SOFT_COVER(c_abort_psel, abort_valid && psel_q[abort_slot])
+  `SOFT_COVER(c_abort_corr, abort_valid && corr_q[abort_slot])
+  `SOFT_COVER(c_abort_grant, abort_valid && corr_go_q[abort_slot])
+  `SOFT_COVER(c_late_message, (rec_done_valid_i && holds(sel_stale_q, rec_done_job_i, job_q
+              )) || (corr_result_valid_i && holds(corr_stale_q, corr_result_i.job, job_q)))
+  if (WORDS_MAX != 1) begin : g_cover_words
+    `SOFT_COVER(c_two_live, $countones(live) >= 2)
+    `SOFT_COVER(c_slot_reuse_soft, admit_valid && admit.admitted && used_q[take_slot])
+  end
 
 endmodule : brc_sched_soft_formal
 
 `undef SOFT_CHECK
 `undef SOFT_ASSUME
 `undef SOFT_COVER
+`undef SCHED
+`undef SOFT
+`undef URGENCY
+`undef TABLE
+`undef FREE
+`undef CAND
+`undef ADMIT
+`undef LOAD

@@ -158,15 +158,17 @@ module tb_brc_sched_soft_formal;
     slot          = pick(in_state(2));
     verdict_valid = 1'b0;
     verdict       = '0;
-    if ((slot >= 0) && !(u_harness.verdict_gap_q[0] || u_harness.verdict_gap_q[1]
-                         || u_harness.verdict_gap_q[2]) && chance(
-            act_pct
-        )) begin
-      verdict_valid    = 1'b1;
-      verdict.job      = u_harness.job_q[slot];
-      verdict.ok       = chance(40);
-      verdict.reason   = chance(85) ? REASON_NONE : REASON_ERASURES;
-      verdict.erasures = ERASCNT_W'($urandom_range(16));
+    if ((slot >= 0) && (u_harness.verdict_gap_q == '0) && chance(act_pct)) begin
+      verdict_valid     = 1'b1;
+      verdict.job       = u_harness.job_q[slot];
+      verdict.ok        = chance(40);
+      verdict.reason    = (verdict.ok || chance(85)) ? REASON_NONE : REASON_ERASURES;
+      verdict.erasures  = ERASCNT_W'($urandom_range(16));
+      verdict.err_count = verdict.ok ? ERRCNT_W'($urandom_range(24)) : '0;
+      // Hold back a candidate while a live job has seen seven later ones
+      if (!verdict.ok && (verdict.reason == REASON_NONE) && (u_harness.queue_limit != '0)) begin
+        verdict_valid = 1'b0;
+      end
     end
 
     rel_ready = chance(70);
@@ -177,27 +179,27 @@ module tb_brc_sched_soft_formal;
       out_done_slot = JOB_W'(slot);
     end
 
-    // Soft units
-    slot               = pick(u_harness.sel_q);
+    // Soft units, now and then with a late message of a job aborted in the last cycle
+    slot               = pick(u_harness.sel_q | u_harness.sel_stale_q);
     rec_done_valid     = (slot >= 0) && chance(act_pct);
     rec_done_job       = (slot >= 0) ? u_harness.job_q[slot] : '0;
 
     reenc_start_ready  = (u_harness.reenc_q == '0) && chance(60);
-    slot               = pick(u_harness.reenc_q);
-    reenc_done_valid   = (slot >= 0) && chance(act_pct);
+    slot               = pick(u_harness.reenc_q | u_harness.reenc_stale_q);
+    reenc_done_valid   = (slot >= 0) && (u_harness.reenc_age_q >= 3'd4) && chance(act_pct);
     reenc_done_job     = (slot >= 0) ? u_harness.job_q[slot] : '0;
 
     interp_load_free   = chance(80);
-    interp_start_ready = chance(60);
-    slot               = pick(u_harness.engine_q);
-    interp_done_valid  = (slot >= 0) && chance(act_pct);
-    interp_done_job    = (slot >= 0) ? u_harness.job_q[slot] : '0;
+    interp_start_ready = (u_harness.go_gap_q == 3'd4) && chance(60);
+    slot               = pick(u_harness.psel_q);
+    interp_done_valid  = chance(10);
+    interp_done_job    = (slot >= 0) ? u_harness.job_q[slot] : brc_job_tag_t'($urandom);
 
     if (u_harness.dec_held_q) begin
       dec_valid = 1'b1;
       dec       = u_harness.dec_prev_q;
     end else begin
-      slot      = pick(u_harness.psel_q);
+      slot      = pick((u_harness.psel_q & ~u_harness.psel_older) | u_harness.psel_stale_q);
       dec_valid = (slot >= 0) && chance(act_pct);
       dec       = '0;
       if (slot >= 0) begin
@@ -208,7 +210,7 @@ module tb_brc_sched_soft_formal;
 
     corr_start_ready  = ((u_harness.corr_q | u_harness.corr_go_q | u_harness.commit_q) == '0)
                         && chance(70);
-    slot = pick(u_harness.corr_q);
+    slot = pick(u_harness.corr_q | u_harness.corr_stale_q);
     corr_result_valid = (slot >= 0) && chance(act_pct);
     corr_result = '0;
     if (slot >= 0) begin
@@ -278,17 +280,18 @@ module tb_brc_sched_soft_formal;
       // Reset now and then with jobs in flight
       if ((cycles % (PHASE_CYCLES * 3)) == (PHASE_CYCLES * 3 - 11)) begin
         @(negedge clk);
-        rst_n             = 1'b0;
-        slot_take         = 1'b0;
-        word_end          = 1'b0;
-        verdict_valid     = 1'b0;
-        out_done          = 1'b0;
-        rec_done_valid    = 1'b0;
-        reenc_done_valid  = 1'b0;
-        interp_done_valid = 1'b0;
-        dec_valid         = 1'b0;
-        corr_result_valid = 1'b0;
-        commit_done_valid = 1'b0;
+        rst_n              = 1'b0;
+        slot_take          = 1'b0;
+        word_end           = 1'b0;
+        verdict_valid      = 1'b0;
+        out_done           = 1'b0;
+        rec_done_valid     = 1'b0;
+        reenc_done_valid   = 1'b0;
+        interp_done_valid  = 1'b0;
+        dec_valid          = 1'b0;
+        corr_result_valid  = 1'b0;
+        commit_done_valid  = 1'b0;
+        interp_start_ready = 1'b0;
         resets++;
         @(negedge clk);
         rst_n = 1'b1;

@@ -3,7 +3,14 @@ rtl/pkg/brc_pkg.sv
 rtl/pkg/brc_soft_pkg.sv
 rtl/sched/brc_sched_order.sv
 rtl/sched/brc_sched_urgency.sv
+rtl/sched/brc_sched_admit.sv
+rtl/sched/brc_sched_load.sv
+rtl/sched/brc_sched_expiry.sv
 rtl/sched/brc_sched_soft.sv
+rtl/sched/brc_sched_free.sv
+rtl/sched/brc_sched_table.sv
+rtl/sched/brc_sched_candidate.sv
+rtl/sched/brc_sched_record.sv
 rtl/sched/brc_sched.sv
 dv/formal/sched/brc_sched_soft_formal.sv
 dv/formal/sched/tb_brc_sched_soft_formal.sv
