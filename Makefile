@@ -26,6 +26,10 @@ SYNTH_PARAMS := -GP=8 -GOBUF_SLOTS=64
 SYNTH_SDC := syn/$(TOP).sdc
 PNR_PARAMS := -GP=2 -GOBUF_SLOTS=8
 
+# Builds that tests may name: the shipped builds and the layout's reduced build
+TEST_BUILDS := $(BUILDS) reduced
+reduced_PARAMS := $(full_PARAMS) $(PNR_PARAMS)
+
 VERILATOR ?= verilator
 SLANG ?= slang
 
@@ -48,6 +52,7 @@ help:
 	@echo "  pnr          layout of the reduced build (PNR_PARAMS) with sign-off checks, equivalence"
 	@echo "               of the routed netlist, a gate-level test and a reset from unknown state"
 	@echo "  formal       formal proofs"
+	@echo "  chase        Chase agreement of the soft path at scale, outside CI (CHASE_JOBS processes)"
 
 # ---------------------------------------------------------------------------
 # Lint
@@ -170,7 +175,7 @@ define SIM_BUILD_RULE
 $(SIM_DIR)/$(1)/build.status: FORCE
 	@mkdir -p $(SIM_DIR)/$(1) $(SIM_LOG_DIR)
 	@echo "build: $(1)"
-	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(BUILDS))" ]; then \
+	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(TEST_BUILDS))" ]; then \
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
 	@start=$$$$(date +%s); \
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \

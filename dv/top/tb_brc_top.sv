@@ -189,6 +189,8 @@ module tb_brc_top;
   `include "brc_tb_hard_tests.svh"
   `include "brc_tb_event_tests.svh"
   `include "brc_tb_soft_tests.svh"
+  `include "brc_tb_chase_tests.svh"
+  `include "brc_tb_admit_tests.svh"
   `include "brc_tb_enc_tests.svh"
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
@@ -215,6 +217,7 @@ module tb_brc_top;
   `BRC_TB_TEST("soft_interval", test_soft_interval())
   `BRC_TB_TEST("deadline5_soft", test_deadline5_soft())
   `BRC_TB_TEST("chase", test_chase())
+  `BRC_TB_TEST("chase_scale", test_chase_scale())
   `BRC_TB_TEST("soft_ties", test_soft_ties())
   `BRC_TB_TEST("soft_erasures", test_soft_erasures())
   `BRC_TB_TEST("soft_expire_iter", test_soft_expire_iter())
@@ -226,6 +229,8 @@ module tb_brc_top;
   `BRC_TB_TEST("soft_integrity", test_soft_integrity())
   `BRC_TB_TEST("soft_dr17", test_soft_dr17())
   `BRC_TB_TEST("soft_single_stream", test_soft_single_stream())
+  `BRC_TB_TEST("soft_dr20", test_soft_dr20())
+  `BRC_TB_TEST("soft_dr20_b", test_soft_dr20_b())
 
   // ------------------------------------------------------------------------
   // Test sequence

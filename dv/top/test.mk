@@ -26,6 +26,11 @@ $(eval $(call TOP_TEST_AS,top_verdict_hole_s2,verdict_hole,2,full))
 $(eval $(call TOP_TEST_AS,top_hard_b2b_hard,hard_b2b,1,hard))
 $(eval $(call TOP_TEST_AS,top_hard_b2b_hardnc,hard_b2b,1,hardnc))
 
+# Reduced build of the layout, with a shorter deadline run
+$(eval $(call TOP_TEST_AS,top_hard_b2b_reduced,hard_b2b,1,reduced))
+$(eval $(call TOP_TEST_AS,top_deadline5_soft_reduced,deadline5_soft,1,reduced))
+top_deadline5_soft_reduced_ARGS += +words=320
+
 # Deadlines, records, interrupts and counters
 TOP_EVENT_TESTS := deadline5 deadline5_ready70 records irq counters mixed_deadline \
                    same_cycle_release
@@ -34,7 +39,7 @@ $(foreach t,$(TOP_EVENT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 # Soft path
 TOP_SOFT_TESTS := soft_latency soft_interval deadline5_soft soft_ties soft_erasures soft_expire_iter \
                   soft_expire_sweep soft_apply soft_queue_full soft_saturate soft_reset_mid \
-                  soft_integrity soft_dr17 soft_single_stream
+                  soft_integrity soft_dr17 soft_single_stream soft_dr20 soft_dr20_b
 $(foreach t,$(TOP_SOFT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 
 # Chase agreement: the simulation writes every word's LLRs and result, and the brute-force
@@ -53,6 +58,9 @@ top_chase_check_CMD := $(PYTHON) dv/model/py/rtl_chase_check.py --words $(TOP_CH
 ifneq ($(filter top_chase,$(or $(TESTS_ONLY),top_chase)),)
 $(SIM_RESULT_DIR)/top_chase_check: $(SIM_RESULT_DIR)/top_chase
 endif
+
+# Chase agreement at scale, outside CI
+include dv/top/chase.mk
 
 # Encoder, combining and register scenarios
 include $(sort $(wildcard dv/top/*_tests.mk))

@@ -22,7 +22,6 @@ import brc_model
 
 LLR_MAG_MAX = 15
 SYM_BITS = 10
-BATCH = 32
 AGREEMENT_MIN = 0.99
 
 # (n, k, eta, snr in centi-dB, channel kind, words that fail hard decoding)
@@ -82,22 +81,22 @@ class Decoder:
         return 2 * errors + sum(erased) <= self.n - self.k
 
     def first_decodable(self, vectors, erased):
-        """Lowest index whose vector decodes, with the decoded word."""
+        """Lowest index whose vector decodes, with the decoded word; vectors in index order."""
         if sum(erased) > self.n - self.k:
             return -1, None
-        mask = np.array(erased[::-1], dtype=bool)
-        for start in range(0, len(vectors), BATCH):
-            chunk = vectors[start:start + BATCH]
-            received = self.gf(np.array([word[::-1] for _, word in chunk]))
-            masks = np.tile(mask, (len(chunk), 1))
-            decoded, counts = self.rs.decode(received, erasures=masks, output="codeword",
+        mask = np.array([erased[::-1]], dtype=bool)
+
+        # Decode one vector a call, because galois's cost is per vector and the first vector
+        # that decodes ends the search
+        for index, word in vectors:
+            received = self.gf(np.array([word[::-1]]))
+            decoded, counts = self.rs.decode(received, erasures=mask, output="codeword",
                                              errors=True)
-            for row, (index, word) in enumerate(chunk):
-                if counts[row] < 0:
-                    continue
-                result = [int(v) for v in decoded[row].tolist()[::-1]]
-                if self.within_radius(word, erased, result):
-                    return index, result
+            if counts[0] < 0:
+                continue
+            result = [int(v) for v in decoded[0].tolist()[::-1]]
+            if self.within_radius(word, erased, result):
+                return index, result
         return -1, None
 
 
