@@ -1,10 +1,4 @@
 # Synthesis of one top for ASAP7
-#
-# Settings come from the environment, set by tools.mk: SYNTH_TOP, SYNTH_FILE_LIST,
-# SYNTH_PARAMS (name=value words), SYNTH_SDC, SYNTH_LIBS (standard cells first,
-# macros last, since the first Liberty file sets the time unit), SYNTH_DONT_USE
-# SYNTH_RESETS (reset inputs) and SYNTH_OUT_DIR. SYNTH_STAGES_DIR, where set, receives
-# the inner stages that guide the equivalence checker.
 
 proc require_env {name} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -65,6 +59,7 @@ if {$dont_use ne ""} {
 
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 1}]
 set_design_rules -same_polarity
+
 if {$resets ne ""} {
   set_reset_inputs $resets
 }
