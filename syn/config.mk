@@ -38,4 +38,5 @@ export HOLD_SLACK_MARGIN = 40
 
 # Routing
 export PRE_GLOBAL_ROUTE_TCL = $(BRC_ROOT)/syn/macro_pin_guard.tcl
+export POST_GLOBAL_ROUTE_TCL = $(BRC_ROOT)/syn/macro_hold_margin_off.tcl
 export POST_DETAIL_ROUTE_TCL = $(BRC_ROOT)/syn/macro_pin_guard_off.tcl

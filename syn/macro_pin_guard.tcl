@@ -50,3 +50,23 @@ foreach inst [$block getInsts] {
 }
 
 puts "macro_pin_guard: $guards $guard_layer_name obstructions of $guard_band_um um at macro pin columns"
+
+# Ask hold repair for more margin at the macro clock pins. The guard makes the
+# write-data wires leave the macros on M4 and detour, and after detailed
+# routing that took up to 46 ps off hold paths that repair had already met.
+# A pin's uncertainty replaces the clock's own, so it is the SDC's value plus
+# the margin. The global-route hook after repair takes it off again.
+set macro_hold_margin_ps 40
+
+set sdc_file [file join [file dirname [info script]] brc_top.sdc]
+set sdc_handle [open $sdc_file r]
+if {![regexp -line {^set clock_uncertainty\s+([0-9.]+)} [read $sdc_handle] -> clock_uncertainty]} {
+  error "macro_pin_guard: no clock_uncertainty in $sdc_file"
+}
+close $sdc_handle
+
+set macro_clock_pins [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ fake*"] \
+  -filter "is_clock == 1"]
+set_clock_uncertainty -hold [expr {$clock_uncertainty + $macro_hold_margin_ps}] $macro_clock_pins
+
+puts "macro_pin_guard: hold uncertainty [expr {$clock_uncertainty + $macro_hold_margin_ps}] ps at [llength $macro_clock_pins] macro clock pins"
