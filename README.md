@@ -10,6 +10,9 @@ order, corrected or marked uncorrectable with its erasure flags. The block also
 holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
 that a re-read of the same block is added into.
 
+This is release 1.0 of the block. Its ID register reads 0x4252_0100, the
+block code and release 1.0.
+
 ```
  s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store) --> m_dec (40b AXI-S)
                           ^  metrics,    |  syndromes,    |          ^
@@ -68,7 +71,7 @@ header is [sw/brc_regs.h](sw/brc_regs.h).
 | `dv/model/` | C reference model over DPI, with its self-test and the Python field-library and brute-force Chase checks |
 | `dv/top/` | top-level testbench and its scenarios |
 | `dv/unit/` | unit testbenches |
-| `dv/formal/` | formal proofs of the scheduler and the selector's sorter |
+| `dv/formal/` | formal proofs of the scheduler with soft jobs and of the selector |
 | `dv/macros/` | simulation models of the PDK's RAM macros |
 | `syn/` | timing constraints and the layout configuration |
 | `scripts/` | table generator, mutant runner, coverage report |
@@ -92,7 +95,9 @@ copy deletes its builds once its test ends.
 | `make test TESTS_ONLY=top_hard_b2b` | one test |
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | synthesis design-rule check of the three builds (latches, loops, undriven and multiply driven nets) |
-| `make formal` | scheduler and sorter proofs |
+| `make formal` | scheduler and selector proofs |
+| `make formal-sched-cover` | reachability of the scheduler's soft-job states, outside CI |
+| `make chase` | Chase agreement of the soft path at scale, outside CI |
 | `make coverage-report` | line, branch and cover-point coverage from the data of the last `make test` |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make mutants` | the mutant table in `dv/mutants.tsv` against its tests, and the eqy proofs of the rows marked equivalent |
@@ -108,8 +113,10 @@ outside CI.
 
 ## Measured results
 
-Figures below were measured on this tree by the make target named; targets are
-the specification's.
+Figures below were measured by the make target named; targets are the
+specification's. The coverage, mutant and full-size synthesis rows were
+measured on the tree before the scheduler split and the admission change and
+were not repeated on this one.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -122,8 +129,12 @@ the specification's.
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
 | Correction and commit, (458, 410) | ≤ 1,199 | 1,176 | `make test` (corr_latency) |
 | Deadline run with the soft engine, 32 streams, 5% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5_soft) |
+| Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | 15 admitted, 15 corrected, 40 refused, 0 expired in each (12 admitted jobs expired before the admission change) | `make test` (top_soft_dr20, top_soft_dr20_b) |
+| Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make test` (top_hard_b2b_reduced) |
+| Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
+| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (816, 150 and 152 corrected, the rest soft failed as the check expects), no word refused or expired; measured on a tree before the last scheduler and corrector changes | `make chase` (outside CI; 7,360 s on 8 cores shared with other runs, not timed on an idle machine) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
 | Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
@@ -133,8 +144,9 @@ the specification's.
 | Lint, three builds | clean | clean | `make lint` |
 | Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.6% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
-| Scheduler exactly-once, stream order, release within 11 cycles (4 slots); soft jobs exactly once and in order (bounded, depth 18) | proved | proved | `make formal` |
-| Selector sorter keeps exactly the best entries in order (capacity 4) | proved | proved by k-induction | `make formal` |
+| Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, a soft job final within eight cycles of its expiry or last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction (admission and expiry decisions left free) | `make formal` |
+| Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | covered at depth 27 | `make formal-sched-cover` (outside CI) |
+| Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
 | Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +75 ps worst setup slack (a scheduler urgency path), 728,861 cells, 130,798 µm² | `make synth` |
 
@@ -145,43 +157,54 @@ the specification's.
   tree without the selector's record queue, and a run before the last
   corrector change gave −26 ps on the corrector's distance path, which that
   change took off the path. The design has not been laid out at full size.
-* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8), and it
-  fails at its gate-level step. It was last run on a tree without the latest
-  selector change (the record queue). Synthesis (+225.6 ps, 75,918 µm²), layout
-  (634,271 cells, 98 macros, die 472.6 µm square, no unrouted net, no router
-  or final rule violation), sign-off timing (setup +551.8 ps and hold +70.0 ps
-  at the slow corner, +1,519.0 ps and +1.95 ps at the fast one) and the
-  equivalence check of the routed netlist passed. The gate-level run of
-  top_hard_b2b then reports hard latencies of 260 to 308 cycles for three
-  words, above the 256 of the specification. The RTL at the same parameters
-  gives the same latencies, so the cause is the reduced build's eight output
-  slots or the test's assumptions at that size, not the netlist. It has not
-  been resolved. On an earlier run of the same flow, the reset check from an
-  unknown state found `m_enc_tlast_o` unknown after reset while
-  `m_enc_tvalid_o` is low. The check counts tlast as a control output in every
-  cycle. The equivalence check of the routed netlist runs with its
-  clock-and-reset control rule off, because with the rule on it finds no
-  partner in the RTL for the reset synchronizer's output flop and gives no
-  answer.
-* `.ci/run` took 852 s (about 14 minutes) on a clean clone on an 8-core
-  machine, above the ten-minute aim: lint 50 s, test 593 s (194 tests; the
-  proofs ran beside it and took 207 s of their own), coverage-report 4 s,
-  elab 9 s, sim-alt-ci 28 s, mutants-ci 146 s. Its build folder grew to
-  2.7 GB. On a machine with fewer than six cores the proofs run after the
-  tests. The CPU time of a whole run was not measured this time; the last
-  measurement, before 21 more tests, was about 81 CPU-minutes, so a 2-core
-  machine needs 40 minutes or more. The test step is led by the top-level
-  testbench's build (311 s for the full build) followed by its longest test
-  (top_deadline5_ready70, 146 s).
+* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8) and has
+  not passed every step on this tree. Its last complete run, on a tree before
+  the encoder's tlast change and the scheduler split, gave 651,189 cells, 98
+  macros, a die of 477.8 µm square, no unrouted net and no router or final
+  rule violation, setup +176.4 ps and hold +61.5 ps at the slow corner, setup
+  +1,394.3 ps and hold −5.6 ps at the fast corner, so sign-off failed on fast
+  hold by 5.6 ps. On that netlist the gate-level top_hard_b2b passed (51
+  words), and the reset check from an unknown state failed on `m_enc_tlast_o`,
+  which the encoder now qualifies with tvalid (the same check passes on the
+  RTL in the second simulator). The earlier gate-level latencies of 260 to 308
+  cycles were words waiting on the output behind expired soft results, which
+  the specification does not hold to 256 cycles; the test now follows that
+  rule (top_hard_b2b_reduced). A run of the whole flow on this tree was started
+  and had not finished when this was written. The equivalence check runs in two
+  jobs, the RTL against the synthesized netlist with the clock-and-reset
+  control rule off and the synthesized against the routed netlist with it on
+  (tools/README.rst gives the reason).
+* `.ci/run` prints the wall time of each step and the processor time used
+  so far. It was not timed on an idle machine on this tree: a clean-clone run
+  was started on an 8-core machine shared with layout, proof and simulation
+  runs at a load of 15 to 30, where a single testbench build took up to 15
+  minutes. The last idle measurement, 852 s on 8 cores with 194 tests and
+  about 81 CPU-minutes with 21 fewer tests, puts a 2-core machine at 45 to 60
+  minutes or more with the reduced build and the new tests, an estimate
+  that was not measured.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
   P = 2, the size of the reduced build. At P = 8 they also passed, in 855 s and
   441 s, above the runner's limit of 600 s a row.
 * brc_sel queues up to three finished records in front of its record writer.
-  That three are enough at the hard decoder's tightest spacing was found by a
-  search over word sequences outside the project, not proved. The assertions
-  a_array_free and a_push_fits check both bounds in every simulation.
+  That three are enough at full size, at the hard decoder's tightest spacing,
+  is not proved. The selector proof covers n ≤ 8 and n − k ≤ 4, where no record
+  ever waits, and the full-size bound was found by a search over word sequences
+  outside the project. The assertions a_array_free and a_push_fits check both
+  bounds in every simulation.
+* Admission charges each job the corrector bound T_corr = n + ⌈n/4⌉ + 626,
+  about twice what brc_corr takes on the words of top_soft_dr20 (about 600
+  cycles a job at (512, 504)). Where the corrector is the slower stage it
+  therefore refuses words that would have finished in time: in top_soft_dr20
+  the second word of every run is refused. The bound is exact only when the
+  waiting jobs share the new job's code and η.
+* The cover property c_corr_go_unsettled of brc_sched_load (a corrector start
+  before a new job's entry has settled) is not hit by any test.
+* At the laid-out size (OBUF_SLOTS = 8) a soft job under back-to-back traffic
+  holds the slot that takes the store to its reserve, so it expires soon after
+  admission. The reduced build therefore corrects nothing on the soft path at
+  line rate, and its deadline run checks only deadlines and order.
 * brc_psel keeps the state of two jobs. With short codes and a busy corrector
   a third job can be started, and its engines wait until a decision is taken.
 * No test drives the partner polynomial to x-degree N + 1: the largest seen is
@@ -201,5 +224,7 @@ the specification's.
   samples it.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
-* The scheduler's soft proof is bounded at depth 18 and does not reach a
-  complete soft job. Admission and expiry decisions are left free in it.
+* The scheduler proofs leave the admission and expiry decisions free, so
+  they prove delivery, order and progress for any decision but not the
+  admission bound itself. The assertion a_finish_bound checks that bound in
+  simulation only.
