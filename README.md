@@ -145,7 +145,7 @@ were not repeated on this one.
 | Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.6% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, a soft job final within eight cycles of its expiry or last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction (admission and expiry decisions left free) | `make formal` |
-| Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | covered at depth 27 | `make formal-sched-cover` (outside CI) |
+| Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
 | Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +75 ps worst setup slack (a scheduler urgency path), 728,861 cells, 130,798 µm² | `make synth` |
