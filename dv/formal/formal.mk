@@ -41,6 +41,7 @@ formal-sched:
 	$(call FORMAL_RUN,brc_sched,$(SCHED_SBY),$(SCHED_TASKS))
 
 # The soft reachability run takes longer than CI allows, so it runs on request
+formal-sched-cover: FORMAL_TIMEOUT := 5400
 formal-sched-cover:
 	$(call FORMAL_RUN,brc_sched_cover,$(SCHED_SBY),$(SCHED_COVER_TASKS))
 
