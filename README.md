@@ -199,6 +199,12 @@ were not repeated on this one.
   therefore refuses words that would have finished in time: in top_soft_dr20
   the second word of every run is refused. The bound is exact only when the
   waiting jobs share the new job's code and η.
+* top_soft_saturate fails and is listed in dv/known_issues.txt. Its second
+  phase sets SOFT_BUDGET to 2,500, below the specification's advice, and the
+  new assertion a_finish_bound, which takes the admission estimate as a bound
+  and holds only with an adequate SOFT_BUDGET, fires there. The assertion is
+  not yet switched off for that phase, as the unit tests do for their slow
+  soft units.
 * The cover property c_corr_go_unsettled of brc_sched_load (a corrector start
   before a new job's entry has settled) is not hit by any test.
 * At the laid-out size (OBUF_SLOTS = 8) a soft job under back-to-back traffic
