@@ -205,6 +205,12 @@ were not repeated on this one.
   and holds only with an adequate SOFT_BUDGET, fires there. The assertion is
   not yet switched off for that phase, as the unit tests do for their slow
   soft units.
+* Soft job entries are ordered by 4-bit sequence numbers. With eight
+  admissions behind one pending job two queue heads could appear; no trace
+  was found, and the scheduler proofs exclude that case by assumption.
+* The eight-cycle bound from expiry to final is proved at 4 slots only. By
+  the retire order it is nine cycles at 64 slots with seven jobs expiring
+  together, which is not proved.
 * The cover property c_corr_go_unsettled of brc_sched_load (a corrector start
   before a new job's entry has settled) is not hit by any test.
 * At the laid-out size (OBUF_SLOTS = 8) a soft job under back-to-back traffic
