@@ -123,8 +123,8 @@ tool-versions:
 	@$(EQCHECK) --version 2>/dev/null || echo "$(EQCHECK): not found"
 
 # Reduced-size layout: synthesis, the stock flow with laypnr as its OpenROAD,
-# sign-off figures, equivalence of the routed netlist, a gate-level test and a
-# reset from unknown state, each run on the routed netlist
+# sign-off figures, equivalence of the routed netlist, and a gate-level test
+# and a reset from unknown state on the routed netlist
 PNR_STEPS = pnr-synth pnr-layout pnr-signoff pnr-eqcheck pnr-gls pnr-reset
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_SYNTH = $(PNR_DIR)/synth/$(TOP).v
@@ -152,11 +152,17 @@ pnr:
 	done; \
 	echo "pnr: all steps passed in $$(( $$(date +%s) - start )) s"
 
-# Synthesis of the reduced build, with the stages that guide the equivalence check
+# Synthesis of the reduced build, with the stages that guide the equivalence
+# check and the RTL reference for it, both from this reading of the sources
 pnr-synth:
 	$(need_flow)
-	@rm -rf $(PNR_DIR)/synth $(PNR_EQ_DIR)/in/stages
+	@rm -rf $(PNR_DIR)/synth $(PNR_EQ_DIR)
 	@mkdir -p $(PNR_DIR)/synth $(PNR_EQ_DIR)/in
+	@echo "pnr-synth: writing the reference for the equivalence check"
+	@$(GATESYN) ref --top $(TOP) $(PNR_PARAMS) $(addprefix --lib ,$(ASAP7_LIBS)) \
+	  $(addprefix --blackbox ,$(MACRO_NAMES)) -f $(RTL_F) $(MACRO_MODELS) \
+	  --findings $(PNR_EQ_DIR)/ref.findings -o $(PNR_EQ_DIR)/in/ref.v > $(PNR_EQ_DIR)/ref.log 2>&1 || \
+	  { tail -20 $(PNR_EQ_DIR)/ref.log; echo "pnr-synth: reference FAILED"; exit 1; }
 	@echo "pnr-synth: $(TOP) $(PNR_PARAMS)"
 	@SYNTH_STAGES_DIR=$(PNR_EQ_DIR)/in/stages $(call synth_cmd,$(PNR_PARAMS),$(PNR_DIR)/synth) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || \
@@ -232,13 +238,9 @@ endef
 pnr-eqcheck:
 	$(need_flow)
 	@[ -f $(PNR_NETLIST) ] || { echo "pnr-eqcheck: no routed netlist, run make pnr-layout"; exit 1; }
-	@[ -d $(PNR_EQ_DIR)/in/stages ] || { echo "pnr-eqcheck: no synthesis stages, run make pnr-synth"; exit 1; }
-	@rm -f $(PNR_EQ_DIR)/in/*.v* $(PNR_EQ_DIR)/*.yaml $(PNR_EQ_DIR)/*.json $(PNR_EQ_DIR)/*.log
-	@echo "pnr-eqcheck: writing the reference"
-	@$(GATESYN) ref --top $(TOP) $(PNR_PARAMS) $(addprefix --lib ,$(ASAP7_LIBS)) \
-	  $(addprefix --blackbox ,$(MACRO_NAMES)) -f $(RTL_F) $(MACRO_MODELS) \
-	  --findings $(PNR_EQ_DIR)/ref.findings -o $(PNR_EQ_DIR)/in/ref.v > $(PNR_EQ_DIR)/ref.log 2>&1 || \
-	  { tail -20 $(PNR_EQ_DIR)/ref.log; echo "pnr-eqcheck: reference FAILED"; exit 1; }
+	@[ -f $(PNR_EQ_DIR)/in/ref.v ] || { echo "pnr-eqcheck: no reference, run make pnr-synth"; exit 1; }
+	@rm -f $(PNR_EQ_DIR)/in/syn.v $(PNR_EQ_DIR)/in/net.v $(PNR_EQ_DIR)/*.yaml $(PNR_EQ_DIR)/*.json \
+	  $(PNR_EQ_DIR)/*.log
 	@cp $(PNR_SYNTH) $(PNR_EQ_DIR)/in/syn.v
 	@cp $(PNR_NETLIST) $(PNR_EQ_DIR)/in/net.v
 	@printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/syn.v', 'in/ref.v.boxes']" \
@@ -279,7 +281,7 @@ pnr-gls:
 	  --top $($(PNR_TEST)_TOP) $(PNR_GLS_PARAMS) --seed $(call test_seed,$(PNR_TEST)) \
 	  --timescale 1ns/1ps -nospecify --cache $(PNR_GLS_DIR)/cache $($(PNR_TEST)_ARGS) \
 	  > $(PNR_GLS_DIR)/$(PNR_TEST).log 2>&1 || rc=$$?; \
-	grep -E '^(PASS|FAIL|ERROR)' $(PNR_GLS_DIR)/$(PNR_TEST).log | head -5; \
+	awk '/^(PASS|FAIL|ERROR)/ && shown++ < 5' $(PNR_GLS_DIR)/$(PNR_TEST).log; \
 	if [ $$rc -ne 0 ]; then echo "pnr-gls: FAILED, exit code $$rc"; exit 1; fi; \
 	grep -qE '^PASS\b' $(PNR_GLS_DIR)/$(PNR_TEST).log || { echo "pnr-gls: FAILED, no PASS line"; exit 1; }; \
 	echo "pnr-gls: $(PNR_TEST) passed"
@@ -294,7 +296,7 @@ pnr-reset:
 	@echo "pnr-reset: $(PNR_NETLIST) from unknown state (log in $(PNR_GLS_DIR)/reset_x.log)"
 	@rc=0; timeout $(PNR_TIMEOUT) $(POPPY) sim -f $(PNR_GLS_DIR)/reset.f --top tb_reset_x --seed 1 \
 	  --timescale 1ns/1ps -nospecify --cache $(PNR_GLS_DIR)/cache > $(PNR_GLS_DIR)/reset_x.log 2>&1 || rc=$$?; \
-	grep -E '^(reset_x|PASS|ERROR)' $(PNR_GLS_DIR)/reset_x.log | tail -8; \
+	sed -nE '/^(reset_x|PASS|ERROR)/p' $(PNR_GLS_DIR)/reset_x.log | tail -8; \
 	if [ $$rc -ne 0 ]; then echo "pnr-reset: FAILED, exit code $$rc"; exit 1; fi; \
 	grep -qE '^PASS\b' $(PNR_GLS_DIR)/reset_x.log || { echo "pnr-reset: FAILED, no PASS line"; exit 1; }; \
 	echo "pnr-reset: every control output known after reset"
