@@ -148,6 +148,11 @@ were not repeated on this one.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
+| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +169.4 ps, 460,238 cells, 78,052.5 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 658,278 cells, 98 macros, die 479.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +15.5 ps, hold +84.3 ps; fast: setup +1,287.9 ps, hold +22.8 ps | `make pnr` |
+| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
+| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` |
 | Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +75 ps worst setup slack (a scheduler urgency path), 728,861 cells, 130,798 µm² | `make synth` |
 
 ## Known issues
@@ -157,23 +162,14 @@ were not repeated on this one.
   tree without the selector's record queue, and a run before the last
   corrector change gave −26 ps on the corrector's distance path, which that
   change took off the path. The design has not been laid out at full size.
-* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8) and has
-  not passed every step on this tree. Its last complete run, on a tree before
-  the encoder's tlast change and the scheduler split, gave 651,189 cells, 98
-  macros, a die of 477.8 µm square, no unrouted net and no router or final
-  rule violation, setup +176.4 ps and hold +61.5 ps at the slow corner, setup
-  +1,394.3 ps and hold −5.6 ps at the fast corner, so sign-off failed on fast
-  hold by 5.6 ps. On that netlist the gate-level top_hard_b2b passed (51
-  words), and the reset check from an unknown state failed on `m_enc_tlast_o`,
-  which the encoder now qualifies with tvalid (the same check passes on the
-  RTL in the second simulator). The earlier gate-level latencies of 260 to 308
-  cycles were words waiting on the output behind expired soft results, which
-  the specification does not hold to 256 cycles; the test now follows that
-  rule (top_hard_b2b_reduced). A run of the whole flow on this tree was started
-  and had not finished when this was written. The equivalence check runs in two
-  jobs, the RTL against the synthesized netlist with the clock-and-reset
-  control rule off and the synthesized against the routed netlist with it on
-  (tools/README.rst gives the reason).
+* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). Its
+  setup margin at the slow corner is thin (+15.5 ps), on a path from an
+  encoder input port through about 40 hold buffers: the ports' minimum input
+  delays do not account for the clock tree's latency, so hold repair pads many
+  input paths. The equivalence check proves the RTL against the synthesized
+  netlist with its clock-and-reset control rule off, because every ASAP7
+  flip-flop stores the complement of its input, and the synthesized against
+  the routed netlist with the rule on (tools/README.rst gives the reason).
 * `.ci/run` prints the wall time of each step and the processor time used
   so far. It was not timed on an idle machine on this tree: a clean-clone run
   was started on an 8-core machine shared with layout, proof and simulation
