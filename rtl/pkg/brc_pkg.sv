@@ -295,6 +295,13 @@ package brc_pkg;
       soft_budget: BUDGET_W'(7000)
   };
 
+  // Wrap-safe time order: a comes before b
+  function automatic logic earlier(input time_t a, input time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TIME_W-1];
+  endfunction
+
   // Geometry of a profile
   function automatic brc_geom_t geom_of(input brc_profile_t p);
     brc_geom_t g;

@@ -79,13 +79,6 @@ module brc_sched_admit
     $error("P must be a power of two from 1 to %0d", P_MAX);
   end
 
-  // Wrap-safe time order
-  function automatic logic earlier(input time_t a, input time_t b);
-    time_t diff;
-    diff = a - b;
-    return diff[TIME_W-1];
-  endfunction
-
   logic a1_valid;
   logic a2_valid_q;
   logic a3_valid_q;

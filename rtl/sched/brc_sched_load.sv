@@ -53,12 +53,6 @@ module brc_sched_load
 
   typedef logic [ENTRIES-1:0] mask_t;
 
-  function automatic logic earlier(input time_t a, input time_t b);
-    time_t diff;
-    diff = a - b;
-    return diff[TIME_W-1];
-  endfunction
-
   function automatic time_t later(input time_t a, input time_t b);
     return earlier(a, b) ? b : a;
   endfunction

@@ -608,12 +608,6 @@ module brc_sched_soft
     end
   end
 
-  function automatic logic after_estimate(input time_t now, input time_t estimate);
-    time_t diff;
-    diff = estimate - now;
-    return diff[TIME_W-1];
-  endfunction
-
   // Jobs move through brc_interp and brc_psel in admission order
   function automatic logic older_in(input mask_t pick, input mask_t states,
                                     input seq_t seq[ENTRIES]);
@@ -699,7 +693,7 @@ module brc_sched_soft
     // Read the entry through a net, because the proof front end takes no array operand here
     assign estimate = estimate_q[e];
 
-    `BRC_ASSERT(a_finish_bound, !finish_check_en || !finish[e] || !after_estimate(time_i, estimate),
+    `BRC_ASSERT(a_finish_bound, !finish_check_en || !finish[e] || !earlier(estimate, time_i),
                 clk_i, rst_ni)
   end
 

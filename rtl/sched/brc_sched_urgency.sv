@@ -51,13 +51,6 @@ module brc_sched_urgency
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [STREAM_W-1:0] stream_t;
 
-  // Wrap-safe time order
-  function automatic logic earlier(input time_t a, input time_t b);
-    time_t diff;
-    diff = a - b;
-    return diff[TIME_W-1];
-  endfunction
-
   function automatic time_t time_min(input time_t a, input time_t b);
     return earlier(b, a) ? b : a;
   endfunction
