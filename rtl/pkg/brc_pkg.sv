@@ -302,6 +302,15 @@ package brc_pkg;
     return diff[TIME_W-1];
   endfunction
 
+  // Earlier and later of two times, wrap-safe
+  function automatic time_t time_min(input time_t a, input time_t b);
+    return earlier(b, a) ? b : a;
+  endfunction
+
+  function automatic time_t time_max(input time_t a, input time_t b);
+    return earlier(a, b) ? b : a;
+  endfunction
+
   // Geometry of a profile
   function automatic brc_geom_t geom_of(input brc_profile_t p);
     brc_geom_t g;

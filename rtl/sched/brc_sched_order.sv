@@ -49,10 +49,6 @@ module brc_sched_order
 
   typedef logic [STREAM_W-1:0] stream_t;
 
-  function automatic time_t time_min(input time_t a, input time_t b);
-    return earlier(b, a) ? b : a;
-  endfunction
-
   time_t               eff_q           [STREAMS];
   time_t               ug_q            [STREAMS];
 

@@ -51,10 +51,6 @@ module brc_sched_urgency
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [STREAM_W-1:0] stream_t;
 
-  function automatic time_t time_min(input time_t a, input time_t b);
-    return earlier(b, a) ? b : a;
-  endfunction
-
   // Urgency frame: output beats of the words that joined and that left each stream,
   // counted modulo the time range
   time_t                    joined_q          [   STREAMS];
