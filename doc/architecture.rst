@@ -5,9 +5,9 @@ Boracite-RS sits between 32 track detectors and the outer-code stage of a
 tape read channel. Every codeword goes through a hard-decision decoder at line
 rate with constant latency. A word that the hard decoder fails can join a
 four-deep queue in front of one low-complexity Chase (LCC) soft-decision engine.
-No word ever waits on that engine beyond its deadline: a job that cannot be
+No word waits on that engine beyond its deadline. A job that cannot be
 admitted, or that runs out of time, leaves at once as uncorrectable with its
-erasure flags. The ports, the code format and the registers are specified in
+erasure flags. You can find the ports, the code format and the registers in
 the interface specification.
 
 Block diagram
@@ -46,8 +46,8 @@ brc_obuf        Codeword store and output packing with the sideband
 brc_sel         Picks the n − k least reliable positions and the η test
                 positions among them, four candidates a cycle
 brc_reenc       Re-encoding by erasure decoding and the coordinate transform
-brc_interp      P backward-forward interpolation engines, each walking its own
-                range of test vectors
+brc_interp      P backward-forward interpolation engines, each walking a
+                separate range of test vectors
 brc_psel        One 18-lane root counter per engine, keeping the lowest
                 passing test vector
 brc_corr        Error values, erasure decoding of the unreliable positions,
@@ -61,7 +61,7 @@ Rates and budgets
 -----------------
 
 The figures are for (458, 410), η = 10 and P = 8 at 333 MHz. Cycle counts run
-from the word's last input beat unless noted.
+from the last input beat of the word unless noted.
 
 ============================================  ================  ==============
 Item                                          Budget            Target
@@ -77,19 +77,19 @@ Interval between soft jobs                    ≤ 4,556 (4,527)   ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
 ============================================  ================  ==============
 
-.. [#m] Measured by ``make test`` (top_hard_b2b); 223 in the builds without
-   the soft path. Figures in parentheses are the worst seen by ``make test``
+.. [#m] Measured by ``make test`` (top_hard_b2b). The builds without the soft
+   path give 223. Figures in parentheses are the worst seen by ``make test``
    (reenc_basic, interp_worst, corr_latency, top_soft_latency and
    top_soft_interval). The others are design figures.
 
-The interpolation figure holds for every input. Each backward-forward
+The interpolation figure holds for any input. Each backward-forward
 iteration covers the N + 2 coefficients that the partner polynomial can reach
 and takes ⌈(N + 2)/2⌉ + 4 cycles (29 at N = 48), and the forward iterations of
 the first vector stop at the current degree. The engines are therefore busy at
 most 4,531 cycles a job at (458, 410), below the 5,075 cycles of Hardware
 Complexities of Algebraic Soft-decision Reed-Solomon Decoders and Comparisons,
 Section IV.B, and take a new job at most 4,556 cycles after the last. The
-soft-path design describes the units and their handshakes.
+units and their handshakes are described in the Soft-decision path design.
 
 Builds
 ------

@@ -1,12 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before any design work by working concrete cases
-through it: operations that meet on the same state, full queues, errors and
-resets in the middle of traffic, and its budgets recomputed. Each finding below
-came with a failing case, and the architecture and the interface specification
-carry the fix. A covering test described as not written yet is planned but does not
-exist yet.
+The architecture was reviewed before any design work. The review worked
+concrete cases through it (operations that meet on the same state, full queues,
+errors and resets in the middle of traffic) and recomputed its budgets. Each
+finding below came with a failing case, and the architecture and the interface
+specification carry the fix. A covering test described as not written yet is
+planned but does not exist yet.
 
 Findings
 --------
@@ -207,7 +207,7 @@ same way.
 Soft-path review
 ----------------
 
-The interpolator's iteration was found wrong while the landed specification
+The iteration of the interpolator was found wrong while the specification
 was read, and the architecture was changed. The changed soft-path plan was then
 reviewed in the same way.
 
@@ -283,7 +283,7 @@ reviewed in the same way.
 Register block
 --------------
 
-The register block's own cases (APPLY at a boundary and while a word is open,
+The cases of the register block (APPLY at a boundary and while a word is open,
 a shadow write in the APPLY cycle, counter increment and clear together,
 interrupt set and clear together, record push and pop together on a full and
 on an empty FIFO, and an access in the first cycle after reset) are covered by

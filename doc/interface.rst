@@ -2,16 +2,16 @@ Boracite-RS interface specification
 ===================================
 
 Boracite-RS decodes and encodes shortened Reed-Solomon codes over GF(2^10)
-with up to 512 symbols and up to 48 parity symbols. Every codeword you send to
+with up to 512 symbols and up to 48 parity symbols. Each codeword you send to
 the decoder input passes a hard-decision decoder with constant latency. A word
 that the hard decoder cannot correct may be decoded again by one low-complexity
 Chase (LCC) soft-decision engine, within a deadline that you set per profile.
-Every word leaves the decoder output exactly once, in the order of its stream,
+Each word leaves the decoder output exactly once, in the order of its stream,
 either corrected or marked uncorrectable with erasure flags. A separate
 encoder input produces systematic codewords of the same codes.
 
-The block has one clock (333 MHz) and one active-low asynchronous reset. All
-numbers below are clock cycles of that clock unless a unit is given.
+The block has one clock (333 MHz) and one active-low asynchronous reset. Times
+below are in cycles of that clock unless a unit is given.
 
 Parameters
 ----------
@@ -27,15 +27,6 @@ Parameter       Default  Meaning
 
 Three builds are supported: full (``SOFT_EN`` = 1, ``COMBINE_EN`` = 1),
 hard-only (0, 1) and hard-only without combining (0, 0).
-
-The layout is made of the full build at a reduced size, with P = 2 and
-``OBUF_SLOTS`` = 8. A store slot is held from a word's first beat to the cycle
-after its last output beat. Back-to-back (458, 410) words start every 115
-cycles and leave within 256 cycles of their last beat, so they hold three or
-four slots, and eight slots keep the hard-path figures. A soft job holds one
-more slot, which takes the free count to the reserve of four or below. At this
-size, therefore, every soft job under back-to-back traffic expires soon after
-its admission (see `Store and slot reserve`_).
 
 Ports
 -----
@@ -81,7 +72,7 @@ Port                   Dir  Width  Description
 ``irq_o``              out  1      Level interrupt, active high
 =====================  ===  =====  ====================================================
 
-Both streams follow AXI4-Stream: a beat is transferred in a cycle in which
+The streams follow AXI4-Stream. A beat is transferred in a cycle in which
 tvalid and tready are both high, and a source that raises tvalid holds tvalid,
 tdata, tuser and tlast until the beat is transferred.
 
@@ -111,8 +102,8 @@ Here m(x) = Σ c_(n−k+j)·x^j holds the k message symbols.
 Wire order and front fill
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Symbols are sent highest position first: c_(n−1) is lane 0 of the first beat,
-c_(n−2) lane 1, and so on, four symbols a beat. Lane l of a beat is
+Symbols are sent highest position first, with c_(n−1) in lane 0 of the first
+beat, c_(n−2) in lane 1, and so on, four symbols a beat. Lane l of a beat is
 ``tdata[10·l+9 : 10·l]`` on the 40-bit buses. Every beat but the last carries
 four symbols. The last beat carries n mod 4 symbols in lanes 0 upward (four if
 n mod 4 is zero), and its remaining lanes are ignored on input and zero on
@@ -121,8 +112,8 @@ output.
 Inside the block a word is front-filled with (4 − n mod 4) mod 4 zero symbols at
 virtual positions n, n + 1, and so on, so that every unit sees whole beats and
 position 0 is lane 3 of the last beat. Fill symbols are hard zero, fully
-reliable and never erased. They are never seen at a port, and a root of a
-locator at a fill position is a decoding failure.
+reliable and not erased. They do not appear at a port, and a root of a locator
+at a fill position is a decoding failure.
 
 LLRs
 ~~~~
@@ -140,13 +131,13 @@ Position i is the evaluation point α^i. The parent code is
 code whose column multipliers Z(α^i) come from Z(x) = Π_(j=n…1022) (x − α^j).
 The column multipliers cancel in every formula of the soft path, because
 Z(α^i)·W'(α^i) = α^(−i) with W(x) = Π_(j<n) (x − α^j). The soft path therefore
-never forms a product over the reliable positions.
+does not form a product over the reliable positions.
 
 Symbol metrics and erasures
 ---------------------------
 
-The following are computed for every received symbol. Let L_b be the LLR of bit
-b and m_b its magnitude.
+The block computes the following for each received symbol. Let L_b be the LLR
+of bit b and m_b its magnitude.
 
 ==========================  ========================================================
 Metric                      Definition
@@ -177,14 +168,14 @@ Bits    Field    Meaning
 ======  =======  ========================================================
 
 A word uses the active profile of the cycle in which its first beat is
-accepted at the port (its snapshot). It keeps that snapshot through every unit,
-so an APPLY that takes effect in that cycle or later does not change it, even
+accepted at the port (its snapshot). It keeps that snapshot through all units.
+An APPLY that takes effect in that cycle or later does not change it, even
 while the beat still waits inside the block for a store slot or for the hard
 decoder.
 
 ``s_dec_tready_o`` can be low between words and inside a word. It is low while
 the block waits for a free store slot, while it spaces a word behind a longer
-one so that the hard decoder's stages do not overlap, and while the output is
+one so that the stages of the hard decoder do not overlap, and while the output is
 stalled and the store is full. With ``m_dec_tready_i`` held high and enough
 free store slots, back-to-back (458, 410) words are accepted with no stall.
 
@@ -251,7 +242,7 @@ Outcome            Value  Meaning
 =================  =====  ==========================================================
 CLEAN              0      Decoded, and no symbol differs from the hard decisions
 CORRECTED          1      Decoded, and at least one symbol was changed
-UNCORRECTABLE      2      Not decoded; reason says why
+UNCORRECTABLE      2      Not decoded, and the reason field says why
 =================  =====  ==========================================================
 
 A clean outcome arises only on the hard path. A word that reaches the soft path
@@ -293,8 +284,8 @@ Read-back syndromes nonzero during the commit      Reason integrity, every symbo
 Deadline, budget or slot-reserve pressure          Reason expired, interrupt
 Armed slot meets a word of another length          No combine, counter and interrupt
 Record FIFO full                                   Record dropped and counted, interrupt
-``m_dec_tready_i`` low                             Data kept; the store fills, then the input stalls.
-                                                   Deadlines hold only with tready high
+``m_dec_tready_i`` low                             Data is kept. The store fills and then the input
+                                                   stalls. Deadlines hold only with tready high
 APB access to an unmapped address                  ``pslverr_o`` high, read data 0
 =================================================  ======================================================
 
@@ -308,7 +299,7 @@ Hard path
 
 The hard decoder computes the n − k syndromes S_j = r(α^j), j = 1 … n − k,
 runs errors-and-erasures decoding with the erasure flags, and finds the roots,
-the error values and the syndromes of its own error pattern before it writes any
+the error values and the syndromes of its error pattern before it writes any
 symbol. The verdict passes when all of the following hold:
 
 * ρ ≤ n − k,
@@ -329,7 +320,7 @@ errors. It holds with ``m_dec_tready_i`` high and no released words of any
 stream waiting for the output ahead of the word, which is the case for
 back-to-back hard-path traffic. At (458, 410) it is at most 256 cycles, in both
 output modes. Note that a word leaving the soft path, corrected or expired, is
-such a released word, and so is every word that waits behind it.
+such a released word, and so is each word that waits behind it.
 
 Hard decoder timing
 ~~~~~~~~~~~~~~~~~~~
@@ -352,7 +343,7 @@ Pass 2                      Writes store row r at +L+1+r, the last at +L+R
 A word's first beat waits at the input only where one of its stages, its rows
 in the 512-row word buffer or its pass 2 would overlap those of the word before
 it. Back-to-back words of one code therefore start every max(⌈n/4⌉, n − k, 4)
-cycles, so they flow without a stall when ⌈n/4⌉ ≥ n − k and n > 12. A shorter
+cycles and flow without a stall when ⌈n/4⌉ ≥ n − k and n > 12. A shorter
 code that follows a longer one waits until its pass 2 can start after the
 longer word's pass 2 ends.
 
@@ -363,16 +354,16 @@ Admission
 ~~~~~~~~~
 
 A word that fails the hard verdict is admitted to the soft queue when it meets
-none of the conditions listed under reason NOT_ADMITTED. Its unreliable set R̄ and its test vectors are
-defined as follows, and the reference model must follow this order exactly.
+none of the conditions listed under reason NOT_ADMITTED. The unreliable set R̄
+and the test vectors of a job are defined below, and the reference model must
+follow their order exactly.
 
 Unreliable set and ranks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The n real positions (fill excluded) are sorted by the key (erased first, then
 reliability ascending, then position ascending). R̄ is the first n − k
-positions in this order and R the other k. The ties between equal reliability
-are broken by the lower position first. The non-erased positions of R̄, in the
+positions in this order and R the other k. The non-erased positions of R̄, in the
 same order, have ranks 0, 1, 2, and so on, rank 0 being the least reliable.
 
 The job's test-vector exponent is η_job = min(η, n − k − ρ), where η is the
@@ -407,9 +398,9 @@ Decoders and Comparisons, Sections II and IV.B). q1 is the error locator over R.
 
 Each step updates the polynomial of lower weighted degree among those with a
 nonzero discrepancy, and Q^(1) wins a tie, both as the pivot and as the final
-result. This tie rule matters: with Q^(0) winning, an odd number of points often
-leaves q1 constant, so a vector that cannot decode passes selection and the job
-then fails its final checks. The reference model and the interpolators must use
+result. This tie rule matters. With Q^(0) winning, an odd number of points
+often leaves q1 constant, and a vector that cannot decode then passes selection
+and the job fails its final checks. The reference model and the interpolators must use
 the same rule, because it decides which test vector is chosen.
 
 Acceptance
@@ -602,18 +593,26 @@ output is sent to the end before the next word starts.
 
 Words of one stream leave in the order in which their first beats were accepted.
 The order between words of different streams is free, and a testbench must not
-check it. It must check each word's deadline and its place in its own stream.
+check it. It must check the deadline of each word and its place in its stream.
 
 Store and slot reserve
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every accepted word owns one store slot from its first beat until its last output
-beat. A slot freed in a cycle is not reallocated in that cycle. The scheduler
+Each accepted word holds one store slot from its first beat until its last
+output beat. A slot freed in a cycle is not reallocated in that cycle. The scheduler
 keeps four slots in reserve and expires the oldest pending soft job when the
 free count falls to four, so that a first beat finds a free slot unless the
 output itself is stalled. With 64 slots, deadlines hold for traffic spread over
 at least 19 evenly interleaved streams. With fewer streams, soft jobs are
 expired early instead of stalling the input.
+
+The layout is made of the full build at a reduced size, with P = 2 and
+``OBUF_SLOTS`` = 8. Back-to-back (458, 410) words start every 115 cycles and
+leave within 256 cycles of their last beat. They hold three or four slots, and
+eight slots therefore keep the hard-path figures. A soft job holds one more
+slot, which takes the free count to the reserve of four or below. At this
+size, therefore, each soft job under back-to-back traffic expires soon after
+its admission.
 
 Output after a soft job
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -622,19 +621,19 @@ When a soft result is released, the words of its stream held behind it leave
 with it, and the output drains this backlog in the cycles that data-only
 output leaves free (about 10% at (458, 410)). Words of other streams then wait
 behind the backlog, within their deadlines but beyond the hard-path latency.
-OUT_PARITY leaves no free cycles at full input rate, so it is a diagnostic mode:
-its latency and deadline figures need at least 10% idle input cycles.
+Because OUT_PARITY leaves no free cycles at full input rate, it is a diagnostic
+mode. Its latency and deadline figures need at least 10% idle input cycles.
 
 Completion records
 ------------------
 
-A record is pushed into a 16-deep FIFO for every word that does not leave with a
-passing hard verdict, that is, every word that is soft corrected or
-uncorrectable. It is pushed two cycles after the word's store slot is freed.
-The slot is freed in the cycle after its last output beat or, in data-only
-mode, after pass 2 has written the word's last parity row if that comes later. If the FIFO is full at
-the start of the cycle, the record is dropped, REC_STATUS counts the loss and
-IRQ_REC_DROP is set. The datapath never waits for the FIFO.
+A record is pushed into a 16-deep FIFO for each word that does not leave with
+a passing hard verdict, that is, each word that is soft corrected or
+uncorrectable. It is pushed two cycles after the store slot of the word is
+freed. The slot is freed in the cycle after its last output beat or, in
+data-only mode, after pass 2 has written the last parity row of the word if
+that comes later. If the FIFO is full at the start of the cycle, the record is
+dropped, REC_STATUS counts the loss and IRQ_REC_DROP is set. The datapath never waits for the FIFO.
 
 The record is ``brc_record_t``, 74 bits, packed LSB first across REC_DATA0,
 REC_DATA1 and REC_DATA2:
@@ -652,8 +651,8 @@ Bits        Field          Meaning
 44:35       erasures       ρ, including missing symbols of a short word
 54:45       tv_index       Chosen test-vector index, zero unless soft corrected
 56:55       retain_slot    Retained slot, valid when retained is set
-57          retained       The word's LLRs stay in a slot; clear when the
-                           soft path corrected the word and freed the slot
+57          retained       The LLRs of the word stay in a slot. Clear when
+                           the soft path corrected the word and freed the slot
 73:58       latency        Cycles from the last input beat, as for D, to the
                            slot free, saturating at 65,535
 ==========  =============  ===================================================
@@ -683,21 +682,21 @@ is written. No slot is taken if none is free, and a slot freed in the same
 cycle is not taken. The slot is PENDING from the verdict until its last pass-2
 row is written and the admission decision is known. It then stays PENDING if
 the word is admitted to the soft path and becomes BUSY otherwise. A soft
-outcome that arrives during the fill is applied when the fill ends. When the soft path corrects the
-word, the slot is freed automatically, but only if the job tag stored in the
+outcome that arrives during the fill is applied when the fill ends. When the
+soft path corrects the word, the slot is freed automatically, but only if the job tag stored in the
 slot (job ID and generation) matches the completing job. Otherwise the slot
 becomes BUSY and its number goes into the completion record.
 
-Firmware arms a BUSY slot with a stream and tag. The first later word with that
-stream and tag is added to the slot's LLRs bit by bit, saturating to the range
-−16 to 15, before its symbol metrics are formed. A word counts as later when its
-first beat leaves the two-beat input buffer after the arming write, so a beat
-that was already waiting in the buffer can match. The slot is PENDING while the
+You arm a BUSY slot with a stream and tag. The first later word with that
+stream and tag is added to the LLRs of the slot bit by bit, saturating to the
+range −16 to 15, before its symbol metrics are formed. A word counts as later
+when its first beat leaves the two-beat input buffer after the arming write. A
+beat that was already waiting in the buffer can therefore match. The slot is PENDING while the
 combine reads it and FREE once its last row has been summed, which can be
 before that row leaves the input unit.
-The combined word carries path.combined and is counted in COMBINED. The sums,
-not the received LLRs, go on to the hard decoder, so a combined word that fails
-again is retained with its sums, in any free slot. Missing symbols of a short
+The combined word carries path.combined and is counted in COMBINED. Because
+the sums, not the received LLRs, go on to the hard decoder, a combined word
+that fails again is retained with its sums, in any free slot. Missing symbols of a short
 combined word take the retained LLRs and stay erased, and fill symbols stay at
 +15.
 
@@ -708,7 +707,7 @@ reads BUSY from T+1, COMBINE_MISMATCH counts and IRQ_STATUS bit 4 is set in
 T+2, and ``irq_o`` follows in T+3 when the source is enabled. If two armed
 slots name the same stream and tag, the lowest slot is used.
 
-Firmware can free a BUSY or ARMED slot and arm a BUSY or ARMED slot. Both
+You can free a BUSY or ARMED slot and arm a BUSY or ARMED slot. Both
 commands are refused while the slot is PENDING, and ARM is refused on a FREE
 slot. A refused command changes nothing and sets the slot's REFUSED bit, which
 the next accepted command clears. Commands see the state at the start of the
@@ -728,11 +727,12 @@ Parity follows the last message symbol in the same beat when k mod 4 is not
 zero. Codewords leave in message order, and with ``m_enc_tready_i`` high the
 encoder sustains one codeword every ⌈n/4⌉ cycles.
 
-A message that ends early is padded with zero symbols, and one that reaches k
-symbols without tlast ends there, its further beats up to tlast being dropped.
+A message that ends early is padded with zero symbols. One that reaches k
+symbols without tlast ends there, and its further beats up to tlast are
+dropped.
 A message for a profile with ENABLE clear is accepted and dropped, and nothing
-is sent for it. The encoder builds the generator of every enabled profile after
-reset and after every APPLY that changes the n, k or ENABLE of a profile, and
+is sent for it. The encoder builds the generator of each enabled profile after
+reset and after any APPLY that changes the n, k or ENABLE of a profile, and
 holds ``s_enc_tready_o`` low while it does so, for at most 1,024 cycles. A
 message keeps the generator of its profile as it was at its first beat. A
 message whose first beat is accepted in the cycle in which an APPLY takes
@@ -746,7 +746,7 @@ Access rules
 
 The registers are 32 bits wide on APB4 with byte addresses. ``paddr_i[1:0]``
 is ignored. Every access completes with zero wait states, except just after a
-reset as described under `Reset`_. The following rules apply to every register.
+reset as described under `Reset`_. The following rules apply to all registers.
 
 * An access to an unmapped address completes with ``pslverr_o`` high, read
   data 0, and no effect.
@@ -809,16 +809,16 @@ BUILD            3:0     P
 BUILD            10:4    OBUF_SLOTS
 BUILD            16      SOFT_EN
 BUILD            17      COMBINE_EN
-CTRL             0       APPLY: write 1 to request; reads 1 while pending
+CTRL             0       APPLY. Write 1 to request it. Reads 1 while pending
 STATUS           0       APPLY pending
 STATUS           1       The last APPLY refused a profile
 IRQ_STATUS       7:0     Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
 IRQ_ENABLE       7:0     Enable per source
-TIME             23:0    Free-running cycle count, wraps; the time base of D
+TIME             23:0    Free-running cycle count that wraps, the time base of D
 REC_STATUS       7:0     Records in the FIFO, 0 to 16
 REC_STATUS       31:16   Records dropped since reset, saturating at 65,535
 REC_DATA0..2     31:0    Head record, zero when the FIFO is empty
-REC_POP          any     Any write pops the head; no effect when empty
+REC_POP          any     Any write pops the head, with no effect when empty
 PROF_CODE        9:0     n
 PROF_CODE        25:16   k
 PROF_SOFT        3:0     η
@@ -830,14 +830,14 @@ PROF_FLAGS       0       ENABLE
 PROF_FLAGS       1       SOFT_EN
 PROF_FLAGS       2       RETAIN
 PROF_FLAGS       3       OUT_PARITY
-CNT_i            31:0    Count, saturating at 2^32 − 1; any write clears it
+CNT_i            31:0    Count, saturating at 2^32 − 1. Any write clears it
 SLOT_STATE       1:0     State: FREE, BUSY, PENDING, ARMED
 SLOT_STATE       3:2     Profile of the retained word
 SLOT_STATE       8:4     Stream (retained word, or armed stream)
-SLOT_STATE       31      REFUSED: the last command was refused
+SLOT_STATE       31      REFUSED, set when the last command was refused
 SLOT_TAG         15:0    Tag (retained word, or armed tag)
 SLOT_ARM         15:0    Tag to arm with
-SLOT_ARM         20:16   Stream to arm with; the write arms the slot
+SLOT_ARM         20:16   Stream to arm with. The write arms the slot
 SLOT_FREE        any     Any write frees the slot
 ===============  ======  =================================================================
 
@@ -874,22 +874,22 @@ decoder input and the encoder input are both between words, and in that cycle
 all four shadows are copied to the active set. An input is between words when
 the last beat it accepted had tlast, or when it has accepted no beat since
 reset. Beats waiting inside the block do not count, because each word carries
-its own snapshot.
+its snapshot.
 
 The new set is seen by the first word whose first beat is accepted in a later
 cycle. A first beat accepted in the cycle in which the APPLY takes effect uses
 the old set. A word or message that is open when APPLY is written keeps its
-profile, and the APPLY waits for its last beat. An input is between words in
-every cycle that accepts a first beat, so back-to-back traffic delays an APPLY
-by at most one word. The earliest cycle an APPLY can take effect is the cycle
+profile, and the APPLY waits for its last beat. Because an input is between
+words in each cycle that accepts a first beat, back-to-back traffic delays an
+APPLY by at most one word. The earliest cycle an APPLY can take effect is the cycle
 after its write.
 
 A shadow profile that breaks the profile limits (``profile_legal`` of
 ``brc_pkg``) is refused, whether its ENABLE is set or not. Its active copy keeps
-the fields it had, its ENABLE is cleared, and STATUS bit 1 is set. The reset
-values are legal, so the active set is always legal. Every APPLY updates STATUS
-bit 1. IRQ_APPLIED is set when an APPLY takes effect. Writing 0 to CTRL, or 1 while an
-APPLY is pending, has no effect. A 1 written in the very cycle in which a
+the fields it had, its ENABLE is cleared, and STATUS bit 1 is set. Because
+the reset values are legal, the active set is always legal. Each APPLY updates
+STATUS bit 1. IRQ_APPLIED is set when an APPLY takes effect. Writing 0 to CTRL,
+or 1 while an APPLY is pending, has no effect. A 1 written in the very cycle in which a
 pending APPLY takes effect makes a new APPLY pending, so shadows written just
 before it are copied at the next boundary.
 
@@ -897,9 +897,9 @@ Counters
 ~~~~~~~~
 
 Each final word counts once by outcome and reason, and a combined word also
-counts in COMBINED. A word is counted two cycles after its store slot is
-freed, in the cycle its completion record is pushed, so a counter read right
-after a word's last output beat may not include that word yet.
+counts in COMBINED. A word is counted in the cycle in which its completion
+record is pushed. A counter read right after the last output beat of a word
+may therefore not include that word yet.
 
 ==  ================  ==================================================
 i   Counter           Counts words that are final with
@@ -924,7 +924,7 @@ Interrupts
 ===  =================  ===========================================================
 Bit  Source             Set when
 ===  =================  ===========================================================
-0    REC_AVAIL          Level: the record FIFO is not empty; not cleared by W1C
+0    REC_AVAIL          Level, high while the record FIFO is not empty. Not cleared by W1C
 1    REC_DROP           A record is dropped
 2    LENGTH             A word is final with reason length
 3    INTEGRITY          A word is final with reason integrity
@@ -944,13 +944,13 @@ Reset
 
 While ``rst_ni`` is low, ``s_dec_tready_o``, ``s_enc_tready_o``,
 ``m_dec_tvalid_o``, ``m_enc_tvalid_o``, ``pready_o`` and ``irq_o`` are low.
-Reset clears every word, job and record in flight without output, and returns
-every register, counter, profile, combine slot and the TIME counter to its reset
-value. A reset in the middle of traffic therefore loses the words in flight, and
+Reset clears all words, jobs and records in flight without output, and returns
+all registers, counters, profiles, combine slots and the TIME counter to their
+reset values. A reset in the middle of traffic therefore loses the words in flight, and
 the sources must restart with a first beat.
 
 ``rst_ni`` is asserted asynchronously and released through a two-flop
-synchronizer, so the block leaves reset at the second rising edge of ``clk_i``
+synchronizer. The block leaves reset at the second rising edge of ``clk_i``
 after ``rst_ni`` rises. No port accepts a transfer before then. Counting that
 rising edge of ``rst_ni`` as edge 0, the ports open as follows:
 
@@ -979,26 +979,26 @@ Requests that meet
 ===============================================  ====================================================
 Case in one cycle                                Outcome
 ===============================================  ====================================================
-APB write to a shadow and APPLY taking effect    The old shadow value is copied; the written value
+APB write to a shadow and APPLY taking effect    The old shadow value is copied. The written value
                                                  waits for the next APPLY
 APPLY written while a word or message is open    Pending until both inputs are between words
 APPLY taking effect and a first beat accepted    The word uses the old set
-APPLY written as a pending one takes effect      The pending APPLY uses the old shadows; a new
+APPLY written as a pending one takes effect      The pending APPLY uses the old shadows, and a new
                                                  APPLY becomes pending
-Record push and REC_POP                          Both happen; a push into a FIFO full at the start
+Record push and REC_POP                          Both happen. A push into a FIFO full at the start
                                                  of the cycle is dropped even if a pop is made
-Record push and REC_POP on an empty FIFO         The push lands; the pop has no effect
-Counter increment and write to the counter       Counter reads 1 afterwards: the event is not lost
+Record push and REC_POP on an empty FIFO         The push lands and the pop has no effect
+Counter increment and write to the counter       Counter reads 1 afterwards, and the event is not lost
 IRQ source set and W1C of the same bit           Set wins
 Store slot freed and a first beat allocating     The freed slot is not given out in that cycle
 Combine slot freed and retention allocating      The freed slot is not given out in that cycle
 First beat taken matching an armed slot, and a    The combine (or the length mismatch) happens;
-firmware command to that slot                    the command is refused
+firmware command to that slot                    and the command is refused
 FREE command and retention taking that slot      The retention wins
 Slot leaves PENDING and a firmware command       Command refused
 Automatic free and a firmware command to that    Command refused, because the slot is PENDING at
 slot                                             the start of the cycle
-Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT is never aborted
+Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT is not aborted
 Two released streams with equal urgency          Lowest stream first
 Two ready jobs when brc_interp frees             Oldest that can still finish
 Words of different streams on the output         Order free
@@ -1022,9 +1022,9 @@ Soft latency                                       Formula under `Soft latency`_
 Erase threshold 0                                  No symbol is erased
 Refusal of an illegal profile                      Refused whatever its ENABLE, old fields kept
 Encoder generator build                            After APPLY takes effect, with ``s_enc_tready_o``
-                                                   low; no shadow values leave the register block
-Encoder length errors and disabled profiles        Padded or truncated; disabled messages dropped
-Retention of length and profile words              Never retained
+                                                   low. No shadow values leave the register block
+Encoder length errors and disabled profiles        Padded or truncated, and disabled messages dropped
+Retention of length and profile words              Not retained
 Combine length mismatch                            Slot returns to BUSY, word decoded alone
 Read-data timing                                   End of the setup phase or of the last wait state
 ``paddr_i[1:0]`` and writes to RO registers        Ignored, no error

@@ -6,9 +6,9 @@ the low-complexity Chase (LCC) algorithm of Hardware Complexities of Algebraic
 Soft-decision Reed-Solomon Decoders and Comparisons, Sections II and IV.B. Its
 units run as a pipeline of jobs. While brc_interp works on one job, brc_reenc
 prepares the next one and brc_corr finishes the previous one. brc_sched owns
-every job, grants every handoff between the units and aborts the unit that
-holds a job when the job expires. The interface specification defines what is
-computed. This page defines how the units split the work and what passes
+the jobs, grants each handoff between the units and aborts the unit that holds
+a job when the job expires. What is computed is defined in the interface
+specification. Here you find how the units split the work and what passes
 between them.
 
 Job flow
@@ -29,27 +29,27 @@ brc_sched admits a word at its hard verdict and gives it a record entry (one
 of eight). brc_sel writes the job record into that entry. The entry stays
 allocated until the job is final. At most four jobs are QUEUED, REENC or READY
 together, one is INTERP in the engines, one more can hold a decided vector in
-brc_psel, one is CORR or COMMIT and one record can be in writing, so eight
-entries never run out.
+brc_psel, one is CORR or COMMIT and one record can be in writing. Eight entries
+are therefore enough.
 
 Jobs enter brc_reenc, brc_interp and brc_corr in admission order, and brc_psel
-decides the oldest job first. brc_sched keeps each entry's charge, decision
-bound and correction time, and from them the corrector backlog of the jobs
+decides the oldest job first. brc_sched keeps the charge, decision bound and
+correction time of each entry, and from them the corrector backlog of the jobs
 already started, for the admission test of the interface specification. The
 admission pipeline (brc_sched_admit), the load bookkeeping (brc_sched_load) and
 the expiry tests (brc_sched_expiry) are submodules of brc_sched_soft.
 
-Every message between the soft units carries the job tag (slot and
+Each message between the soft units carries the job tag (slot and
 generation). brc_sched broadcasts an abort with the tag of an expired job.
-Every unit that holds that tag drops the job in the next cycle and is free for
-a new one. A unit drops any later message of an aborted job, so a stale result
-never reaches the store.
+A unit that holds that tag drops the job in the next cycle and is then free
+for a new one. Because a unit also drops any later message of an aborted job,
+a stale result cannot reach the store.
 
 Unit interfaces
 ---------------
 
 All handshakes transfer in a cycle in which valid and ready are both high. A
-source holds its valid and data until the transfer. Types are those of
+source holds its valid and data until the transfer. The types are defined in
 ``brc_soft_pkg``.
 
 Admission and selection
@@ -58,34 +58,34 @@ Admission and selection
 ==========================  ===========  =================================================
 Signal                      Direction    Meaning
 ==========================  ===========  =================================================
-``verdict_valid``           hdd → sel    Hard verdict; a word with ``ok`` clear and reason
+``verdict_valid``           hdd → sel    Hard verdict. A word with ``ok`` clear and reason
                                          NONE is a candidate
 ``p2_valid``, ``p2``        hdd → sel    Pass-2 rows of every word, lane 0 highest position
 ``admit_valid``, ``admit``  sched → sel  One decision for every candidate, in verdict
                                          order, 2 to 8 cycles after its verdict
 ``rec_done_valid``,         sel → sched  The record of an admitted job is written
 ``rec_done_job``
-``rec_rd_valid[2]``,        reenc, corr  Record row read, data one cycle later on
-``rec_rd[2]``               → sel        ``rec_rd_data[2]``; port 0 is brc_reenc's
+``rec_rd_valid[2]``,        reenc, corr  Record row read, with data one cycle later on
+``rec_rd[2]``               → sel        ``rec_rd_data[2]``. Port 0 serves brc_reenc
 ==========================  ===========  =================================================
 
-brc_sel takes every candidate's pass-2 rows while the decision is still open.
-It merges four candidates a cycle into a sorted array of 48 entries keyed by
-(not erased, reliability) and arrival. Positions arrive highest first, so a
-later arrival with the same key always ranks ahead. This gives the order of the
-interface specification, erased positions first, each group by reliability
-and then by position. Fill symbols arrive first with the highest key and can
-never reach the first n − k entries. The first n − k entries of the array are
+brc_sel takes the pass-2 rows of each candidate while the decision is still
+open. It merges four candidates a cycle into a sorted array of 48 entries keyed
+by (not erased, reliability) and arrival. Because positions arrive highest
+first, a later arrival with the same key always ranks ahead. This gives the
+order of the interface specification, with erased positions first and each
+group sorted by reliability and then by position. Fill symbols arrive first
+with the highest key and cannot reach the first n − k entries. The first n − k entries of the array are
 R̄ in selection order. Row i of a record holds entry i of R̄ (position, hard
 symbol, second symbol, erased) and the syndrome S_(i+1) of the hard word. The
 non-erased entries of R̄ in row order have ranks 0, 1, 2 and so on.
 
-The record store has four banks (row i in bank i mod 4), each kept twice, once
-for each read port, so brc_sel writes four rows a cycle. It writes a record into
-a spare copy as soon as the word has ended, without waiting for the admission
-decision. An entry number names a copy through a small table, so an admitted
-record is renamed into its entry, and a refused or aborted one returns its
-copy to the spares.
+The record store has four banks (row i in bank i mod 4), which lets brc_sel
+write four rows a cycle. Each bank is kept twice, once for each read port.
+brc_sel writes a record into a spare copy as soon as the word has ended,
+without waiting for the admission decision. A small table maps each entry
+number to a copy. An admitted record is renamed into its entry, and a refused
+or aborted one returns its copy to the spares.
 
 brc_sel has one sorted array and one writer. A finished array goes straight to
 the writer when the writer is free, and otherwise into a queue of three records
@@ -110,27 +110,27 @@ Signal                               Direction       Meaning
 ``reenc_start``                                      written and whose points have a
                                                      free load buffer
 ``pt_wr_valid``, ``pt_wr``           reenc → interp  One point a cycle, index 0 upward
-``reenc_done_valid``,                reenc → sched,  Every point written; the job is
-``reenc_done_job``                   interp          READY
+``reenc_done_valid``,                reenc → sched,  All points are written and the job
+``reenc_done_job``                   interp          is READY
 ===================================  ==============  ==================================
 
 brc_reenc reads the n − k record rows and runs the erasure-decoder core with
-R̄ erased. The core returns, for every entry m of R̄, the value e_m that the
+R̄ erased. The core returns, for each entry m of R̄, the value e_m that the
 codeword φ takes there and V'(α^(l_m)). Point j is the j-th non-erased entry of
-R̄ (so its rank is j when j < η_job), with
+R̄ (its rank is j when j < η_job), with
 
    y_hard = (hard + e_m)·α^(l_m)·V'(α^(l_m)),
    y_second = (second + e_m)·α^(l_m)·V'(α^(l_m)).
 
-The erasure-decoder core (brc_era_core) is the same design in brc_reenc and
-brc_corr, which instantiate their own copies. It loads the n − k erased positions l_m, the
-word's value at each of them and the word's syndromes, folds in further sparse
+brc_reenc and brc_corr each instantiate a copy of the same erasure-decoder
+core (brc_era_core). It loads the n − k erased positions l_m, the value of the
+word at each of them and the syndromes of the word, folds in further sparse
 terms (position and value) if given, and then returns e_m and V'(α^(l_m)) for
 m = 0 … n − k − 1 and the coefficients of V(x) = Π (x − α^(l_m)). In check
 mode it folds the terms into the syndromes and reports whether they are all
 zero. It runs 16 multipliers a cycle and finishes a 48-parity job 552 cycles
-after its last load. Extra terms are folded sixteen at a time, so the core
-paces them with a ready signal.
+after its last load. Because extra terms are folded sixteen at a time, the
+core paces them with a ready signal.
 
 Interpolation and selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -138,10 +138,10 @@ Interpolation and selection
 =================================  ================  ===================================
 Signal                             Direction         Meaning
 =================================  ================  ===================================
-``interp_start_valid/ready``,      sched → interp,   Move the READY job into the engines;
-``interp_start``                   psel              ready within 25 cycles of the last
-                                                     iteration of the previous job
-``interp_done_valid``,             interp → sched    Every engine has ended its walk
+``interp_start_valid/ready``,      sched → interp,   Move the READY job into the engines.
+``interp_start``                   psel              Ready rises within 25 cycles of the
+                                                     last iteration of the previous job
+``interp_done_valid``,             interp → sched    All engines have ended their walks
 ``interp_done_job``
 ``snap_valid[g]/ready[g]``,        interp → psel     Minimal polynomial of one test
 ``snap[g]``                                          vector of engine g
@@ -155,13 +155,13 @@ of q1 (63 when q1 is zero), the test-vector index and a flag for the last index
 of the engine's range. brc_psel rejects a snapshot whose q1 degree is above
 ⌊N/2⌋ at once, and counts the roots of the others over α^0 … α^(n−1) with
 18 lanes, one snapshot every ⌈n/18⌉ cycles. It raises ``stop[g]`` when engine
-g passes or a lower engine has passed. The decision is the lowest passing
-engine's first pass, once every lower engine has ended without a pass. It stays
-in that engine's second snapshot buffer until brc_sched hands it to brc_corr,
-and only that engine waits if it needs the buffer first. brc_psel keeps the
-state of two jobs. A third job that the engines take while brc_psel still holds
-two (possible with short codes while brc_corr is busy) is parked: its engines
-see no snapshot ready and no stop until a decision is taken. An engine that is
+g passes or a lower engine has passed. The decision is the first pass of the
+lowest passing engine, once all lower engines have ended without a pass. It
+stays in the second snapshot buffer of that engine until brc_sched hands it to
+brc_corr, and only that engine waits if it needs the buffer first. brc_psel
+keeps the state of two jobs. A third job that the engines take while brc_psel
+still holds two (possible with short codes while brc_corr is busy) is parked.
+Its engines see no snapshot ready and no stop until a decision is taken. An engine that is
 told to stop withdraws a snapshot that has not been transferred.
 
 Correction and commit
@@ -171,7 +171,7 @@ Correction and commit
 Signal                             Direction         Meaning
 =================================  ================  ===================================
 ``corr_start_valid/ready``,        sched → corr      Start correction of a passing
-``corr_start``                                       decision; fires with ``dec``
+``corr_start``                                       decision, together with ``dec``
 ``corr_result_valid``,             corr → sched      Pre-commit checks done
 ``corr_result``
 ``commit_go``                      sched → corr      Start the commit (tag checked)
@@ -181,15 +181,15 @@ Signal                             Direction         Meaning
 =================================  ================  ===================================
 
 brc_corr runs a serial Chien search over positions 0 … n − 1 of q1, q0, q1'
-and V, and forms e_j = α^(−j)·q0(α^j) / (q1'(α^j)·V(α^j)) at every root in R.
+and V, and forms e_j = α^(−j)·q0(α^j) / (q1'(α^j)·V(α^j)) at each root in R.
 It then runs its erasure-decoder core with those corrections as sparse terms
-and R̄ erased, counts the distance to the chosen test vector and checks the
-syndromes of the whole change set in check mode, on a second copy of the core
-that folds each change as soon as it is known. Nothing is written unless
-both checks pass. The commit reads every row of the job's store slot, writes
-it back with the changes applied and the erasure flags cleared, and forms the
+and R̄ erased, and counts the distance to the chosen test vector. A second copy
+of the core, in check mode, folds each change as soon as it is known and checks
+the syndromes of the whole change set. Nothing is written unless both checks
+pass. The commit reads each row of the store slot of the job, writes it back
+with the changes applied and the erasure flags cleared, and forms the
 syndromes of what it wrote. A nonzero read-back syndrome gives reason
-integrity, and the output then shows every lane erased.
+integrity, and the output then shows all lanes erased.
 
 Backward-forward interpolation
 ------------------------------
@@ -198,9 +198,9 @@ Each engine holds two polynomials Q_0 = q0_0 + y·q1_0 and Q_1 = q0_1 + y·q1_1,
 with weighted degrees w_0 and w_1, where the weighted degree of
 q0 + y·q1 is max(deg q0, deg q1 − 1). The leading term of Q_0 lies in q0 and
 that of Q_1 in q1, and Q_1 counts as the lower of the two when w_0 = w_1. This
-order is the tie rule of the interface specification, and it makes the minimal
-polynomial unique up to a scale factor, so the engines and the model's
-from-scratch interpolation agree on it. Q_0 = 1 and Q_1 = y at the start, and
+order is the tie rule of the interface specification. It makes the minimal
+polynomial unique up to a scale factor, and the engines and the from-scratch
+interpolation of the reference model therefore agree on it. Q_0 = 1 and Q_1 = y at the start, and
 w_0 + w_1 = N − 1 after N points.
 
 A forward step at a point (a, b) forms the discrepancies d_j = Q_j(a, b),
@@ -222,13 +222,13 @@ other one. Then
 
 With Q_p as forward pivot, Q_o becomes d_p·R + d_R·Q_p (weighted degree
 w_o − 1) and Q_p becomes (x − a)·Q_p (w_p + 1). With R as forward pivot, Q_p
-becomes d_R·Q_p + d_p·R (w_p) and Q_o becomes M (w_o). Each polynomial keeps
-the component of its leading term, so the indices never swap. Every output is
-a combination of Q_p, M, M / (x − a) and (x − a)·Q_p, which one pass over the
-coefficient pairs forms. The division runs from the lowest coefficient up,
+becomes d_R·Q_p + d_p·R (w_p) and Q_o becomes M (w_o). Because each polynomial
+keeps the component of its leading term, the indices do not swap. Each output
+is a combination of Q_p, M, M / (x − a) and (x − a)·Q_p, and one pass over the
+coefficient pairs forms all four. The division runs from the lowest coefficient up,
 r_i = a^(−1)·(r_(i−1) + m_i), the same direction as the multiplication by
 (x − a). The pass also forms the values and derivatives that the next step
-needs at its own point, which is known in advance because the walk is fixed.
+needs at its point, which is known in advance because the walk is fixed.
 It updates two coefficients of each of the four component polynomials a
 cycle over ⌈(N + 2)/2⌉ pairs and takes ⌈(N + 2)/2⌉ + 4 cycles with its
 four-stage pipeline, 29 cycles at N = 48.
@@ -240,7 +240,7 @@ Engine g takes indices t from g·G to (g + 1)·G − 1. Its first vector uses ma
 gray(g·G) and is interpolated forward over all N points, point by point in
 index order. Each following index t flips mask bit tz(t), so the point with
 rank tz(t) changes from y_hard to y_second or back. The flip sequence is the
-same in every engine. An engine with g ≥ 2^η_job stays idle.
+same in all engines. An engine with g ≥ 2^η_job stays idle.
 
 Timing
 ~~~~~~
