@@ -5,8 +5,8 @@ to 512 symbols with up to 48 parity symbols, written in SystemVerilog for the
 read channel of a tape drive. Every codeword crosses a four-symbol-a-cycle
 errors-and-erasures hard decoder with constant latency. A word that the hard
 decoder fails can be decoded again by a low-complexity Chase (LCC)
-soft-decision engine under a deadline, and every word leaves in its stream's
-order, corrected or marked uncorrectable with its erasure flags. The block also
+soft-decision engine under a deadline, and each word leaves in stream order,
+corrected or marked uncorrectable with its erasure flags. The block also
 holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
 that a re-read of the same block is added into.
 
@@ -31,8 +31,8 @@ block code and release 1.0.
 * GF(2^10) with x^10 + x^3 + 1, first root α^1, four run-time profiles of
   (n, k) with n ≤ 512 and 2 ≤ n − k ≤ 48, shadowed and applied between words.
 * 200-bit decoder input (four symbols of ten 5-bit LLRs a beat) with stream,
-  profile and tag in tuser; symbol reliability, weak bit and erasure flag per
-  symbol.
+  profile and tag in tuser, and symbol reliability, weak bit and erasure flag
+  per symbol.
 * Hard decoder: 4-parallel syndromes, a systolic inversionless
   Berlekamp-Massey for errors and erasures, 8-parallel Chien search and Forney
   with the error pattern's syndromes rechecked before any symbol is written.
@@ -55,13 +55,14 @@ block code and release 1.0.
   (`SOFT_EN=0 COMBINE_EN=1`) and hard-only without combining
   (`SOFT_EN=0 COMBINE_EN=0`).
 
-The ports, registers, code format and every rule a verifier needs are in
-[doc/interface.rst](doc/interface.rst). [doc/architecture.rst](doc/architecture.rst)
-describes the units and budgets, [doc/soft_path.rst](doc/soft_path.rst) the
-soft-path units, their handshakes and the backward-forward step, and
-[doc/design_review.rst](doc/design_review.rst) keeps the review of the
-architecture with the test that covers each finding. The software register
-header is [sw/brc_regs.h](sw/brc_regs.h).
+You can find the ports, registers, code format and every rule a verifier
+needs in the [interface specification](doc/interface.rst). The
+[architecture](doc/architecture.rst) describes the units and budgets, the
+[soft-decision path design](doc/soft_path.rst) describes the soft-path units,
+their handshakes and the backward-forward step, and the
+[design review](doc/design_review.rst) keeps the review of the architecture
+with the test that covers each finding. The software register header is
+[sw/brc_regs.h](sw/brc_regs.h).
 
 ## Layout of the repository
 
@@ -91,7 +92,7 @@ copy deletes its builds once its test ends.
 
 | Command | What it does |
 | --- | --- |
-| `make test` | every unit and top-level test and the Python checks, each writing coverage data; closes with "N passed, M failed" |
+| `make test` | every unit and top-level test and the Python checks, each writing coverage data. It closes with "N passed, M failed" |
 | `make test TESTS_ONLY=top_hard_b2b` | one test |
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | synthesis design-rule check of the three builds (latches, loops, undriven and multiply driven nets) |
