@@ -283,10 +283,10 @@ module brc_csr
     endcase
   end
 
-  // Write strobes of all zero do nothing
+  // Ignore writes with no strobe
   assign wr_en = access && pwrite_i && mapped && (pstrb_i != '0);
 
-  // Pad the counter array to a power of two for the read index
+  // Pad counters to a power of two
   always_comb begin
     for (int i = 0; i < 2 ** COUNTER_IDX_W; i++) begin
       count_view[i] = (i < COUNTERS) ? count_q[i] : '0;
@@ -358,7 +358,8 @@ module brc_csr
     active_d = active_q;
     refused  = '0;
 
-    // Keep the old fields of an illegal shadow, disabled, so no illegal n or k leaves the block
+    // Refuse an illegal shadow by clearing ENABLE and keeping the old active fields. This keeps an
+    // illegal n or k from leaving the block.
     if (apply_fire) begin
       for (int p = 0; p < PROFILES; p++) begin
         if (profile_legal(shadow_q[p])) begin
@@ -494,8 +495,8 @@ module brc_csr
     count_inc[CNT_COMBINE_MISMATCH] = COMBINE_EN && combine_mismatch_i;
   end
 
-  // Decode the counter to clear in the setup phase, where the address is already stable, so
-  // the input port's delay never reaches the counters' increment logic
+  // Decode the counter to clear in the setup phase. This keeps the input delay of paddr_i off
+  // the increment logic of the counters.
   logic [COUNTERS-1:0] clear_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -511,7 +512,7 @@ module brc_csr
 
   assign count_clear = access ? clear_sel_q : '0;
 
-  // An event in the clearing cycle counts, so the counter restarts at one
+  // Restart at one when an event meets a clear
   for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -530,7 +531,7 @@ module brc_csr
 
     assign status = slot_status_i[slot_addr.slot];
 
-    // Read the slot status; ARM and FREE read 0
+    // Read slot status
     always_comb begin
       slot_rdata = '0;
       case (slot_addr.index)
@@ -562,7 +563,7 @@ module brc_csr
     assign unused_slots = ^{slot_status_i, combine_mismatch_i, slot_addr.slot, slot_addr.index};
   end
 
-  // Inputs with no use
+  // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, slot_addr.byte_sel,
                            pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
