@@ -172,7 +172,7 @@ module brc_top
   brc_record_t                          record;
   brc_final_evt_t                       final_evt;
 
-  // Release every unit from reset on a clock edge
+  // Synchronize reset release
   brc_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -438,7 +438,7 @@ module brc_top
         .abort_job_i        (abort_job)
     );
   end else begin : g_no_soft
-    // Hold every soft-path input of the scheduler and the store idle
+    // Tie off soft-path returns
     assign rec_done_valid     = 1'b0;
     assign rec_done_job       = '0;
     assign reenc_start_ready  = 1'b0;
@@ -461,7 +461,7 @@ module brc_top
     assign cm_wr_valid        = 1'b0;
     assign cm_wr              = '0;
 
-    // The scheduler's soft requests have no receiver in this build
+    // Unused soft requests
     logic unused_soft;
     assign unused_soft = ^{admit_valid, admit, reenc_start_valid, reenc_start, interp_start_valid,
                            interp_start, dec_ready, corr_start_valid, corr_start, commit_go,
@@ -574,7 +574,7 @@ module brc_top
                               (m_dec_tdata_o) && $stable(m_dec_tuser_o) && $stable(m_dec_tlast_o),
               clk_i, rst_n)
 
-  // Ports stay closed until the units leave reset
+  // Keep ports closed in reset
   `BRC_ASSERT(
       a_closed_in_reset,
       !rst_n |-> !s_dec_tready_o && !m_dec_tvalid_o && !pready_o && !s_enc_tready_o && !m_enc_tvalid_o,
