@@ -232,7 +232,7 @@ module brc_obuf
   assign readable = complete_q[rd_index]
                  || (wr_active_q && wr_slot_q == rd_slot_q && wr_rows_q > ROWCNT_W'(rd_row_q));
 
-  // Count every issued beat against the output queue
+  // Count issued beats against queue space
   assign in_flight = CREDIT_W'(out_count) + CREDIT_W'(s1_valid_q && s1_q.emit)
                    + CREDIT_W'(s2_valid_q && s2_q.emit);
   assign credit_ok = in_flight < CREDIT_W'(OUT_DEPTH);
@@ -406,7 +406,7 @@ module brc_obuf
     end
   end
 
-  // An integrity fault shows every symbol erased
+  // Erase all lanes on an integrity fault
   assign integrity = s2_q.side.reason == REASON_INTEGRITY;
 
   // Mask the tail of the last beat
@@ -426,7 +426,7 @@ module brc_obuf
 
   assign push = s2_valid_q && s2_q.emit;
 
-  // Output queue keeps the port steady across read latency
+  // Queue output beats
   brc_fifo #(
       .WIDTH($bits(out_beat_t)),
       .DEPTH(OUT_DEPTH)
@@ -511,7 +511,7 @@ module brc_obuf
   `BRC_COVER(c_lead_one_row, lead_read && rel_last_row == '0, clk_i, rst_ni)
   `BRC_COVER(c_lead_late, rel_accept && rel_i.geom.fill != '0 && !lead_readable, clk_i, rst_ni)
 
-  // Writes follow row order and never touch a word still held for output
+  // Check pass-2 writes
   `BRC_ASSERT(a_wr_slot_range, store_wr_valid_i |-> int'(store_wr_i.slot) < OBUF_SLOTS, clk_i,
               rst_ni)
   `BRC_ASSERT(a_wr_complete, store_wr_valid_i |-> !complete_q[wr_index], clk_i, rst_ni)
@@ -527,7 +527,7 @@ module brc_obuf
               rst_ni)
   `BRC_COVER(c_wait, wait_set, clk_i, rst_ni)
 
-  // The commit works on a whole word that neither pass 2 nor the output touches
+  // Check commit isolation
   `BRC_ASSERT(a_cm_rd_slot_range, cm_rd_valid_i |-> int'(cm_rd_slot_i) < OBUF_SLOTS, clk_i, rst_ni)
   `BRC_ASSERT(a_cm_wr_slot_range, cm_wr_valid_i |-> int'(cm_wr_i.slot) < OBUF_SLOTS, clk_i, rst_ni)
   `BRC_ASSERT(a_cm_rd_complete, cm_rd_valid_i |-> complete_q[cm_rd_index], clk_i, rst_ni)
@@ -547,7 +547,7 @@ module brc_obuf
   `BRC_COVER(c_wait_behind_pop, wait_q && complete_q[wait_index] && pop_done, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Shadow the rows written so reads of stale rows are caught independently
+  // Track written rows to catch stale reads
   logic [ROWS_MAX-1:0] written_q[OBUF_SLOTS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -78,7 +78,7 @@ module brc_obuf_store
     );
   end
 
-  // Return each port's data from the bank it read
+  // Route read data by slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_slot_q <= '0;
@@ -95,7 +95,7 @@ module brc_obuf_store
     assign rd_data_o[port] = bank_rd_data[SLOT_W'(rd_slot_q[port])];
   end
 
-  // Ports stay inside the store and never share a slot
+  // Check port slots
   for (genvar port = 0; port < WR_PORTS; port++) begin : g_wr_check
     `BRC_ASSERT(a_wr_slot_range, wr_en_i[port] |-> int'(wr_slot_i[port]) < SLOTS, clk_i, rst_ni)
     for (genvar other = port + 1; other < WR_PORTS; other++) begin : g_other
