@@ -331,7 +331,7 @@ module brc_psel
     end
   end
 
-  // Track each job's walk, passes and slot
+  // Track walks, passes and slots
   always_comb begin
     ctx_d       = ctx_q;
     last_seen_d = last_seen_q;
@@ -447,7 +447,7 @@ module brc_psel
 
   assign dec_valid_o = dec_valid_q;
 
-  // The record index, parity and erasure count of the job are not needed here
+  // Unused job fields
   logic unused_job_fields;
   assign unused_job_fields = ^{job_i.rec, job_i.parity, job_i.rho};
 
