@@ -161,7 +161,7 @@ module brc_ingest
   time_t                              beat_stamp_q;
 
   // Track words at the port. Only a word open at the port holds back an APPLY, because beats
-  // already accepted carry their own snapshot.
+  // already accepted carry their snapshot.
   assign skid_push = s_tvalid_i && ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,7 +243,8 @@ module brc_ingest
   assign slot_take_o = take;
   assign slot_desc_o = new_desc;
 
-  // Decode the row from the waiting beat's profile while idle, so the grants only gate enables
+  // Decode the row from the profile of the waiting beat while idle. The grants then only gate
+  // enables.
   assign idle        = state_q == ST_IDLE;
   assign word_rows   = idle ? head_geom.rows : word_rows_q;
   assign fill        = idle ? head_geom.fill : word_fill_q;
@@ -418,7 +419,7 @@ module brc_ingest
     assign unused_combine  = ^{comb_hit_i, comb_rd_data_i};
   end
 
-  // Compute metrics with the threshold of the row's own word
+  // Compute symbol metrics
   for (genvar lane = 0; lane < LANES; lane++) begin : g_metric
     brc_sym_metric u_metric (
         .llr_i        (staged_llr[lane]),
@@ -452,7 +453,7 @@ module brc_ingest
     end
   end
 
-  // Reset the held descriptor so the start rule never sees an unknown geometry
+  // Reset the held descriptor to keep the start geometry known
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_desc_q <= '0;
@@ -487,23 +488,23 @@ module brc_ingest
   `BRC_COVER(c_pad, state_q == ST_PAD, clk_i, rst_ni)
   `BRC_COVER(c_drop, state_q == ST_DROP, clk_i, rst_ni)
 
-  // Skid buffer never overflows
+  // Check skid buffer room
   `BRC_ASSERT(a_skid_room, skid_push |-> !skid_full, clk_i, rst_ni)
 
-  // Slot taken only when granted
+  // Check slot and start grants
   `BRC_ASSERT(a_take_granted, slot_take_o |-> slot_avail_i, clk_i, rst_ni)
   `BRC_ASSERT(a_sop_granted, beat_valid_o && beat_o.sop |-> hdd_start_ready_i, clk_i, rst_ni)
   `BRC_COVER(c_sop_held, sop_held, clk_i, rst_ni)
   `BRC_ASSERT(a_take_idle, slot_take_o |-> idle, clk_i, rst_ni)
 
-  // Combine reads follow the emitted rows of a combined word
+  // Check combine reads
   `BRC_ASSERT(a_comb_read_emit, comb_rd_valid_o |-> emit, clk_i, rst_ni)
   `BRC_ASSERT(a_comb_first_read, take && combine |-> comb_rd_valid_o && (row_index_q == '0), clk_i,
               rst_ni)
   `BRC_ASSERT(a_comb_done_combined, comb_done_o |-> staged_desc_q.combined, clk_i, rst_ni)
   `BRC_COVER(c_comb_held, staged_desc_q.combined && staged_valid_q && !advance, clk_i, rst_ni)
 
-  // A drained unit is between words at the port
+  // Check port boundary
   `BRC_ASSERT(a_boundary, idle && skid_empty |-> boundary_o, clk_i, rst_ni)
   `BRC_COVER(c_boundary_first_waiting, boundary_o && idle && head_valid && !take, clk_i, rst_ni)
   `BRC_COVER(c_boundary_first_push, boundary_o && skid_push && !s_tlast_i, clk_i, rst_ni)
