@@ -9,7 +9,7 @@ module brc_enc
     input logic clk_i,
     input logic rst_ni,
 
-    // Active profiles and the input's message boundary
+    // Profiles and message boundary
     input  brc_profile_t [PROFILES-1:0] profiles_i,
     output logic                        boundary_o,
 
@@ -114,7 +114,7 @@ module brc_enc
   assign current_last_count = first_beat ? first_last_count : last_count_q;
   assign is_last            = (current_index == current_beats - 1'b1);
 
-  // A first beat of a disabled profile, and every beat while skipping, is dropped
+  // Drop disabled and skipped beats
   assign message_beat       = first_beat ? first_profile.enable : !skip_q;
 
   assign s_tready_o         = generator_ready && !pad_q && (skip_q || in_free);
@@ -174,7 +174,7 @@ module brc_enc
     end
   end
 
-  // Snapshot the generator of the message's profile
+  // Snapshot the message generator
   always_ff @(posedge clk_i) begin
     if (accept && first_beat && first_profile.enable) begin
       generator_q <= generator_table[s_tuser_i];
@@ -337,7 +337,7 @@ module brc_enc
       hold_q      <= in_q;
       remainder_q <= remainder_next;
     end
-    // Take the parity at the last beat's step, for the hold stage to merge into that beat
+    // Take the parity at the step of the last beat for the hold stage to merge
     if (in_advance && in_q.last) begin
       parity_symbols_q <= remainder_next;
     end else if ((hold_write && hold_q.last) || parity_write) begin
@@ -370,7 +370,7 @@ module brc_enc
 
   // Checks
 
-  // The hold stage never needs the first flag, and the queue's fill level only feeds the checks
+  // Unused fields
   logic unused_bits;
   assign unused_bits = ^{out_count, hold_q.first, first_profile.soft_en, first_profile.retain,
                          first_profile.out_parity, first_profile.eta, first_profile.erase_thresh,
