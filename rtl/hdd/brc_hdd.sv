@@ -268,7 +268,7 @@ module brc_hdd
       .p2_o            (p2_o)
   );
 
-  // Fields the unit does not use
+  // Unused fields
   logic unused_desc;
 
   assign unused_desc = ^{desc_i.stream, desc_i.tag, desc_i.profile_id, desc_i.combined,

@@ -36,8 +36,7 @@ package brc_hdd_pkg;
     logic [ERASCNT_W-1:0] rho;
   } hdd_core_word_t;
 
-  // The timing functions take the whole geometry for the caller's convenience and read only rows
-  // and parity.
+  // Waive unused geometry fields. The timing functions read only rows and parity.
   /* verilator lint_off UNUSEDSIGNAL */
 
   // BM occupancy, one iteration a cycle with the first in the load cycle

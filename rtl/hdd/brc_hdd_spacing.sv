@@ -106,13 +106,13 @@ module brc_hdd_spacing
 
   `BRC_COVER(c_wait_p2, core_ready_i && !word_open_i && !p2_ok, clk_i, rst_ni)
 
-  // The core and pass-2 rules already hold a word until the error-pattern bank of the word two
-  // back has been read. Over every legal geometry of the new word and the two words before it they
-  // meet the bank rule at best with equality, so the bank rule never blocks a start on its own.
+  // Check that the bank rule is implied. The core and pass-2 rules already hold a word until the
+  // error-pattern bank of the word two back has been read, and over all legal geometries of three
+  // consecutive words they meet the bank rule at best with equality.
   `BRC_ASSERT(a_ep_implied, core_ready_i && !word_open_i && p2_ok |-> ep_ok, clk_i, rst_ni)
 
-  // Pass 2 runs one word at a time and reads a row a cycle, so between words the ring holds no
-  // more rows than the last word's latency and length (at most 243), far below the 512 rows
+  // Check ring room. Because pass 2 runs one word at a time and reads a row a cycle, the ring
+  // holds at most the latency plus the length of the last word between words (243 of 512 rows).
   `BRC_ASSERT(a_ring_room, core_ready_i && !word_open_i |-> ring_ok, clk_i, rst_ni)
 
 endmodule : brc_hdd_spacing
