@@ -47,9 +47,8 @@ module brc_combine
     output logic                                 mismatch_o
 );
 
-  // Words between their take and their verdict, queued in the hard decoder, open in it, or
-  // waiting at its start. The queue is rounded up to a power of two so that its pointers
-  // cannot address past its end.
+  // Size the word queue for words queued in the hard decoder, open in it or waiting at its start.
+  // Round it up to a power of two to keep the pointers inside the queue.
   localparam int WORDS_IN_FLIGHT = 2 ** $clog2(brc_hdd_word_pkg::WORDS_PENDING + 2);
   localparam int WORD_COUNT_W = $clog2(WORDS_IN_FLIGHT + 1);
   localparam int ROW_BITS = $bits(brc_llr_row_t);
@@ -107,7 +106,7 @@ module brc_combine
   logic            [ COMBINE_SLOTS-1:0] out_sel_q;
   brc_llr_row_t    [ COMBINE_SLOTS-1:0] ram_rdata;
 
-  // Keep each taken word's profile until its verdict; the take order is the verdict order
+  // Keep taken words until their verdicts, which come in take order
   brc_fifo #(
       .WIDTH($bits(brc_comb_word_t)),
       .DEPTH(WORDS_IN_FLIGHT)
@@ -140,7 +139,7 @@ module brc_combine
     alloc[retain_slot] = retain;
   end
 
-  // Follow the word's pass-2 rows, which start in the cycle after its verdict
+  // Follow pass-2 rows from the cycle after the verdict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_q <= '0;
@@ -198,7 +197,7 @@ module brc_combine
     end
   end
 
-  // Read the claimed slot for the word's first row, then the slot being read
+  // Read the claimed slot, then the slot being read
   always_comb begin
     for (int s = 0; s < COMBINE_SLOTS; s++) begin
       ram_re[s] = rd_valid_i && (take_i ? (claim[s] && claim_hit) : reading[s]);
@@ -269,26 +268,26 @@ module brc_combine
         .rdata_o(ram_rdata[s])
     );
 
-    // A slot is written only while it fills and read only by its own combine
+    // Check slot RAM access
     `BRC_ASSERT(a_write_pending, ram_we[s] |-> state[s] == SLOT_PENDING, clk_i, rst_ni)
     `BRC_ASSERT(a_read_pending, ram_re[s] |-> (state[s] == SLOT_PENDING) || claim[s], clk_i, rst_ni)
     `BRC_ASSERT(a_one_access, !(ram_we[s] && ram_re[s]), clk_i, rst_ni)
   end
 
-  // Fields the unit does not use
+  // Unused fields
   logic unused_inputs;
   assign unused_inputs = ^{verdict_i.err_count, verdict_i.erasures, p2_i.metric, p2_i.sop,
                            admit_i.info.rec, admit_i.info.n, admit_i.info.parity, admit_i.info.rho,
                            admit_i.info.points, admit_i.info.eta_job, word_full, word_count};
 
-  // Words and verdicts pair up in order
+  // Check word and verdict order
   `BRC_ASSERT(a_verdict_has_word, verdict_valid_i |-> !word_empty, clk_i, rst_ni)
   `BRC_ASSERT(a_verdict_job, verdict_valid_i |-> head.job == verdict_i.job, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_take_known, take_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_verdict_known, verdict_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_p2_known, p2_valid_i, clk_i, rst_ni)
 
-  // Retention: one slot, one message, rows of the retained word only
+  // Check retention
   `BRC_ASSERT(a_alloc_onehot, $onehot0(alloc), clk_i, rst_ni)
   `BRC_ASSERT(a_alloc_free, retain |-> state[retain_slot] == SLOT_FREE, clk_i, rst_ni)
   `BRC_ASSERT(a_retain_message, retain_valid_o |-> $past(retain) && (retain_job_o == $past
@@ -298,7 +297,7 @@ module brc_combine
   `BRC_ASSERT(a_fill_done_at_verdict, verdict_valid_i && fill_q.valid |-> fill_write && p2_i.eop,
               clk_i, rst_ni)
 
-  // Combine: one slot read at a time, and only for a combined word
+  // Check combine reads
   `BRC_ASSERT(a_claim_onehot, $onehot0(claim), clk_i, rst_ni)
   `BRC_ASSERT(a_reading_onehot, $onehot0(reading), clk_i, rst_ni)
   `BRC_ASSERT(a_read_slot, rd_valid_i |-> $onehot(ram_re), clk_i, rst_ni)

@@ -163,7 +163,7 @@ module brc_combine_slot
     end
   end
 
-  // Reset the fields too, so a status read never shows unknown bits
+  // Reset fields to keep status reads known
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q       <= '0;
@@ -195,7 +195,7 @@ module brc_combine_slot
   assign state_o   = state_q;
   assign reading_o = reading_q;
 
-  // Fields the slot does not use
+  // Unused fields
   logic unused_word;
   assign unused_word = word_q.retain;
 
@@ -210,13 +210,13 @@ module brc_combine_slot
   `BRC_ASSERT(a_fill_or_read, !(filling_q && reading_q), clk_i, rst_ni)
   `BRC_ASSERT(a_soft_after_admit, !(admit_wait_q && soft_q), clk_i, rst_ni)
 
-  // Allocation and claims meet the right states
+  // Check allocation and claims
   `BRC_ASSERT(a_alloc_free, alloc_i |-> state_q == SLOT_FREE, clk_i, rst_ni)
   `BRC_ASSERT(a_claim_armed, claim_i |-> state_q == SLOT_ARMED, clk_i, rst_ni)
   `BRC_ASSERT(a_fill_end_filling, fill_end_i |-> filling_q, clk_i, rst_ni)
   `BRC_ASSERT(a_read_end_reading, read_end_i |-> reading_q, clk_i, rst_ni)
 
-  // Commands never change a pending slot
+  // Check commands on pending slots
   `BRC_ASSERT(a_cmd_not_pending, cmd_accept |-> state_q != SLOT_PENDING, clk_i, rst_ni)
   `BRC_ASSERT(a_pending_kept, state_q == SLOT_PENDING && cmd_here |=> refused_q, clk_i, rst_ni)
 
