@@ -1,7 +1,7 @@
 // Soft admission bound scenarios
 
 // ------------------------------------------------------------------------
-// Admission terms of the specification
+// Admission terms
 
 // Interval between jobs entering the interpolators, I + 25
 function automatic int admit_interval(int n, int k, int eta);

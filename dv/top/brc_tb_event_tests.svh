@@ -602,8 +602,8 @@ task automatic test_mixed_deadline();
   int profile;
   longint stalls_before;
 
-  // Long and short deadlines at two code sizes; the short ones sit at the specification's
-  // lower limit of hard-path latency plus guard
+  // Set long and short deadlines at two code sizes, the short ones at the hard-path latency
+  // plus the guard
   hard_profile(0, 458, 410, 12000, 600, 0);
   hard_profile(1, 458, 410, HARD_LATENCY_MAX + ceil4(458) + 168, ceil4(458) + 168, 0);
   hard_profile(2, 200, 152, 9000, 600, 0);

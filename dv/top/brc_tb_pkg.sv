@@ -66,7 +66,7 @@ package brc_tb_pkg;
   localparam int URG_JOIN_AT_FREE = 5;
   localparam int URG_CASES = 6;
 
-  // Same-cycle cases of the specification
+  // Same-cycle cases
   localparam int RACE_POP_PUSH_EMPTY = 0;
   localparam int RACE_POP_PUSH = 1;
   localparam int RACE_POP_PUSH_FULL = 2;
@@ -128,7 +128,7 @@ package brc_tb_pkg;
     return t;
   endfunction
 
-  // Profile limits of the specification
+  // Check profile limits
   function automatic bit tb_profile_legal(brc_tb_profile_t p);
     int parity;
     parity = p.n - p.k;
@@ -368,7 +368,7 @@ package brc_tb_pkg;
     return int'(outcome) * REASON_CODES + int'(reason);
   endfunction
 
-  // Cover points of the test plan
+  // Cover points
   class brc_cov;
     int err_count;
     int erasures;
@@ -416,8 +416,8 @@ package brc_tb_pkg;
       }
       cp_reason: coverpoint reason iff (kind == COV_WORD) {bins reason[] = {[0 : 7]};}
 
-      // The simulator ignores ignore_bins in a cross, so the outcome and reason are covered as
-      // one value with a bin for each pair the specification allows
+      // Cover outcome and reason as one value with a bin for each legal pair. The simulator
+      // ignores ignore_bins in a cross.
       cp_outcome_reason: coverpoint outcome_reason iff (kind == COV_WORD) {
         bins clean = {PAIR_CLEAN + int'(REASON_NONE)};
         bins corrected = {PAIR_CORRECTED + int'(REASON_NONE)};

@@ -16,7 +16,7 @@ localparam int REG_SLOT_REFUSED = 31;
 localparam int REG_GENERATOR_BUILD_MAX = 1024;
 localparam int REG_RESET_READY_EDGE = 3;
 
-// Register contents as the specification makes them
+// Expected register contents
 int reg_shadow[PROFILES][REG_PROFILE_REGS];
 int reg_active[PROFILES][REG_PROFILE_REGS];
 int reg_status;

@@ -8,7 +8,7 @@ localparam int SOFT_REQUIRED_INTERVAL = 5100;
 localparam int SOFT_STRONG_MIN = 12;
 
 // ------------------------------------------------------------------------
-// Soft latency terms of the specification
+// Soft latency terms
 
 function automatic int ceil_div(int value, int divisor);
   return (value + divisor - 1) / divisor;
@@ -54,7 +54,7 @@ function automatic int soft_t_soft(int n, int k, int eta_job, int rho, bit parit
   return t_sel + 1000 + soft_t_int(n, k, eta_job, rho) + soft_t_corr(n) + t_out;
 endfunction
 
-// SOFT_BUDGET and EXPIRE_GUARD at the values the specification recommends
+// Recommended SOFT_BUDGET and EXPIRE_GUARD
 function automatic int soft_budget_min(int n, int k, int eta);
   return soft_t_int(n, k, eta_job_of(n, k, eta, 0), 0) + soft_t_corr(n);
 endfunction
@@ -340,7 +340,7 @@ task automatic test_soft_interval();
             "soft interval %0d above the specification's I + 25 = %0d", worst, interval_spec));
 endtask
 
-// Deadline run of the requirements with the soft engine on
+// Deadline run with the soft engine
 task automatic test_deadline5_soft();
   brc_word words[$];
   brc_word round[$];

@@ -323,7 +323,7 @@ always @(posedge clk) begin
   irq_seen = irq;
 end
 
-// Record FIFO as the specification describes it
+// Record FIFO model
 brc_word rec_model[$];
 int rec_model_dropped = 0;
 

@@ -120,7 +120,7 @@ module tb_brc_top;
       $display("trace: output tlast at %0d", tb_cycle);
   end
 
-  // Outputs held low in reset
+  // Check outputs low in reset
   a_pready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_if.pready)
   else $error("pready high during reset");
@@ -140,13 +140,13 @@ module tb_brc_top;
   int enc_burst_percent = 0;
   int enc_ready_hold = 0;
 
-  // Encoder output must stay quiet with no encoder input
+  // Check encoder output idles
   always @(posedge clk) begin
     if (rst_n && !enc_traffic && m_enc_tvalid === 1'b1 && sb != null)
       sb.fail("m_enc: tvalid raised with no encoder input");
   end
 
-  // Encoder output ready wanders, or follows the encoder scenario's setting
+  // Drive encoder output ready
   always @(negedge clk) begin
     if (!enc_traffic || enc_rng == null) begin
       m_enc_tready <= (rng != null) ? rng.chance(50) : 1'b0;
@@ -164,7 +164,7 @@ module tb_brc_top;
   // ------------------------------------------------------------------------
   // Scenario start
   //
-  // Every scenario waits for the start in a process of its own, so that the
+  // Each scenario waits for the start in a separate process, so that the
   // simulator compiles each one as a separate routine. One routine holding
   // several scenarios takes the C++ compiler many times longer.
 
