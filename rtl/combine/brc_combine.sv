@@ -47,8 +47,9 @@ module brc_combine
     output logic                                 mismatch_o
 );
 
-  // Size the word queue for words queued in the hard decoder, open in it or waiting at its start.
-  // Round it up to a power of two to keep the pointers inside the queue.
+  // Size the word queue for words between their take and their verdict, queued in the hard
+  // decoder, open in it or waiting at its start. Round it up to a power of two to keep the
+  // pointers inside the queue.
   localparam int WORDS_IN_FLIGHT = 2 ** $clog2(brc_hdd_word_pkg::WORDS_PENDING + 2);
   localparam int WORD_COUNT_W = $clog2(WORDS_IN_FLIGHT + 1);
   localparam int ROW_BITS = $bits(brc_llr_row_t);

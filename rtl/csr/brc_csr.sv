@@ -358,8 +358,7 @@ module brc_csr
     active_d = active_q;
     refused  = '0;
 
-    // Refuse an illegal shadow by clearing ENABLE and keeping the old active fields. This keeps an
-    // illegal n or k from leaving the block.
+    // Keep the old fields of an illegal profile and clear ENABLE to hold n and k legal
     if (apply_fire) begin
       for (int p = 0; p < PROFILES; p++) begin
         if (profile_legal(shadow_q[p])) begin

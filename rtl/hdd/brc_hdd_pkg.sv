@@ -36,7 +36,8 @@ package brc_hdd_pkg;
     logic [ERASCNT_W-1:0] rho;
   } hdd_core_word_t;
 
-  // Waive unused geometry fields. The timing functions read only rows and parity.
+  // Waive unused geometry fields. The timing functions take the whole geometry and read only
+  // rows and parity.
   /* verilator lint_off UNUSEDSIGNAL */
 
   // BM occupancy, one iteration a cycle with the first in the load cycle

@@ -243,8 +243,7 @@ module brc_ingest
   assign slot_take_o = take;
   assign slot_desc_o = new_desc;
 
-  // Decode the row from the profile of the waiting beat while idle. The grants then only gate
-  // enables.
+  // Decode the row from the waiting profile while idle. Grants then only gate enables.
   assign idle        = state_q == ST_IDLE;
   assign word_rows   = idle ? head_geom.rows : word_rows_q;
   assign fill        = idle ? head_geom.fill : word_fill_q;
