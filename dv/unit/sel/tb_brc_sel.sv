@@ -64,6 +64,7 @@ module tb_brc_sel
   );
 
   // Record and progress properties at full size, following one candidate at a time
+  logic               track = 1'b1;
   logic         [1:0] check_rows;
   logic               following;
   brc_job_tag_t       following_job;
@@ -75,7 +76,7 @@ module tb_brc_sel
   ) u_check (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .track_i         (1'b1),
+      .track_i         (track),
       .release_i       (verdict_valid && !verdict.ok && (verdict.reason == REASON_NONE)),
       .verdict_valid_i (verdict_valid),
       .verdict_i       (verdict),
@@ -111,6 +112,8 @@ module tb_brc_sel
     bit           flushed;
     bit           cancelled;
     bit           done;
+    bit           starved;
+    bit           held;
     int           rec;
     int           verdict_cycle;
     int           admit_cycle;
@@ -143,6 +146,8 @@ module tb_brc_sel
   int      reset_at;
   int      kind_fixed;
   bit      tight;
+  int      starve_every;
+  bit      queue_trace;
   int      code_count;
   int      code_n       [      $];
   int      code_k       [      $];
@@ -184,6 +189,12 @@ module tb_brc_sel
   int    no_entry = 0;
   int    last_done_index = -1;
   int    max_waiting = 0;
+  int    max_queued = 0;
+  int    queued_last = 0;
+  int    starved = 0;
+  int    starved_selected = 0;
+  int    arrays_refused = 0;
+  int    starve_windows       [$]      [4];
   int    followed = 0;
   int    followed_rows = 0;
   int    oldest_open = 0;
@@ -561,6 +572,10 @@ module tb_brc_sel
                w.cancelled,
                w.done
                ));
+        end else if (w.starved) begin
+          starved_selected++;
+          fail($sformatf(
+               "word %0d was selected although the array was held at its first row", w.index));
         end else begin
           int lat;
           string code;
@@ -571,11 +586,13 @@ module tb_brc_sel
           last_done_index = w.index;
           lat = cycle - w.eop_cycle;
           code = $sformatf("(%0d,%0d)", w.n, w.k);
-          lat_max = max2(lat_max, lat);
-          if (lat < lat_min) lat_min = lat;
-          if (!lat_max_code.exists(code) || lat > lat_max_code[code]) lat_max_code[code] = lat;
-          lat_limit_code[code] = RECORD_LATENCY;
-          if (lat > RECORD_LATENCY) begin
+          if (!w.held) begin
+            lat_max = max2(lat_max, lat);
+            if (lat < lat_min) lat_min = lat;
+            if (!lat_max_code.exists(code) || lat > lat_max_code[code]) lat_max_code[code] = lat;
+            lat_limit_code[code] = RECORD_LATENCY;
+          end
+          if (lat > RECORD_LATENCY && !w.held) begin
             fail($sformatf(
                  "word %0d %s: record done %0d cycles after its last row, limit %0d",
                  w.index,
@@ -611,7 +628,32 @@ module tb_brc_sel
       max_waiting = max2(max_waiting, waiting);
     end
 
+    // Records queued for the writer
+    if (!in_reset) begin
+      int queued;
+      queued = int'(dut.u_hold.count_q);
+      max_queued = max2(max_queued, queued);
+      if (queue_trace && queued != queued_last) $display("queue_trace: Q %0d %0d", cycle, queued);
+      queued_last = queued;
+      if (dut.s0_valid_q && dut.s0_sop_q && !dut.accept) arrays_refused++;
+    end
+
     cycle++;
+
+    // Hold the record writer from the testbench, so that a word meets a finished array that has
+    // not moved on. The simulator switches every assertion off, not a_array_free alone, so they
+    // are off for the one cycle in which that word's first row reaches the array.
+    // The property checker follows no job near the held array, as its record bound fails there.
+    track = 1'b1;
+    foreach (starve_windows[i]) begin
+      if (cycle >= starve_windows[i][0] && cycle < starve_windows[i][3]) track = 1'b0;
+      if (cycle == starve_windows[i][1]) force dut.hold_ready = 1'b0;
+      if (cycle == starve_windows[i][2] - 1) $assertoff;
+      if (cycle == starve_windows[i][2]) begin
+        $asserton;
+        release dut.hold_ready;
+      end
+    end
 
     // Reset in mid-traffic
     if (reset_at > 0 && cycle == reset_at) begin
@@ -645,6 +687,9 @@ module tb_brc_sel
       verdict.reason = (w.cand || verdict.ok) ? REASON_NONE : brc_reason_e'($urandom_range(3, 1));
       verdict.erasures = ERASCNT_W'(w.rho);
       word_of_tag[int'(w.job)] = w.index;
+      if (queue_trace && w.cand) begin
+        $display("queue_trace: W %0d %0d %0d %0d", cycle, w.sop_cycle, w.rows, w.parity);
+      end
     end
 
     // Pass-2 row
@@ -670,6 +715,7 @@ module tb_brc_sel
         end
       end
       admit.admitted = w.admitted;
+      if (queue_trace) $display("queue_trace: A %0d %0d", cycle, w.admitted);
       admit.info.job = w.job;
       admit.info.n = N_W'(w.n);
       admit.info.parity = PAR_W'(w.parity);
@@ -754,6 +800,8 @@ module tb_brc_sel
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("kind=%d", kind_fixed)) kind_fixed = -1;
     tight = $test$plusargs("tight");
+    queue_trace = $test$plusargs("queue_trace");
+    if (!$value$plusargs("starve_every=%d", starve_every)) starve_every = 0;
     if (!$value$plusargs("codes=%s", codes)) codes = "458:410";
     parse_codes(codes);
     void'($urandom(seed));
@@ -770,6 +818,31 @@ module tb_brc_sel
       schedule_word(w);
     end
     $display("tb_brc_sel: %0d words planned over %0d cycles", words, last_cycle);
+
+    // Pick the words that find the array held, each behind an admitted candidate
+    for (int i = 1; starve_every > 0 && i < plan.size(); i++) begin
+      sel_word held;
+      sel_word w;
+      w = plan[i];
+      held = plan[i-1];
+      if (i % starve_every != starve_every - 1) continue;
+      if (!w.cand || !w.admitted || !held.cand || !held.admitted) continue;
+      if (held.abort_cycle > 0 || w.abort_cycle > 0) continue;
+      w.starved = 1'b1;
+      held.held = 1'b1;
+      starve_windows.push_back('{held.verdict_cycle - 40, held.eop_cycle + 1, w.sop_cycle + 2,
+                               w.eop_cycle + 80});
+
+      // The scheduler expires the job that has no record
+      w.abort_cycle = w.eop_cycle + 60;
+      while (abort_at.exists(w.abort_cycle)) w.abort_cycle++;
+      abort_at[w.abort_cycle] = w.index;
+      starved++;
+    end
+    if (starve_every > 0) begin
+      if (starved == 0) fail("no word was placed behind a held array");
+      $display("tb_brc_sel: %0d words meet a held array", starved);
+    end
 
     // End the reset just before a verdict, so that the first cycle out of reset carries one
     if (reset_at > 0) begin
@@ -833,6 +906,14 @@ module tb_brc_sel
     $display(
         "tb_brc_sel: %0d records, %0d aborted, %0d dropped by reset, %0d rows read, latency %0d to %0d cycles",
         recs_done, cancelled, dropped, rows_read, lat_min, lat_max);
+    $display("tb_brc_sel: at most %0d records queued for the writer", max_queued);
+    if (starve_every > 0) begin
+      $display("tb_brc_sel: %0d words met a held array, %0d of them selected", starved,
+               starved_selected);
+    end
+    if (arrays_refused != starved) begin
+      fail($sformatf("%0d words found the array busy, %0d planned", arrays_refused, starved));
+    end
     if (tight) begin
       $display("tb_brc_sel: %0d admitted candidates not selected under overload", not_selected);
       $display("tb_brc_sel: at most %0d admitted records unwritten after their last pass-2 row",

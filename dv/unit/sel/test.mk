@@ -75,3 +75,9 @@ sel_overload_mix_TB   := dv/unit/sel/tb.f
 sel_overload_mix_TOP  := tb_brc_sel
 sel_overload_mix_C    := dv/model/brc_model.c
 sel_overload_mix_ARGS := +seed=13 +words=600 +codes=512:464,458:410,96:48,44:22,12:6,8:4,4:2 +tight +admit_pct=80 +abort_pct=40
+
+TESTS += sel_starve
+sel_starve_TB   := dv/unit/sel/tb.f
+sel_starve_TOP  := tb_brc_sel
+sel_starve_C    := dv/model/brc_model.c
+sel_starve_ARGS := +seed=14 +words=120 +codes=458:410,200:152,64:48 +starve_every=10 +read_pct=60
