@@ -94,11 +94,35 @@ rows has at most min(2R, 48) record rows, so the writer spends at most ⌈R/2⌉
 cycles on its record, and never more than 12. Under the hard decoder's start
 spacing the writer therefore never has more than 12 cycles of work left when a
 word's pass 2 starts. A record waits only if its word has at most 11 rows (22
-record rows). A search over word sequences at that spacing found no more than
-three records waiting at once, and the assertions a_array_free and a_push_fits
-check both bounds in simulation. Every candidate is selected. A record is complete ⌈(n − k)/4⌉ + 3 cycles after the last pass-2 row
-when the writer is free and within 15 cycles of it otherwise, or one cycle after
-the admission decision if that is later.
+record rows).
+
+The program scripts/sel_queue_search.py checks that three queued records are
+enough. It steps a cycle model of the array, the queue, the writer, the spare
+copies and the commits, and searches every sequence of words that the hard
+decoder's start spacing allows, for every code with n ≤ 512, 2 ≤ n − k ≤ 48 and
+k ≥ n − k, mixed in any order and with any gaps. Every word is admitted 8
+cycles after its verdict, because an earlier or a refusing decision only
+shortens or drops a record. A word of 13 rows or more is modelled by its first
+13 rows, or as many more as the search chooses, followed by the loosest spacing
+of any long word. Run ``python3 scripts/sel_queue_search.py`` (about a minute).
+It visits 327,521 states and finds at most three records waiting at once and no
+word that finds the array busy. Three are reached, in the search and in the
+simulation of the tests sel_overload and sel_overload_mix, so the queue has no
+spare slot. With ``--replay`` the program runs the verdicts, rows and decisions
+that a selector testbench run with ``+queue_trace`` prints, and it reproduces
+the simulated queue depth in every cycle. The assertions a_array_free and
+a_push_fits check both bounds in every simulation.
+
+Every candidate is therefore selected. A record is complete ⌈(n − k)/4⌉ + 3
+cycles after the last pass-2 row when the writer is free and within 15 cycles
+of it otherwise, or one cycle after the admission decision if that is later.
+
+Should a word still find the array busy at its first row, brc_sel does not
+select it and sends no ``rec_done_valid`` for its job, which then expires at
+its deadline. Jobs admitted after it wait until then, because brc_reenc only
+starts the oldest queued job. The array of the word before it is kept and
+written once the writer takes it. The test sel_starve holds the writer from the
+testbench to drive this case.
 
 Re-encoding
 ~~~~~~~~~~~

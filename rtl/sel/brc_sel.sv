@@ -205,9 +205,9 @@ module brc_sel
   end
 
   // Start a word only once the array before it has moved on
-  // The writer's queue is sized so that this held in every word sequence searched at the hard
-  // decoder's start spacing. Should it not, the new word is not selected and its job expires,
-  // rather than the array of the word before it being overwritten.
+  // The writer's queue is sized so that this holds in every word sequence that the hard decoder's
+  // start spacing allows. Should it not, the new word is not selected and its job expires, rather
+  // than the array of the word before it being overwritten.
   assign accept = !pending_q || move;
   assign take   = s0_valid_q && (s0_sop_q ? accept : active_q);
 

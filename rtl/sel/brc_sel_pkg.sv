@@ -18,9 +18,10 @@ package brc_sel_pkg;
 
   // Records queued for the writer while it is busy
   // Under the hard decoder's start spacing the writer never has more than 12 cycles of work left
-  // when a word's pass 2 starts, so only words of at most 11 rows (22 record rows) wait. A search
-  // over word sequences at that spacing found no more than three waiting at once; a_push_fits and
-  // a_array_free check it in simulation.
+  // when a word's pass 2 starts, so only words of at most 11 rows (22 record rows) wait.
+  // scripts/sel_queue_search.py searches every word sequence at that spacing and finds at most
+  // three waiting at once, which some sequences reach. a_push_fits and a_array_free check it in
+  // simulation.
   localparam int SEL_STAGES = 3;
   localparam int SEL_STAGE_W = $clog2(SEL_STAGES);
   localparam int SEL_STAGE_ROWS = 24;
