@@ -363,7 +363,8 @@ def main():
     print(f"sel_queue_search: at most {deepest} records waiting, {losses} words finding the "
           f"array busy, {overflows} candidate queue overflows")
     if node is not None:
-        # A long word in this sequence stands for any word of at least the rows it streams
+        # A long word here is the model's stand-in, streamed for as few rows as the search chose
+        # and spaced as the longest word, so it need not be a code of that many rows
         print(f"sel_queue_search: a sequence that queues {deepest} records "
               "(cycle, verdict (rows or 0 for long, parity), admission)")
         for cyc, (v, d) in enumerate(trace(node, parent)):
