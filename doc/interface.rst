@@ -517,16 +517,22 @@ CORR) expires when any of the following holds:
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job (oldest last input beat).
 
-An expired job is removed from the queue or its stage is aborted within eight
-cycles, and the word becomes final as uncorrectable with reason expired. A stage
-that is aborted takes the next job at once, also in the middle of a
+An expired job is removed from the queue or its stage is aborted, and the word
+becomes final as uncorrectable with reason expired. Let cycle t be the last
+cycle in which the job is pending, the cycle in which its expiry test fires.
+The end of the job, with the abort of the unit that holds it, comes no later
+than cycle t + 8, and the word is final from the next cycle, so at most nine
+cycles after t. The bound holds at every OBUF_SLOTS. Up to seven pending jobs
+can expire in the same cycle (four waiting, two in INTERP and one in CORR), and
+jobs end one a cycle, the oldest first, so the seventh ends in cycle t + 8. A
+stage that is aborted takes the next job at once, also in the middle of a
 backward-forward iteration. A job in COMMIT is never aborted. The commit is
 granted only in a cycle in which the job has not reached its expiry, and
 EXPIRE_GUARD includes the time of the commit.
 
 EXPIRE_GUARD must cover the commit (⌈n/4⌉ + 16), one word of another stream on
-the output port (at most 136 cycles), and the eight cycles of abort. You should
-use at least ⌈n/4⌉ + 168.
+the output port (at most 136 cycles), and the nine cycles from an expiry to the
+final word. You should use at least ⌈n/4⌉ + 169.
 
 When brc_interp becomes free it takes the ready job if it can still finish
 (second rule above), and otherwise expires it.

@@ -82,20 +82,12 @@ module brc_sched_soft
 );
 
   localparam int ENTRIES = REC_ENTRIES;
-  localparam int SEQ_W = REC_W + 1;
   localparam int SUM_W = JOB_SPAN_W + REC_W;
   localparam int WAIT_MAX = 4;
   localparam int COUNT_W = REC_W + 1;
 
   typedef logic [REC_W-1:0] entry_t;
-  typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [ENTRIES-1:0] mask_t;
-
-  function automatic logic older(input seq_t a, input seq_t b);
-    seq_t diff;
-    diff = a - b;
-    return diff[SEQ_W-1];
-  endfunction
 
   function automatic logic [COUNT_W-1:0] popcount(input mask_t mask);
     logic [COUNT_W-1:0] count;
@@ -119,7 +111,6 @@ module brc_sched_soft
   job_span_t                     corr_q       [ENTRIES];
   time_t                         prep_end_q   [ENTRIES];
   brc_job_tag_t                  job_q        [ENTRIES];
-  seq_t                          seq_q        [ENTRIES];
   mask_t                         rec_done_q;
   mask_t                         rec_done_d;
   mask_t                         abort_need_q;
@@ -161,6 +152,19 @@ module brc_sched_soft
       job_q[e] = info_q[e].job;
     end
   end
+
+  // Age matrix: bit f of row e is set while entry f is older than entry e. A new entry
+  // takes every live entry as older and is cleared from every other row.
+  mask_t age_q[ENTRIES];
+
+  // Set when any entry of a state mask is older than the entry
+  function automatic mask_t older_any(input mask_t states, input mask_t age[ENTRIES]);
+    mask_t found;
+    for (int e = 0; e < ENTRIES; e++) begin
+      found[e] = ((states & age[e]) != '0);
+    end
+    return found;
+  endfunction
 
   // Order of the jobs, a cycle behind
   mask_t oldest_q;
@@ -320,21 +324,14 @@ module brc_sched_soft
   // Entry update
 
   mask_t         retire_pick;
-  seq_t          alloc_seq_q;
   brc_soft_job_t retire_info;
   brc_job_tag_t  retire_job;
 
   assign retire_info = pick_info(retire_pick, info_q);
   assign retire_job  = retire_info.job;
 
-  always_comb begin
-    retire_pick = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (is_final[e]) begin
-        retire_pick = mask_t'(1) << e;
-      end
-    end
-  end
+  // Retire the oldest final entry, so that a later job never delays an earlier one
+  assign retire_pick = is_final & ~older_any(is_final, age_q);
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -417,13 +414,26 @@ module brc_sched_soft
       end
       rec_done_q   <= '0;
       abort_need_q <= '0;
-      alloc_seq_q  <= '0;
     end else begin
       state_q      <= state_d;
       rec_done_q   <= rec_done_d;
       abort_need_q <= abort_need_d;
-      if (alloc_pick != '0) begin
-        alloc_seq_q <= alloc_seq_q + 1'b1;
+    end
+  end
+
+  // Update the age matrix on allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        age_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_pick[e]) begin
+          age_q[e] <= ~is_free;
+        end else begin
+          age_q[e] <= age_q[e] & ~alloc_pick;
+        end
       end
     end
   end
@@ -442,7 +452,6 @@ module brc_sched_soft
         decide_q[e]    <= new_entry.decide;
         corr_q[e]      <= new_entry.corr;
         prep_end_q[e]  <= new_entry.prep_end;
-        seq_q[e]       <= alloc_seq_q;
         err_count_q[e] <= '0;
         tv_index_q[e]  <= '0;
       end
@@ -459,18 +468,8 @@ module brc_sched_soft
       queue_head_q <= '0;
       oldest_q     <= '0;
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        queue_head_q[e] <= is_queued[e];
-        oldest_q[e]     <= pending[e];
-        for (int f = 0; f < ENTRIES; f++) begin
-          if ((f != e) && is_queued[f] && older(seq_q[f], seq_q[e])) begin
-            queue_head_q[e] <= 1'b0;
-          end
-          if ((f != e) && pending[f] && older(seq_q[f], seq_q[e])) begin
-            oldest_q[e] <= 1'b0;
-          end
-        end
-      end
+      queue_head_q <= is_queued & ~older_any(is_queued, age_q);
+      oldest_q     <= pending & ~older_any(pending, age_q);
     end
   end
 
@@ -586,12 +585,6 @@ module brc_sched_soft
   time_t estimate_q[ENTRIES];
   mask_t finish;
 
-  // The bound holds only while the soft units keep their own times. A testbench that runs
-  // them slower forces this low.
-  logic finish_check_en;
-
-  assign finish_check_en = 1'b1;
-
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (alloc_pick[e]) begin
@@ -610,17 +603,12 @@ module brc_sched_soft
 
   // Jobs move through brc_interp and brc_psel in admission order
   function automatic logic older_in(input mask_t pick, input mask_t states,
-                                    input seq_t seq[ENTRIES]);
-    logic found;
-    found = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      for (int f = 0; f < ENTRIES; f++) begin
-        if (pick[e] && states[f] && (f != e) && older(seq[f], seq[e])) begin
-          found = 1'b1;
-        end
-      end
-    end
-    return found;
+                                    input mask_t age[ENTRIES]);
+    return ((pick & older_any(states, age)) != '0);
+  endfunction
+
+  function automatic logic one_hot(input mask_t mask);
+    return (mask != '0) && ((mask & (mask - 1'b1)) == '0);
   endfunction
 
   function automatic logic known_tag(input brc_job_tag_t tag, input mask_t expected,
@@ -693,13 +681,62 @@ module brc_sched_soft
     // Read the entry through a net, because the proof front end takes no array operand here
     assign estimate = estimate_q[e];
 
-    `BRC_ASSERT(a_finish_bound, !finish_check_en || !finish[e] || !earlier(estimate, time_i),
-                clk_i, rst_ni)
+    `BRC_ASSERT(a_finish_bound, !finish[e] || !earlier(estimate, time_i), clk_i, rst_ni)
   end
 
   // Starts and decisions in admission order
-  `BRC_ASSERT(a_start_order, !interp_go || !older_in(interp_pick, waiting, seq_q), clk_i, rst_ni)
-  `BRC_ASSERT(a_dec_order, !dec_hit || !older_in(match_dec, is_interp, seq_q), clk_i, rst_ni)
+  `BRC_ASSERT(a_start_order, !interp_go || !older_in(interp_pick, waiting, age_q), clk_i, rst_ni)
+  `BRC_ASSERT(a_dec_order, !dec_hit || !older_in(match_dec, is_interp, age_q), clk_i, rst_ni)
+
+  // One queue head, and one entry named by every start
+  `BRC_ASSERT(a_head_one, (queue_head_q & (queue_head_q - 1'b1)) == '0, clk_i, rst_ni)
+  `BRC_ASSERT(a_reenc_pick_one, !reenc_go || one_hot(reenc_pick), clk_i, rst_ni)
+  `BRC_ASSERT(a_interp_pick_one, !interp_go || one_hot(interp_pick), clk_i, rst_ni)
+  `BRC_ASSERT(a_corr_pick_one, !corr_go || one_hot(match_dec), clk_i, rst_ni)
+  `BRC_ASSERT(a_retire_one, (is_final == '0) || one_hot(retire_pick), clk_i, rst_ni)
+
+  // The age matrix orders every pair of live entries one way, and no entry against itself
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_age
+    `BRC_ASSERT(a_age_self, !age_q[e][e], clk_i, rst_ni)
+    for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+      `BRC_ASSERT(a_age_order, is_free[e] || is_free[f] || (age_q[e][f] != age_q[f][e]), clk_i,
+                  rst_ni)
+    end
+  end
+
+  // An expired job ends within EXPIRE_END cycles, whatever the number of jobs expiring with it.
+  // Its entry retires at most seven cycles after the expiry, and the end and the abort come
+  // out one cycle later.
+  localparam int EXPIRE_END = 8;
+  localparam int WAIT_W = 4;
+
+  logic [WAIT_W-1:0] expire_wait_q[ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        expire_wait_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (expire[e] && !is_free[e] && !is_final[e]) begin
+          expire_wait_q[e] <= WAIT_W'(1);
+        end else if (!is_final[e] || retire_pick[e]) begin
+          expire_wait_q[e] <= '0;
+        end else if ((expire_wait_q[e] != '0) && (expire_wait_q[e] != '1)) begin
+          expire_wait_q[e] <= expire_wait_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_expire_end
+    logic [WAIT_W-1:0] expire_wait;
+
+    assign expire_wait = expire_wait_q[e];
+
+    `BRC_ASSERT(a_expire_end, expire_wait < WAIT_W'(EXPIRE_END), clk_i, rst_ni)
+  end
 
   // Stage occupancy
   `BRC_ASSERT(a_waiting_max, popcount(waiting) <= COUNT_W'(WAIT_MAX), clk_i, rst_ni)

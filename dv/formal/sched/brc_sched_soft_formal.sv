@@ -50,8 +50,7 @@ module brc_sched_soft_formal
     parameter int WORDS_MAX      = 0,
     parameter int PROGRESS_BOUND = 11,
     parameter int LEAVE_BOUND    = 8,
-    parameter bit CHECK_PROGRESS = 1'b1,
-    parameter bit LIMIT_QUEUE    = 1'b1
+    parameter bit CHECK_PROGRESS = 1'b1
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -95,7 +94,6 @@ module brc_sched_soft_formal
   localparam int WAIT_W = $clog2(PROGRESS_BOUND + 1);
   localparam int LEAVE_W = $clog2(LEAVE_BOUND + 1);
   localparam int AGE_W = 3;
-  localparam int BEHIND_W = 3;
 
   // Shortest re-encoding and shortest spacing of interpolator starts
   localparam int REENC_MIN = 4;
@@ -250,7 +248,9 @@ module brc_sched_soft_formal
   slots_t                       commit_ended_q;
   slots_t                       integrity_q;
   logic          [ LEAVE_W-1:0] leave_q           [  OBUF_SLOTS];
-  logic          [BEHIND_W-1:0] behind_q          [  OBUF_SLOTS];
+
+  // Admission order of the soft jobs: bit j of row i is set when job j was admitted before i
+  slots_t                       first_q           [  OBUF_SLOTS];
 
   // Soft units holding a job, and units whose job was aborted in the last cycle
   slots_t                       sel_q;
@@ -365,28 +365,6 @@ module brc_sched_soft_formal
   assign answer_result = corr_result_valid_i && holds(corr_q, corr_result_i.job, job_q);
   assign answer_commit = commit_done_valid_i && holds(commit_q, commit_done_i.job, job_q);
   assign result_ok = answer_result && corr_result_i.ok;
-
-  // Candidates and live soft jobs, and those that have seen seven later candidates
-  slots_t queue_waiting;
-  slots_t queue_limit;
-
-  always_comb begin
-    for (int i = 0; i < OBUF_SLOTS; i++) begin
-      queue_waiting[i] = ((state_q[i] == SHADOW_JUDGED) && cand_q[i])
-                         || (state_q[i] == SHADOW_SOFT);
-      queue_limit[i] = queue_waiting[i] && (behind_q[i] == '1);
-    end
-  end
-
-  // Candidates judged and not yet past their admission stage
-  logic [2:0] judging;
-
-  always_comb begin
-    judging = '0;
-    for (int i = 0; i < OBUF_SLOTS; i++) begin
-      judging = judging + 3'((state_q[i] == SHADOW_JUDGED) && cand_q[i] && (age_q[i] < DECIDE_AGE));
-    end
-  end
 
   // Jobs in brc_psel that an older one waits ahead of, in the order they entered the engines
   slots_t psel_older;
@@ -509,7 +487,6 @@ module brc_sched_soft_formal
         result_count_q[i] <= '0;
         wait_q[i]         <= '0;
         leave_q[i]        <= '0;
-        behind_q[i]       <= '0;
       end
       for (int s = 0; s < STREAMS_USED; s++) begin
         alloc_seq_q[s]   <= '0;
@@ -545,6 +522,7 @@ module brc_sched_soft_formal
       dec_prev_q       <= '0;
       reenc_age_q      <= '0;
       before_q         <= '{default: '0};
+      first_q          <= '{default: '0};
       go_gap_q         <= '0;
     end else begin
       end_last_q <= word_end_i;
@@ -560,13 +538,6 @@ module brc_sched_soft_formal
       dec_prev_q <= dec_i;
       expired_q <= expired_q | (expiring & live);
 
-      // Count later candidates while a job is live
-      for (int i = 0; i < OBUF_SLOTS; i++) begin
-        if (verdict_valid_i && candidate && queue_waiting[i] && (behind_q[i] != '1)) begin
-          behind_q[i] <= behind_q[i] + 1'b1;
-        end
-      end
-
       // Slots
       for (int i = 0; i < OBUF_SLOTS; i++) begin
         if ((state_q[i] == SHADOW_JUDGED) && (age_q[i] != DECIDE_AGE)) begin
@@ -574,6 +545,12 @@ module brc_sched_soft_formal
         end
         if ((state_q[i] == SHADOW_JUDGED) && (age_q[i] == DECIDE_AGE) && !cand_q[i]) begin
           state_q[i] <= SHADOW_FINAL;
+        end
+      end
+      // A new word is ordered behind no job until it is admitted
+      if (slot_take_i) begin
+        for (int i = 0; i < OBUF_SLOTS; i++) begin
+          first_q[i][take_slot] <= 1'b0;
         end
       end
       if (slot_take_i) begin
@@ -598,10 +575,16 @@ module brc_sched_soft_formal
         state_q[verdict_slot]        <= SHADOW_JUDGED;
         age_q[verdict_slot]          <= AGE_W'(1);
         cand_q[verdict_slot]         <= candidate;
-        behind_q[verdict_slot]       <= '0;
         hard_outcome_q[verdict_slot] <= verdict_outcome;
         hard_reason_q[verdict_slot]  <= verdict_reason;
         err_count_q[verdict_slot]    <= verdict_i.err_count;
+      end
+      // Order an admitted job behind every live soft job
+      if (admit_valid && admit.admitted) begin
+        for (int i = 0; i < OBUF_SLOTS; i++) begin
+          first_q[i][admit_slot] <= 1'b0;
+        end
+        first_q[admit_slot] <= live & ~(slots_t'(1) << admit_slot);
       end
       if (admit_valid) begin
         state_q[admit_slot]    <= admit.admitted ? SHADOW_SOFT : SHADOW_FINAL;
@@ -764,8 +747,6 @@ module brc_sched_soft_formal
       !verdict_valid_i || ((verdict_i.job.id < JOB_W'(OBUF_SLOTS)) && (state_q[verdict_slot] == SHADOW_ENDED) && (job_q[verdict_slot] == verdict_i.job)))
   `SOFT_ASSUME(m_verdict_spacing, !(verdict_valid_i && (verdict_gap_q != '0)))
   `SOFT_ASSUME(m_verdict_rho, !verdict_valid_i || (verdict_i.erasures < ERASCNT_W'(64)))
-  `SOFT_ASSUME(m_verdict_behind,
-               !LIMIT_QUEUE || !(verdict_valid_i && candidate) || (queue_limit == '0))
   `SOFT_ASSUME(
       m_verdict_reason,
       !verdict_valid_i || (verdict_i.ok ? (verdict_i.reason == REASON_NONE) : (verdict_i.reason <= REASON_ERASURES)))
@@ -1082,6 +1063,7 @@ module brc_sched_soft_formal
   // is leaving, and the units hold what the entry state says
   entries_t entry_live;
   entries_t entry_final;
+  entries_t entry_deciding;
   slot_t    entry_slot[ENTRIES];
   slots_t   job_entries;
   slots_t   job_leaving;
@@ -1089,9 +1071,11 @@ module brc_sched_soft_formal
   always_comb begin
     job_entries = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_live[e]  = (`SOFT.state_q[e] != JOB_FREE);
+      entry_live[e] = (`SOFT.state_q[e] != JOB_FREE);
       entry_final[e] = (`SOFT.state_q[e] == JOB_FINAL);
-      entry_slot[e]  = `SOFT.info_q[e].job.id[SLOT_W-1:0];
+      entry_slot[e] = `SOFT.info_q[e].job.id[SLOT_W-1:0];
+      entry_deciding[e] = `ADMIT.admit_valid_q && `ADMIT.admit_q.admitted
+                          && (`ADMIT.admit_q.info.job == `SOFT.info_q[e].job);
       if (entry_live[e]) begin
         job_entries[entry_slot[e]] = 1'b1;
       end
@@ -1109,8 +1093,7 @@ module brc_sched_soft_formal
 
     assign entry_state = `SOFT.state_q[e];
     assign slot = entry_slot[e];
-    assign deciding = `ADMIT.admit_valid_q && `ADMIT.admit_q.admitted
-                      && (`ADMIT.admit_q.info.job == `SOFT.info_q[e].job);
+    assign deciding = entry_deciding[e];
 
     `SOFT_CHECK(q_entry_state, entry_state <= JOB_FINAL)
     `SOFT_CHECK(q_entry_hard, entry_state != JOB_HARD)
@@ -1183,37 +1166,33 @@ module brc_sched_soft_formal
                 || (`SOFT.err_count_q[e] == result_count_q[slot]))
 
     `SOFT_CHECK(q_entry_unused, (e < OBUF_SLOTS) || !entry_live[e])
-    `SOFT_CHECK(q_entry_seq,
-                !entry_live[e] || entry_final[e] || (((`SOFT.alloc_seq_q - `SOFT.seq_q[e]) != '0)
-                && ({1'b0, `SOFT.alloc_seq_q - `SOFT.seq_q[e]} + 5'(judging)
-                    <= 5'(behind_q[slot]) + 5'd1)))
+    `SOFT_CHECK(q_age_self, !`SOFT.age_q[e][e])
 
     for (genvar f = 0; f < ENTRIES; f++) begin : g_order
       if (f != e) begin : g_other
         `SOFT_CHECK(q_queue_order,
                     !(((entry_state == JOB_REENC) || (entry_state == JOB_READY))
                       && (`SOFT.state_q[f] == JOB_QUEUED))
-                    || `SOFT.older(
-                    `SOFT.seq_q[e], `SOFT.seq_q[f]))
+                    || `SOFT.age_q[f][e])
         `SOFT_CHECK(q_engine_order,
                     !((entry_state == JOB_INTERP)
                       && ((`SOFT.state_q[f] == JOB_QUEUED) || (`SOFT.state_q[f] == JOB_REENC)
                           || (`SOFT.state_q[f] == JOB_READY)))
-                    || `SOFT.older(
-                    `SOFT.seq_q[e], `SOFT.seq_q[f]))
-        `SOFT_CHECK(
-            q_interp_order,
-            !((entry_state == JOB_INTERP) && (`SOFT.state_q[f] == JOB_INTERP)) || (`SOFT.older(
-            `SOFT.seq_q[e], `SOFT.seq_q[f]) == before_q[entry_slot[f]][slot]))
+                    || `SOFT.age_q[f][e])
+        `SOFT_CHECK(q_interp_order,
+                    !((entry_state == JOB_INTERP) && (`SOFT.state_q[f] == JOB_INTERP))
+                    || (`SOFT.age_q[f][e] == before_q[entry_slot[f]][slot]))
+
+        // The age matrix follows the admission order
+        `SOFT_CHECK(q_age_first,
+                    !(entry_live[e] && entry_live[f]) || deciding || entry_deciding[f]
+                    || (`SOFT.age_q[e][f] == first_q[slot][entry_slot[f]]))
       end
     end
 
     for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
       `SOFT_CHECK(q_entry_unique,
                   !(entry_live[e] && entry_live[f]) || (entry_slot[e] != entry_slot[f]))
-      `SOFT_CHECK(q_entry_seq_unique,
-                  !(entry_live[e] && !entry_final[e] && entry_live[f] && !entry_final[f])
-                  || (`SOFT.seq_q[e] != `SOFT.seq_q[f]))
     end
   end
 
@@ -1261,6 +1240,52 @@ module brc_sched_soft_formal
     end
   end
   `SOFT_CHECK(q_corr_one, $countones(corr_q | corr_go_q | commit_q) <= 1)
+
+  // Admission order: a strict total order over the live soft jobs
+  function automatic slots_t first_column(input int j);
+    slots_t column;
+    for (int i = 0; i < OBUF_SLOTS; i++) begin
+      column[i] = first_q[i][j];
+    end
+    return column;
+  endfunction
+
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_first
+    `SOFT_CHECK(q_first_self, !first_q[i][i])
+    `SOFT_CHECK(q_first_fresh,
+                !((state_q[i] == SHADOW_TAKEN) || (state_q[i] == SHADOW_ENDED)
+                  || (state_q[i] == SHADOW_JUDGED)) || (first_column(
+                i) == '0))
+    for (genvar j = 0; j < OBUF_SLOTS; j++) begin : g_pair
+      if (j != i) begin : g_other
+        `SOFT_CHECK(q_first_pair, !(live[i] && live[j]) || (first_q[i][j] != first_q[j][i]))
+        for (genvar k = 0; k < OBUF_SLOTS; k++) begin : g_third
+          if ((k != i) && (k != j)) begin : g_other
+            `SOFT_CHECK(
+                q_first_chain,
+                !(live[i] && live[j] && live[k] && first_q[i][j] && first_q[j][k]) || first_q[i][k])
+          end
+        end
+      end
+    end
+  end
+
+  // One queue head, one job named by every start, and each start takes the oldest job
+  // that may take it
+  `SOFT_CHECK(p_head_one, $countones(`SOFT.queue_head_q) <= 1)
+  `SOFT_CHECK(p_reenc_one, !reenc_start_valid || ($countones(`SOFT.reenc_pick) == 1))
+  `SOFT_CHECK(p_interp_one, !interp_start_valid || ($countones(`SOFT.interp_pick) == 1))
+  `SOFT_CHECK(p_corr_one, !corr_start_valid || ($countones(`SOFT.match_dec) == 1))
+  for (genvar f = 0; f < ENTRIES; f++) begin : g_start_order
+    `SOFT_CHECK(p_reenc_oldest,
+                !(reenc_start_valid && (`SOFT.state_q[f] == JOB_QUEUED))
+                || !first_q[reenc_start_slot][entry_slot[f]])
+    `SOFT_CHECK(p_interp_oldest,
+                !(interp_start_valid && ((`SOFT.state_q[f] == JOB_QUEUED)
+                                         || (`SOFT.state_q[f] == JOB_REENC)
+                                         || (`SOFT.state_q[f] == JOB_READY)))
+                || !first_q[interp_start_slot][entry_slot[f]])
+  end
   `SOFT_CHECK(
       q_abort_done,
       !`SOFT.abort_valid_q || (`SOFT.done_valid_q && (`SOFT.abort_job_q == `SOFT.done_job_q)))

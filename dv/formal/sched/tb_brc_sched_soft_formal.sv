@@ -165,10 +165,6 @@ module tb_brc_sched_soft_formal;
       verdict.reason    = (verdict.ok || chance(85)) ? REASON_NONE : REASON_ERASURES;
       verdict.erasures  = ERASCNT_W'($urandom_range(16));
       verdict.err_count = verdict.ok ? ERRCNT_W'($urandom_range(24)) : '0;
-      // Hold back a candidate while a live job has seen seven later ones
-      if (!verdict.ok && (verdict.reason == REASON_NONE) && (u_harness.queue_limit != '0)) begin
-        verdict_valid = 1'b0;
-      end
     end
 
     rel_ready = chance(70);

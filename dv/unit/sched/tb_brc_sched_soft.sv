@@ -53,6 +53,8 @@ module tb_brc_sched_soft;
     bit            decided;
     bit            admitted;
     longint        admit_edge;
+    int            admit_number;
+    brc_soft_job_t info;
     plan_e         plan;
     int            soft_err;
     int            soft_tv;
@@ -127,6 +129,8 @@ module tb_brc_sched_soft;
   brc_commit_done_t             commit_done;
   logic                         abort_valid;
   brc_job_tag_t                 abort_job;
+  logic                         soft_final_valid;
+  brc_job_tag_t                 soft_final_job;
 
   logic                         take_req;
   brc_word_desc_t               take_desc;
@@ -163,8 +167,8 @@ module tb_brc_sched_soft;
       .retain_valid_i        (1'b0),
       .retain_job_i          ('0),
       .retain_slot_i         ('0),
-      .soft_final_valid_o    (),
-      .soft_final_job_o      (),
+      .soft_final_valid_o    (soft_final_valid),
+      .soft_final_job_o      (soft_final_job),
       .soft_final_corrected_o(),
       .record_valid_o        (record_valid),
       .record_o              (record),
@@ -205,9 +209,9 @@ module tb_brc_sched_soft;
 
   string       test_name;
   int unsigned seed;
-  word_t       words               [      $];
-  int          slot_word           [  SLOTS];
-  int          stream_words        [STREAMS] [$];
+  word_t       words               [            $];
+  int          slot_word           [        SLOTS];
+  int          stream_words        [      STREAMS] [$];
   longint      edge_count;
   int unsigned errors;
 
@@ -219,6 +223,8 @@ module tb_brc_sched_soft;
   int          interp_extra;
   bit          check_deadlines;
   bit          late_messages;
+  bit          corr_hold;
+  bit          commit_hold;
 
   // Figures
   int unsigned admitted_count;
@@ -239,6 +245,19 @@ module tb_brc_sched_soft;
   int          last_corrected_word;
   int unsigned records;
   int unsigned finals;
+
+  // Order of the soft jobs: admission numbers of the last start of each unit and decision
+  int          admit_total;
+  int          last_reenc_number;
+  int          last_interp_number;
+  int          last_dec_number;
+  int          last_corr_number;
+
+  // Expiry to the end of the job, measured on the job table
+  longint      expire_edge         [brc_job_tag_t];
+  int          expire_end_max;
+  int          expire_burst_max;
+  int          first_expired_word;
 
   task automatic fail(string message);
     errors++;
@@ -412,6 +431,31 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  task automatic check_start(string unit, brc_soft_job_t start, ref int last_number,
+                             input logic taken);
+    int word;
+    word = job_word(start.job);
+    if ((word < 0) || !words[word].admitted) begin
+      fail($sformatf(
+           "%s start names job %0d/%0d, which is not an admitted job",
+           unit,
+           start.job.id,
+           start.job.gen
+           ));
+      return;
+    end
+    if (start != words[word].info) begin
+      fail($sformatf("%s start %p for word %0d, admitted as %p", unit, start, word, words[word].info
+           ));
+    end
+    if (words[word].admit_number < last_number) begin
+      fail($sformatf("%s start of word %0d out of admission order", unit, word));
+    end
+    if (taken) begin
+      last_number = words[word].admit_number;
+    end
+  endtask
+
   task automatic soft_models();
     int word;
 
@@ -457,6 +501,9 @@ module tb_brc_sched_soft;
           timed_t entry;
           int     points;
           admitted_count++;
+          words[word].admit_number = admit_total;
+          words[word].info         = admit.info;
+          admit_total++;
           points = job_points(words[word].profile, words[word].rho);
           if ((int'(admit.info.n) != int'(words[word].profile.n))
               || (int'(admit.info.rho) != words[word].rho) || (int'(admit.info.points) != points)
@@ -490,6 +537,26 @@ module tb_brc_sched_soft;
         rec_done_job   <= sel_queue[i].job;
         sel_queue.delete(i);
         break;
+      end
+    end
+
+    // Every start names one admitted job, with the fields it was admitted with, in admission order
+    if (reenc_start_valid) begin
+      check_start("re-encoder", reenc_start, last_reenc_number, reenc_start_ready);
+    end
+    if (interp_start_valid) begin
+      check_start("interpolator", interp_start, last_interp_number, interp_start_ready);
+    end
+    if (corr_start_valid) begin
+      check_start("corrector", corr_start, last_corr_number, corr_start_ready);
+    end
+    if (dec_valid && dec_ready) begin
+      word = job_word(dec.job);
+      if ((word >= 0) && words[word].admitted && !words[word].aborted) begin
+        if (words[word].admit_number <= last_dec_number) begin
+          fail($sformatf("decision of word %0d taken out of admission order", word));
+        end
+        last_dec_number = words[word].admit_number;
       end
     end
 
@@ -619,7 +686,7 @@ module tb_brc_sched_soft;
     end
     corr_result_valid <= 1'b0;
     commit_done_valid <= 1'b0;
-    if (corr_busy && !corr_waiting_go && (corr_due <= edge_count + 1)) begin
+    if (corr_busy && !corr_waiting_go && !corr_hold && (corr_due <= edge_count + 1)) begin
       word = job_word(corr_job);
       corr_result_valid     <= 1'b1;
       corr_result.job       <= corr_job;
@@ -634,7 +701,7 @@ module tb_brc_sched_soft;
         corr_waiting_go = 1'b1;
         commit_due      = -1;
       end
-    end else if (corr_busy && corr_waiting_go && (commit_due >= 0)
+    end else if (corr_busy && corr_waiting_go && !commit_hold && (commit_due >= 0)
                  && (commit_due <= edge_count + 1)) begin
       word = job_word(corr_job);
       commit_done_valid        <= 1'b1;
@@ -885,9 +952,49 @@ module tb_brc_sched_soft;
     rel_ready <= (output_busy == 0) && !output_stalled;
   endtask
 
+  // One queue head and one oldest pending job at a time, and the time from each expiry to the
+  // end of the job
+  bit expire_watch;
+
+  task automatic observe_order();
+    int burst;
+    if ($countones(u_dut.g_soft.u_soft.queue_head_q) > 1) begin
+      fail($sformatf("queue heads %b", u_dut.g_soft.u_soft.queue_head_q));
+    end
+    if ($countones(u_dut.g_soft.u_soft.oldest_q) > 1) begin
+      fail($sformatf("oldest pending jobs %b", u_dut.g_soft.u_soft.oldest_q));
+    end
+    burst = 0;
+    for (int e = 0; e < REC_ENTRIES; e++) begin
+      brc_job_tag_t job;
+      job = u_dut.g_soft.u_soft.info_q[e].job;
+      if (u_dut.g_soft.u_soft.expire[e] && (u_dut.g_soft.u_soft.state_q[e] != JOB_FREE)
+          && (u_dut.g_soft.u_soft.state_q[e] != JOB_FINAL)) begin
+        burst++;
+        expire_edge[job] = edge_count;
+        if (expire_watch) begin
+          first_expired_word = job_word(job);
+          expire_watch       = 1'b0;
+        end
+      end
+    end
+    if (burst > expire_burst_max) begin
+      expire_burst_max = burst;
+    end
+    if (soft_final_valid && expire_edge.exists(soft_final_job)) begin
+      int span;
+      span = int'(edge_count - expire_edge[soft_final_job]);
+      if (span > expire_end_max) begin
+        expire_end_max = span;
+      end
+      expire_edge.delete(soft_final_job);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       edge_count++;
+      observe_order();
       if (take_req && !slot_avail) begin
         stall_cycles++;
         run_stall++;
@@ -982,9 +1089,141 @@ module tb_brc_sched_soft;
   // -------------------------------------------------------------------------
   // Tests
 
-  // Units slower than their bounds void the scheduler's finish estimate
+  // Stand-in units slower than the specification's bounds void the admission estimate, so
+  // clear the finish events that a_finish_bound checks. The simulator ignores the scope of
+  // $assertoff and would switch off every assertion.
   task automatic slow_units();
-    force u_dut.g_soft.u_soft.finish_check_en = 1'b0;
+    force u_dut.g_soft.u_soft.finish = '0;
+  endtask
+
+  // Hold one job in brc_corr (or in COMMIT) while later jobs are admitted and fail in brc_psel
+  task automatic hold_one(bit in_commit, int later, output int held);
+    brc_profile_t profile;
+    int           word;
+    int           admitted_before;
+    profile    = make_profile(64, 48, 4, 200000, 60, 1200, 1'b1);
+    reenc_time = 100;
+    sel_time   = 60;
+    if (in_commit) begin
+      commit_hold = 1'b1;
+    end else begin
+      corr_hold = 1'b1;
+    end
+    ingest_word(0, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, held);
+    if (in_commit) begin
+      while (!words[held].commit_seen) @(posedge clk);
+    end else begin
+      while (!words[held].in_corr) @(posedge clk);
+    end
+    $display("soft_hold: word %0d held in %s at edge %0d", held, in_commit ? "COMMIT" : "CORR",
+             edge_count);
+
+    admitted_before = admitted_count;
+    for (int i = 0; i < later; i++) begin
+      ingest_word(1 + (i % 4), profile, 1'b0, REASON_NONE, 0, PLAN_NO_PASS, 1, word);
+      while (!words[word].done) @(posedge clk);
+    end
+    $display("soft_hold: %0d later jobs admitted and failed in brc_psel, held word %s",
+             admitted_count - admitted_before, words[held].done ? "left" : "still held");
+    if (words[held].done) begin
+      fail("the held job left while it was held");
+    end
+  endtask
+
+  task automatic test_hold_corr();
+    brc_profile_t profile;
+    int           held;
+    int           behind;
+    int           word;
+    $display("soft_hold_corr: one job held in brc_corr while later jobs come and go");
+    slow_units();
+    hold_one(1'b0, 12, held);
+
+    // A later job waits behind the held one, then stream 0 fills the store to its reserve, so
+    // the reserve expiry must take the oldest pending job, which is the held one
+    profile = make_profile(64, 48, 4, 200000, 60, 1200, 1'b1);
+    ingest_word(5, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, behind);
+    while (!words[behind].in_psel) @(posedge clk);
+    first_expired_word = -1;
+    expire_watch       = 1'b1;
+    while (!words[held].done) begin
+      ingest_word(0, profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    end
+    $display("soft_hold_corr: reserve expiry took word %0d, held word %0d %s, later word %0d %s",
+             first_expired_word, held, words[held].side.reason.name(), behind,
+             words[behind].done ? words[behind].side.reason.name() : "pending");
+    if (first_expired_word != held) begin
+      fail($sformatf(
+           "reserve expiry took word %0d, the oldest pending job is word %0d",
+           first_expired_word,
+           held
+           ));
+    end
+    corr_hold = 1'b0;
+  endtask
+
+  task automatic test_hold_commit();
+    int held;
+    int word;
+    $display("soft_hold_commit: one job held in COMMIT while later jobs come and go");
+    slow_units();
+    hold_one(1'b1, 12, held);
+
+    // Release the commit, then two more jobs must pass in order
+    commit_hold = 1'b0;
+    while (!words[held].done) @(posedge clk);
+    $display("soft_hold_commit: held word %0d left %s", held, words[held].side.reason.name());
+    if (words[held].side.reason != REASON_NONE) begin
+      fail($sformatf("held word %0d ended %s", held, words[held].side.reason.name()));
+    end
+    for (int i = 0; i < 2; i++) begin
+      ingest_word(1 + i, make_profile(64, 48, 4, 200000, 60, 1200, 1'b1), 1'b0, REASON_NONE, 0,
+                  PLAN_CORRECT, 1, word, 50);
+    end
+  endtask
+
+  // Seven pending jobs of one stream (four waiting, two in INTERP, one held in CORR) reach
+  // the stream's guarded urgency in the same cycle
+  task automatic test_expire_seven();
+    brc_profile_t profile;
+    int           first;
+    int           word;
+    int           jobs    [7];
+    $display("soft_expire_seven: seven jobs of one stream expire together");
+    slow_units();
+    profile    = make_profile(64, 48, 4, 20000, 60, 1200, 1'b1);
+    reenc_time = 100;
+    sel_time   = 60;
+    corr_hold  = 1'b1;
+    for (int i = 0; i < 7; i++) begin
+      ingest_word(3, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, jobs[i], 20);
+      if (i == 0) begin
+        while (!words[jobs[0]].in_corr) @(posedge clk);
+      end
+      if (i == 1) begin
+        while (!words[jobs[1]].started) @(posedge clk);
+        // Keep the engines busy from the third job on, so the waiting jobs stay waiting
+        interp_extra = 1000000;
+      end
+      if (i == 2) begin
+        while (!words[jobs[2]].started) @(posedge clk);
+      end
+    end
+    first = jobs[0];
+    while (!words[jobs[6]].done) @(posedge clk);
+    interp_extra = 0;
+    corr_hold    = 1'b0;
+    $display("soft_expire_seven: %0d jobs expired in one cycle, the last ended %0d cycles after",
+             expire_burst_max, expire_end_max);
+    foreach (jobs[i]) begin
+      if (words[jobs[i]].side.reason != REASON_EXPIRED) begin
+        fail($sformatf("word %0d ended %s", jobs[i], words[jobs[i]].side.reason.name()));
+      end
+    end
+    if (expire_burst_max < 7) begin
+      fail($sformatf(
+           "only %0d jobs expired in one cycle of word %0d's stream", expire_burst_max, first));
+    end
   endtask
 
   // Every soft outcome, and the refusals that the profile and the erasures force
@@ -1269,6 +1508,7 @@ module tb_brc_sched_soft;
     sel_queue.delete();
     dec_queue.delete();
     verdict_order.delete();
+    expire_edge.delete();
     reenc_busy     = 1'b0;
     load_busy      = 1'b0;
     engine_busy    = 1'b0;
@@ -1356,6 +1596,17 @@ module tb_brc_sched_soft;
     interp_extra        = 0;
     check_deadlines     = 1'b0;
     late_messages       = 1'b0;
+    corr_hold           = 1'b0;
+    commit_hold         = 1'b0;
+    admit_total         = 0;
+    last_reenc_number   = -1;
+    last_interp_number  = -1;
+    last_dec_number     = -1;
+    last_corr_number    = -1;
+    expire_end_max      = 0;
+    expire_burst_max    = 0;
+    first_expired_word  = -1;
+    expire_watch        = 1'b0;
     soft_latency_max    = 0;
     soft_latency_min    = 1 << 30;
     worst_slack         = 1 << 30;
@@ -1416,6 +1667,9 @@ module tb_brc_sched_soft;
       "reset": test_reset();
       "behind": test_behind();
       "dr20": test_dr20((count != 0) ? count : 16);
+      "hold_corr": test_hold_corr();
+      "hold_commit": test_hold_commit();
+      "expire_seven": test_expire_seven();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1450,6 +1704,12 @@ module tb_brc_sched_soft;
              deadline_misses);
     $display("tb_brc_sched_soft: %0d cycles without a free slot, longest wait %0d", stall_cycles,
              max_stall);
+    $display(
+        "tb_brc_sched_soft: at most %0d jobs expired in one cycle, end at most %0d cycles after expiry",
+        expire_burst_max, expire_end_max);
+    if (expire_end_max > 8) begin
+      fail($sformatf("a job ended %0d cycles after its expiry, more than eight", expire_end_max));
+    end
 
     // Test goals
     case (test_name)

@@ -92,3 +92,18 @@ TESTS += sched_soft_dr20
 sched_soft_dr20_TB   := dv/unit/sched/tb_soft.f
 sched_soft_dr20_TOP  := tb_brc_sched_soft
 sched_soft_dr20_ARGS := +seed=11 +test=dr20 +count=16
+
+TESTS += sched_soft_hold_corr
+sched_soft_hold_corr_TB   := dv/unit/sched/tb_soft.f
+sched_soft_hold_corr_TOP  := tb_brc_sched_soft
+sched_soft_hold_corr_ARGS := +seed=12 +test=hold_corr
+
+TESTS += sched_soft_hold_commit
+sched_soft_hold_commit_TB   := dv/unit/sched/tb_soft.f
+sched_soft_hold_commit_TOP  := tb_brc_sched_soft
+sched_soft_hold_commit_ARGS := +seed=13 +test=hold_commit
+
+TESTS += sched_soft_expire_seven
+sched_soft_expire_seven_TB   := dv/unit/sched/tb_soft.f
+sched_soft_expire_seven_TOP  := tb_brc_sched_soft
+sched_soft_expire_seven_ARGS := +seed=14 +test=expire_seven
