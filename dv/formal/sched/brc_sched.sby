@@ -65,11 +65,13 @@ soft_cover: cutpoint w:u_dut.u_urgency.u_order.fold_guard_q w:u_dut.u_urgency.u_
 soft_safety: chformal -remove c:*a_finish_bound*
 soft_progress: chformal -remove c:*a_finish_bound*
 soft_cover: chformal -remove c:*a_finish_bound*
+soft_safety: chformal -remove c:*a_expire_end*
+soft_cover: chformal -remove c:*a_expire_end*
 soft_cover: chformal -remove -cover c:u_dut.*
 soft_cover: chformal -remove -assert
 opt_clean
 progress: chformal -assert2assume c:* c:*p_head_progress %d
-soft_progress: chformal -assert2assume c:* c:*p_head_progress c:*p_leave %u %d
+soft_progress: chformal -assert2assume c:* c:*p_head_progress c:*p_leave c:*a_expire_end* %u %d
 
 [files]
 rtl/include rtl/include

@@ -1166,6 +1166,11 @@ module brc_sched_soft_formal
                 || (`SOFT.err_count_q[e] == result_count_q[slot]))
 
     `SOFT_CHECK(q_entry_unused, (e < OBUF_SLOTS) || !entry_live[e])
+    `SOFT_CHECK(q_expire_wait,
+                (`SOFT.expire_wait_q[e] == '0)
+                || (entry_final[e] && ((`SOFT.expire_wait_q[e] == 4'(leave_q[slot]))
+                                       || ((leave_q[slot] == LEAVE_LIMIT)
+                                           && (`SOFT.expire_wait_q[e] >= 4'(LEAVE_LIMIT))))))
     `SOFT_CHECK(q_age_self, !`SOFT.age_q[e][e])
 
     for (genvar f = 0; f < ENTRIES; f++) begin : g_order
