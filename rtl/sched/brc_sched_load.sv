@@ -53,10 +53,6 @@ module brc_sched_load
 
   typedef logic [ENTRIES-1:0] mask_t;
 
-  function automatic time_t later(input time_t a, input time_t b);
-    return earlier(a, b) ? b : a;
-  endfunction
-
   function automatic job_span_t pick_span(input mask_t pick, input job_span_t span[ENTRIES]);
     job_span_t value;
     value = '0;
@@ -147,7 +143,7 @@ module brc_sched_load
     end else begin
       head_valid_q <= (head_pick != '0);
       head_prep_q  <= pick_time(head_pick, prep_end_i);
-      start_base_q <= later(engine_base, head_base);
+      start_base_q <= time_max(engine_base, head_base);
     end
   end
 
@@ -207,13 +203,13 @@ module brc_sched_load
       next_total_q <= pick_span(next_pick, decide_i) + pick_span(next_pick, corr_i);
       go_hold_q    <= corr_free_q + time_t'(next_corr_q);
       go_fresh_q   <= time_i + time_t'(GO_LEAD) + time_t'(next_total_q);
-      go_free_q    <= later(go_hold_q, go_fresh_q);
+      go_free_q    <= time_max(go_hold_q, go_fresh_q);
 
       lead_corr_q  <= pick_span(lead_pick, corr_i);
       pair_corr_q  <= lead_corr_q + last_corr_q;
       alone_free_q <= time_i + time_t'(1) + time_t'(lead_corr_q);
       pair_fresh_q <= time_i + time_t'(CORR_LEAD) + time_t'(pair_corr_q);
-      pair_free_q  <= later(last_total_q, pair_fresh_q);
+      pair_free_q  <= time_max(last_total_q, pair_fresh_q);
     end
   end
 
