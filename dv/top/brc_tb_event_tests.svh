@@ -14,7 +14,7 @@ task automatic deadline_run(string name, int count, bit check_deadline, brc_read
 
   // Guard covers the commit, one word of another stream and the abort; the deadline adds the
   // hard-path latency bound on top of it
-  guard = ceil4(458) + 168;
+  guard = ceil4(458) + 169;
   deadline = check_deadline ? HARD_LATENCY_MAX + guard : 12000;
   hard_profile(0, 458, 410, deadline, guard, 0);
 
@@ -605,9 +605,9 @@ task automatic test_mixed_deadline();
   // Set long and short deadlines at two code sizes, the short ones at the hard-path latency
   // plus the guard
   hard_profile(0, 458, 410, 12000, 600, 0);
-  hard_profile(1, 458, 410, HARD_LATENCY_MAX + ceil4(458) + 168, ceil4(458) + 168, 0);
+  hard_profile(1, 458, 410, HARD_LATENCY_MAX + ceil4(458) + 169, ceil4(458) + 169, 0);
   hard_profile(2, 200, 152, 9000, 600, 0);
-  hard_profile(3, 200, 152, HARD_LATENCY_MAX + ceil4(200) + 168, ceil4(200) + 168, 0);
+  hard_profile(3, 200, 152, HARD_LATENCY_MAX + ceil4(200) + 169, ceil4(200) + 169, 0);
 
   // Each target stream sends a burst of long-deadline words and then a short-deadline one,
   // back to back, so that the short word joins while the long ones are still inside

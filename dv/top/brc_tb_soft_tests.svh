@@ -60,7 +60,7 @@ function automatic int soft_budget_min(int n, int k, int eta);
 endfunction
 
 function automatic int soft_guard_min(int n);
-  return ceil4(n) + 168;
+  return ceil4(n) + 169;
 endfunction
 
 // ------------------------------------------------------------------------

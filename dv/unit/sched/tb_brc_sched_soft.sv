@@ -1233,8 +1233,8 @@ module tb_brc_sched_soft;
     plan_e        plans       [4];
     int           word;
     $display("soft_basic: one job of each outcome, then refusals");
-    profile     = make_profile(458, 410, 10, 12000, 283, 6316, 1'b1);
-    profile_off = make_profile(458, 410, 10, 12000, 283, 6316, 1'b0);
+    profile     = make_profile(458, 410, 10, 12000, 284, 6316, 1'b1);
+    profile_off = make_profile(458, 410, 10, 12000, 284, 6316, 1'b0);
     plans       = '{PLAN_CORRECT, PLAN_NO_PASS, PLAN_CORR_FAIL, PLAN_INTEGRITY};
     foreach (plans[i]) begin
       ingest_word(i, profile, 1'b0, REASON_NONE, i * 3, plans[i], 1, word, 6000);
@@ -1252,7 +1252,7 @@ module tb_brc_sched_soft;
     brc_profile_t profile;
     int           word;
     $display("soft_dr17: %0d failed words 5,100 cycles apart, DEADLINE 8,500", jobs);
-    profile = make_profile(458, 410, 10, 8500, 283, 6316, 1'b1);
+    profile = make_profile(458, 410, 10, 8500, 284, 6316, 1'b1);
     check_deadlines = 1'b1;
     for (int i = 0; i < jobs; i++) begin
       longint start;
@@ -1272,7 +1272,7 @@ module tb_brc_sched_soft;
     brc_profile_t profile;
     int           word;
     $display("soft_dr19: %0d words on one stream, DEADLINE 12,000", count);
-    profile = make_profile(458, 410, 10, 12000, 283, 6316, 1'b1);
+    profile = make_profile(458, 410, 10, 12000, 284, 6316, 1'b1);
     check_deadlines = 1'b1;
     for (int i = 0; i < count; i++) begin
       bit bad;
@@ -1395,7 +1395,7 @@ module tb_brc_sched_soft;
     int           word;
     $display("soft_saturate: failures every 1,000 cycles, engines 300 cycles slower than planned");
     slow_units();
-    profile         = make_profile(458, 410, 10, 8500, 283, 6316, 1'b1);
+    profile         = make_profile(458, 410, 10, 8500, 284, 6316, 1'b1);
     interp_extra    = 300;
     check_deadlines = 1'b1;
     for (int i = 0; i < count; i++) begin
@@ -1412,7 +1412,7 @@ module tb_brc_sched_soft;
     brc_profile_t profile;
     int           word;
     $display("soft_reserve: %0d back-to-back words on one stream", count);
-    profile = make_profile(458, 410, 10, 60000, 283, 6316, 1'b1);
+    profile = make_profile(458, 410, 10, 60000, 284, 6316, 1'b1);
     for (int i = 0; i < count; i++) begin
       bit bad;
       bad = ((i % 20) == 5);
@@ -1430,7 +1430,7 @@ module tb_brc_sched_soft;
     int           word;
     $display("soft_queue_full: four waiting jobs and a fifth failure");
     slow_units();
-    profile    = make_profile(458, 410, 10, 200000, 283, 6316, 1'b1);
+    profile    = make_profile(458, 410, 10, 200000, 284, 6316, 1'b1);
     reenc_hold = 1'b1;
     for (int i = 0; i < 4; i++) begin
       ingest_word(i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word, 100);
@@ -1447,7 +1447,7 @@ module tb_brc_sched_soft;
     int           word;
     $display("soft_random: %0d words on 32 streams with output backpressure", count);
     slow_units();
-    profiles[0] = make_profile(458, 410, 10, 20000, 283, 6316, 1'b1);
+    profiles[0] = make_profile(458, 410, 10, 20000, 284, 6316, 1'b1);
     profiles[1] = make_profile(200, 168, 6, 9000, 150, 2500, 1'b1);
     for (int i = 0; i < count; i++) begin
       bit bad;
@@ -1476,7 +1476,7 @@ module tb_brc_sched_soft;
     brc_profile_t profile;
     int           word;
     $display("soft_reset: reset with jobs in flight");
-    profile = make_profile(458, 410, 10, 20000, 283, 6316, 1'b1);
+    profile = make_profile(458, 410, 10, 20000, 284, 6316, 1'b1);
     for (int i = 0; i < 6; i++) begin
       ingest_word(i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word, 1500);
     end
@@ -1533,8 +1533,8 @@ module tb_brc_sched_soft;
     int           job_word;
     $display("soft_behind: short-deadline words held behind soft jobs");
     slow_units();
-    relaxed = make_profile(458, 410, 10, 30000, 283, 6316, 1'b1);
-    urgent = make_profile(458, 410, 10, 7000, 283, 6316, 1'b0);
+    relaxed = make_profile(458, 410, 10, 30000, 284, 6316, 1'b1);
+    urgent = make_profile(458, 410, 10, 7000, 284, 6316, 1'b0);
     check_deadlines = 1'b1;
     for (int i = 0; i < 4; i++) begin
       bit slow;
