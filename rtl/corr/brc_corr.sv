@@ -678,6 +678,36 @@ module brc_corr
 
   `BRC_ASSERT(a_start_closed, accept |-> !job_open_q, clk_i, rst_ni)
   `BRC_ASSERT(a_one_result, finish |-> job_open_q, clk_i, rst_ni)
+
+  // Count the cycles of a job from the cycle in which its start is accepted. The scheduler
+  // grants a commit one cycle after the result, so hold cycles past that one are not counted.
+  job_span_t                  corr_elapsed_q;
+  logic                       hold_wait_q;
+  job_span_t                  corr_bound;
+  logic      [JOB_SPAN_W-1:0] commit_allowance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_elapsed_q <= '0;
+      hold_wait_q    <= 1'b0;
+    end else if (accept) begin
+      corr_elapsed_q <= job_span_t'(1);
+      hold_wait_q    <= 1'b0;
+    end else if (state_q != CORR_IDLE) begin
+      if (!(state_q == CORR_HOLD && hold_wait_q && !commit_start)) begin
+        corr_elapsed_q <= corr_elapsed_q + 1'b1;
+      end
+      hold_wait_q <= state_q == CORR_HOLD;
+    end
+  end
+
+  assign corr_bound       = corr_time(job_q.n, job_q.parity, job_q.rho);
+  assign commit_allowance = JOB_SPAN_W'(rows) + JOB_SPAN_W'(16);
+
+  // The result by T_corr less the commit's ceil(n/4) + 16, the end of the commit by T_corr
+  `BRC_ASSERT(a_result_time, result_valid_o |-> corr_elapsed_q + commit_allowance <= corr_bound,
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_commit_time, commit_done_valid_o |-> corr_elapsed_q <= corr_bound, clk_i, rst_ni)
 `endif
   `BRC_ASSERT(a_result_held, finish |-> held, clk_i, rst_ni)
   `BRC_ASSERT(a_result_ok_hold, result_valid_o && result_o.ok |-> state_q == CORR_HOLD, clk_i,

@@ -130,6 +130,79 @@ package brc_soft_pkg;
     return (TV_W + 1)'(1);
   endfunction
 
+  // Corrector bound T_corr of a job, from its start in brc_corr to the end of its commit. It
+  // follows the corrector's schedule for the worst data: the last correction at position n - 1,
+  // and with more than 33 points a second bank of corrections that fills at the end of the search.
+  function automatic job_span_t corr_time(input logic [N_W-1:0] n, input logic [PAR_W-1:0] parity,
+                                          input logic [PAR_W-1:0] rho);
+    logic      [      1:0] full;
+    logic      [      3:0] rest;
+    logic      [      1:0] groups;
+    job_span_t             m;
+    job_span_t             r;
+    job_span_t             period;
+    job_span_t             search;
+    job_span_t             loads;
+    job_span_t             banks;
+    job_span_t             locator;
+    job_span_t             evaluator;
+    job_span_t             forney;
+    job_span_t             commit;
+    logic      [PAR_W-1:0] last;
+    logic      [PAR_W-1:0] half;
+    logic      [  N_W-1:0] rows;
+
+    m = job_span_t'(parity);
+    r = job_span_t'(parity[3:0]);
+    full = parity[5:4];
+    rest = parity[3:0];
+    groups = full + 2'(rest != '0);
+    last = parity - 1'b1;
+    half = last >> 1;
+    period = m + job_span_t'(half) + job_span_t'(3);
+
+    // End of the search, or of the folds of the loaded rows when a short word ends first
+    search = job_span_t'(n) + m + job_span_t'(10);
+    unique case (groups)
+      2'd1:    loads = m + job_span_t'(18);
+      2'd2:    loads = (m << 1) + job_span_t'(18);
+      default: loads = (m << 1) + m + job_span_t'(18);
+    endcase
+
+    // Folds of the correction banks, two when up to 24 corrections are possible
+    banks = (parity - rho >= PAR_W'(34)) ? m << 1 : m;
+
+    // Locator, evaluator and Forney steps of the solve
+    unique case (full)
+      2'd0:    locator = m + job_span_t'(1);
+      2'd1:    locator = m + r + job_span_t'(2);
+      2'd2:    locator = m + (r << 1) + job_span_t'(19);
+      default: locator = m + (r << 1) + r + job_span_t'(52);
+    endcase
+    unique case (groups)
+      2'd1: begin
+        evaluator = m + job_span_t'(1);
+        forney    = period;
+      end
+      2'd2: begin
+        evaluator = m + job_span_t'(18);
+        forney    = period << 1;
+      end
+      default: begin
+        evaluator = m + job_span_t'(51);
+        forney    = (period << 1) + period;
+      end
+    endcase
+    forney = forney + job_span_t'(last[3:0]) + job_span_t'(2);
+
+    // Last check bank, result, grant and commit
+    rows   = (n + N_W'(3)) >> 2;
+    commit = job_span_t'(rows) + job_span_t'(16);
+
+    return ((search > loads) ? search : loads) + banks + locator + evaluator + forney + m
+           + job_span_t'(6) + commit;
+  endfunction
+
   // Test-vector mask of an index
   function automatic logic [TV_W-1:0] gray(input logic [TV_W-1:0] index);
     return index ^ (index >> 1);

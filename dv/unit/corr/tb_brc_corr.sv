@@ -30,7 +30,8 @@ module tb_brc_corr
   localparam int KIND_RESET = 5;
   localparam int KIND_CHECK_FAULT = 6;
   localparam int KIND_BURST = 7;
-  localparam int KINDS = 8;
+  localparam int KIND_LATE = 8;
+  localparam int KINDS = 9;
   localparam string KIND_NAME[KINDS] = '{
       "pass",
       "fail",
@@ -39,7 +40,8 @@ module tb_brc_corr
       "corrupt",
       "reset",
       "check-fault",
-      "burst"
+      "burst",
+      "late"
   };
 
   // Clock, reset and cycle count
@@ -136,7 +138,7 @@ module tb_brc_corr
   int               max_gap;
   int               kind_pct             [     KINDS];
   bit               b2b;
-  int               budget;
+  int               late_errors;
 
   // GF(2^10) tables of the testbench
   int               gf_exp               [2*GF_ORDER];
@@ -181,9 +183,9 @@ module tb_brc_corr
     end
   endfunction
 
-  // Corrector time of one word, commit included
+  // Corrector bound of the code at rho = 0, where it is largest
   function automatic int t_corr();
-    return code_n + (code_n + 3) / 4 + 626;
+    return int'(corr_time(N_W'(code_n), PAR_W'(code_n - code_k), '0));
   endfunction
 
   // Watchdog on each wait for the DUT
@@ -335,7 +337,9 @@ module tb_brc_corr
     return 1'b1;
   endfunction
 
-  // Build the LLRs of a codeword with reliable errors low in the word and weak errors elsewhere.
+  // Build the LLRs of a codeword with reliable errors and weak errors. A burst puts the reliable
+  // errors low in the word, where the search meets them first. A late word puts them in its top
+  // positions, where the search meets them last, with one weak error so that hard decoding fails.
   // Every other symbol is sent with strong LLRs, except for enough weakly received correct symbols
   // to fill the unreliable set.
   typedef enum int {
@@ -345,27 +349,34 @@ module tb_brc_corr
     ROLE_WEAK
   } burst_role_e;
 
-  function automatic void burst_llr(input int n, input int k, input int cw[512],
-                                    output int llr[5120]);
-    burst_role_e role   [512];
+  function automatic void burst_llr(input int n, input int k, input int cw[512], input bit late,
+                                    input int reliable, output int llr[5120]);
+    burst_role_e role        [512];
     int          placed;
     int          pos;
+    int          weak_errors;
 
     // Place the reliable errors, then the unreliable set
     for (int i = 0; i < 512; i++) role[i] = ROLE_PLAIN;
-    placed = 0;
-    while (placed < BURST_RELIABLE) begin
-      pos = $urandom_range(BURST_SPAN - 1, 0);
-      if (role[pos] == ROLE_PLAIN) begin
-        role[pos] = ROLE_STRONG_ERROR;
-        placed++;
+    if (late) begin
+      for (int i = n - reliable; i < n; i++) role[i] = ROLE_STRONG_ERROR;
+    end else begin
+      placed = 0;
+      while (placed < reliable) begin
+        pos = $urandom_range(BURST_SPAN - 1, 0);
+        if (role[pos] == ROLE_PLAIN) begin
+          role[pos] = ROLE_STRONG_ERROR;
+          placed++;
+        end
       end
     end
+    weak_errors = BURST_WEAK;
+    if (late) weak_errors = ((n - k) / 2 + 1 > reliable) ? (n - k) / 2 + 1 - reliable : 1;
     placed = 0;
     while (placed < n - k) begin
-      pos = $urandom_range(n - 1, BURST_SPAN);
+      pos = late ? $urandom_range(n - reliable - 1, 0) : $urandom_range(n - 1, BURST_SPAN);
       if (role[pos] == ROLE_PLAIN) begin
-        role[pos] = (placed < BURST_WEAK) ? ROLE_WEAK_ERROR : ROLE_WEAK;
+        role[pos] = (placed < weak_errors) ? ROLE_WEAK_ERROR : ROLE_WEAK;
         placed++;
       end
     end
@@ -426,7 +437,8 @@ module tb_brc_corr
     for (int attempt = 0; attempt < MAX_TRIES; attempt++) begin
       for (int i = 0; i < 512; i++) msg[i] = (i < j.k) ? $urandom_range(1023, 0) : 0;
       void'(brc_model_encode(j.n, j.k, msg, cw));
-      if (kind == KIND_BURST) burst_llr(j.n, j.k, cw, llr);
+      if (kind == KIND_BURST) burst_llr(j.n, j.k, cw, 1'b0, BURST_RELIABLE, llr);
+      else if (kind == KIND_LATE) burst_llr(j.n, j.k, cw, 1'b1, late_errors, llr);
       else void'(brc_model_channel(channel_seed++, MODEL_CHANNEL_AWGN, snr, 0, j.n, j.k, cw, llr));
       brc_model_metrics(j.n, thresh, llr, j.hard, rel, weak_bit, j.erased);
       rc = brc_model_hard_decode(j.n, j.k, j.hard, j.erased, out, err_count, rho);
@@ -498,6 +510,7 @@ module tb_brc_corr
           end
         end
         if (kind == KIND_BURST && ref_corrections < BURST_RELIABLE) continue;
+        if (kind == KIND_LATE && ref_corrections != late_errors) continue;
         if (ref_corrections > corrections_max) corrections_max = ref_corrections;
         j.expect_ok = kind != KIND_CHECK_FAULT;
         j.expect_errors = err_count;
@@ -580,6 +593,37 @@ module tb_brc_corr
       $display(
           "TRACE %0d state %s -> %s", cycle - start_cycle, dut.state_q.name(), dut.state_d.name()
       );
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && dut.u_solve.state_q != dut.u_solve.state_d)
+      $display(
+          "TRACE %0d solve %s -> %s",
+          cycle - start_cycle,
+          dut.u_solve.state_q.name(),
+          dut.u_solve.state_d.name()
+      );
+    if ($test$plusargs("trace") && dut.u_check.state_q != dut.u_check.state_d)
+      $display(
+          "TRACE %0d check %s -> %s",
+          cycle - start_cycle,
+          dut.u_check.state_q.name(),
+          dut.u_check.state_d.name()
+      );
+    if ($test$plusargs("trace") && (dut.u_solve.fold_start_load || dut.u_solve.fold_start_bank))
+      $display(
+          "TRACE %0d solve fold %s",
+          cycle - start_cycle,
+          dut.u_solve.fold_start_load ? "group" : "bank"
+      );
+    if ($test$plusargs("trace") && (dut.u_check.fold_start_load || dut.u_check.fold_start_bank))
+      $display(
+          "TRACE %0d check fold %s",
+          cycle - start_cycle,
+          dut.u_check.fold_start_load ? "group" : "bank"
+      );
+    if ($test$plusargs("trace") && dut.chien_corr_valid)
+      $display("TRACE %0d correction at %0d", cycle - start_cycle, dut.chien_corr_pos);
   end
 
   // Outputs stay quiet in reset
@@ -672,6 +716,7 @@ module tb_brc_corr
     brc_corr_result_t res;
     brc_job_tag_t     wrong;
     int               latency;
+    int               bound;
     int               wait_cycles;
 
     // Load the record entry and the slot
@@ -790,15 +835,21 @@ module tb_brc_corr
 
     latency = done_cycles[0] - start_cycle;
     result_latency = result_cycles[0] - start_cycle;
+    bound = int'(corr_time(N_W'(j.n), PAR_W'(j.parity), PAR_W'(j.rho)));
     $display(
-        "[%0d] job %0d %s: (%0d,%0d) rho %0d index %0d, %0d changes, result after %0d, commit done after %0d cycles",
+        "[%0d] job %0d %s: (%0d,%0d) rho %0d index %0d, %0d changes, result after %0d, commit done after %0d cycles, T_corr %0d",
         cycle, j.index, KIND_NAME[j.kind], j.n, j.k, j.rho, j.tv_index, j.expect_errors,
-        result_cycles[0] - start_cycle, latency);
+        result_cycles[0] - start_cycle, latency, bound);
     if (b2b || max_gap == 0) begin
       // Latency counts from the start when the commit is granted at once
       if (latency > latency_max) latency_max = latency;
       latency_sum += latency;
       latency_count++;
+      if (latency > bound) begin
+        fail($sformatf(
+             "job %0d: start to commit done %0d cycles exceeds T_corr %0d", j.index, latency, bound
+             ));
+      end
     end
   endtask
 
@@ -826,7 +877,6 @@ module tb_brc_corr
     if (!$value$plusargs("thresh=%d", thresh)) thresh = 0;
     if (!$value$plusargs("snr=%d", snr)) snr = 600;
     if (!$value$plusargs("gap=%d", max_gap)) max_gap = 0;
-    if (!$value$plusargs("budget=%d", budget)) budget = 0;
     if (!$value$plusargs("pass=%d", kind_pct[KIND_PASS])) kind_pct[KIND_PASS] = 100;
     if (!$value$plusargs("fail=%d", kind_pct[KIND_FAIL])) kind_pct[KIND_FAIL] = 0;
     if (!$value$plusargs("abort=%d", kind_pct[KIND_ABORT])) kind_pct[KIND_ABORT] = 0;
@@ -837,6 +887,12 @@ module tb_brc_corr
       kind_pct[KIND_CHECK_FAULT] = 0;
     end
     if (!$value$plusargs("burst=%d", kind_pct[KIND_BURST])) kind_pct[KIND_BURST] = 0;
+    if (!$value$plusargs("late=%d", kind_pct[KIND_LATE])) kind_pct[KIND_LATE] = 0;
+
+    // The second bank of corrections fills last when it holds one term
+    if (!$value$plusargs("late_errors=%d", late_errors)) begin
+      late_errors = ((code_n - code_k) / 2 > 16) ? 17 : (code_n - code_k) / 2;
+    end
     if (kind_pct[KIND_BURST] != 0 && code_n - code_k < 2 * BURST_RELIABLE) begin
       $display("FAIL: burst jobs need n - k of at least %0d", 2 * BURST_RELIABLE);
       $finish;
@@ -879,18 +935,15 @@ module tb_brc_corr
         fail($sformatf("no %s job was run", KIND_NAME[k]));
     end
     $display(
-        "tb_brc_corr: jobs pass %0d, fail %0d, abort %0d, abort-hold %0d, corrupt %0d, reset %0d, check-fault %0d, burst %0d",
+        "tb_brc_corr: jobs pass %0d, fail %0d, abort %0d, abort-hold %0d, corrupt %0d, reset %0d, check-fault %0d, burst %0d, late %0d",
         kind_count[KIND_PASS], kind_count[KIND_FAIL], kind_count[KIND_ABORT],
         kind_count[KIND_ABORT_HOLD], kind_count[KIND_CORRUPT], kind_count[KIND_RESET],
-        kind_count[KIND_CHECK_FAULT], kind_count[KIND_BURST]);
+        kind_count[KIND_CHECK_FAULT], kind_count[KIND_BURST], kind_count[KIND_LATE]);
     $display("tb_brc_corr: most corrections in R %0d", corrections_max);
     if (latency_count != 0) begin
       $display(
-          "tb_brc_corr: start to commit done at (%0d,%0d): max %0d, mean %0d cycles over %0d jobs (T_corr %0d)",
+          "tb_brc_corr: start to commit done at (%0d,%0d): max %0d, mean %0d cycles over %0d jobs (T_corr %0d at rho 0)",
           code_n, code_k, latency_max, int'(latency_sum / latency_count), latency_count, t_corr());
-      if (budget != 0 && latency_max > t_corr()) begin
-        fail($sformatf("start to commit done %0d cycles exceeds T_corr", latency_max));
-      end
     end
     if (errors == 0) $display("PASS tb_brc_corr");
     else $display("FAIL tb_brc_corr: %0d errors", errors);

@@ -8,7 +8,7 @@ TESTS += corr_latency
 corr_latency_TB   := dv/unit/corr/tb.f
 corr_latency_TOP  := tb_brc_corr
 corr_latency_C    := dv/model/brc_model.c
-corr_latency_ARGS := +seed=2 +jobs=12 +b2b +budget=1
+corr_latency_ARGS := +seed=2 +jobs=12 +b2b
 
 TESTS += corr_fail
 corr_fail_TB   := dv/unit/corr/tb.f
@@ -50,7 +50,7 @@ TESTS += corr_512
 corr_512_TB   := dv/unit/corr/tb.f
 corr_512_TOP  := tb_brc_corr
 corr_512_C    := dv/model/brc_model.c
-corr_512_ARGS := +seed=9 +jobs=8 +n=512 +k=464 +b2b +budget=1 +pass=80 +fail=20
+corr_512_ARGS := +seed=9 +jobs=8 +n=512 +k=464 +b2b +pass=80 +fail=20
 
 TESTS += corr_reset
 corr_reset_TB   := dv/unit/corr/tb.f
@@ -69,3 +69,46 @@ corr_burst_TB   := dv/unit/corr/tb.f
 corr_burst_TOP  := tb_brc_corr
 corr_burst_C    := dv/model/brc_model.c
 corr_burst_ARGS := +seed=12 +jobs=8 +gap=10 +pass=25 +burst=75
+
+# Worst-case timing: the last corrections at the top of the word, measured against T_corr
+TESTS += corr_worst_458
+corr_worst_458_TB   := dv/unit/corr/tb.f
+corr_worst_458_TOP  := tb_brc_corr
+corr_worst_458_C    := dv/model/brc_model.c
+corr_worst_458_ARGS := +seed=13 +jobs=3 +b2b +pass=0 +late=100
+
+TESTS += corr_worst_48
+corr_worst_48_TB   := dv/unit/corr/tb.f
+corr_worst_48_TOP  := tb_brc_corr
+corr_worst_48_C    := dv/model/brc_model.c
+corr_worst_48_ARGS := +seed=14 +jobs=3 +n=512 +k=464 +b2b +pass=0 +late=100
+
+TESTS += corr_worst_48_short
+corr_worst_48_short_TB   := dv/unit/corr/tb.f
+corr_worst_48_short_TOP  := tb_brc_corr
+corr_worst_48_short_C    := dv/model/brc_model.c
+corr_worst_48_short_ARGS := +seed=15 +jobs=3 +n=96 +k=48 +b2b +pass=0 +late=100
+
+TESTS += corr_worst_16
+corr_worst_16_TB   := dv/unit/corr/tb.f
+corr_worst_16_TOP  := tb_brc_corr
+corr_worst_16_C    := dv/model/brc_model.c
+corr_worst_16_ARGS := +seed=16 +jobs=3 +n=512 +k=496 +b2b +pass=0 +late=100
+
+TESTS += corr_worst_16_short
+corr_worst_16_short_TB   := dv/unit/corr/tb.f
+corr_worst_16_short_TOP  := tb_brc_corr
+corr_worst_16_short_C    := dv/model/brc_model.c
+corr_worst_16_short_ARGS := +seed=17 +jobs=3 +n=32 +k=16 +b2b +pass=0 +late=100
+
+TESTS += corr_worst_8
+corr_worst_8_TB   := dv/unit/corr/tb.f
+corr_worst_8_TOP  := tb_brc_corr
+corr_worst_8_C    := dv/model/brc_model.c
+corr_worst_8_ARGS := +seed=18 +jobs=3 +n=512 +k=504 +eta=4 +b2b +pass=0 +late=100
+
+TESTS += corr_worst_8_short
+corr_worst_8_short_TB   := dv/unit/corr/tb.f
+corr_worst_8_short_TOP  := tb_brc_corr
+corr_worst_8_short_C    := dv/model/brc_model.c
+corr_worst_8_short_ARGS := +seed=19 +jobs=3 +n=16 +k=8 +eta=4 +b2b +pass=0 +late=100
