@@ -445,9 +445,9 @@ T_reenc   1,000                                                               1,
 F         ⌊(N + 2)²/4⌋ + 4·N + 31                                             848
 I         F + (G − 1)·max(d, ⌈n/18⌉)                                          4,531
 T_int     I + ⌈n/18⌉ + 16                                                     4,573
-T_corr    n + ⌈n/4⌉ + 626 (includes the commit)                               1,199
+T_corr    Corrector bound, below (includes the commit)                        1,235
 T_out     ⌈k/4⌉ + 8, or ⌈n/4⌉ + 8 with OUT_PARITY                             111
-T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,128
+T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,164
 ========  ==================================================================  ==========
 
 The (458, 410) column uses ρ = 0, η = 10 and P = 8. The worst case is ρ = 0.
@@ -465,7 +465,65 @@ iteration, while the last root count is still running, so jobs enter at most
 I + 25 cycles apart: 4,556 at (458, 410). A job that waits behind others also
 waits for each of them to leave the interpolators.
 
-You should set SOFT_BUDGET to at least T_int + T_corr (5,772 at (458, 410)).
+T_corr counts from the cycle in which brc_corr accepts the job to the cycle
+after the end of its commit, with the commit granted in the cycle after the
+result. It follows the corrector's schedule. The record rows are read and V(x)
+is built, the serial Chien search visits the n positions, and the solve core
+folds the corrections into the syndromes, finds the locator and evaluator, and
+gives the values of R̄ in Forney rounds of 16 lanes. The check core then folds
+the last bank of solved values, and the commit pass writes the ⌈n/4⌉ rows.
+With m = n − k, G = ⌈m/16⌉, q = ⌊m/16⌋ and r = m − 16q, the bound is
+
+   T_corr = max(n + m + 10, G·m + 18) + B·m + L + V + F + m + 6 + ⌈n/4⌉ + 16.
+
+=====================  ====================================================  =========================
+Term                   Value                                                 Step
+=====================  ====================================================  =========================
+max                    n + m + 10, or G·m + 18 when that is larger            Record rows and search, or
+                                                                             the folds of the G groups
+                                                                             of loaded rows
+B·m                    B = 2 when m − ρ ≥ 34, otherwise 1                    Folds of the correction
+                                                                             banks
+L                      m + 1 + 8q(q − 1) + q(r + 1)                          Locator
+V                      m + 1 + 17(G − 1) + 8(G − 1)(G − 2)                   Evaluator
+F                      G·(m + ⌊(m − 1)/2⌋ + 3) + ((m − 1) mod 16) + 2        Forney rounds
+m + 6                                                                        Last check fold and result
+⌈n/4⌉ + 16                                                                   Grant and commit
+=====================  ====================================================  =========================
+
+The search ends n + m + 7 cycles after the start, and a correction that it
+finds at position n − 1 reaches the solve core's last bank three cycles later.
+The loaded rows fold in groups of 16, m cycles a group, from cycle 18, which is
+later than the search only when G = 3 and n < 2m + 8. A job has at most
+⌊(m − ρ)/2⌋ corrections in R, and the solve core folds them in banks of 16,
+m cycles a bank. A bank folds as soon as it fills, but with 17 or more
+corrections the first bank can fill at the end of the search, so two banks
+remain. The locator multiplies by one factor of V(x) per step over the chunks
+of 16 coefficients that the factor reaches. The evaluator takes one chunk of
+Ω(x) at a time, and each Forney round takes m + ⌊(m − 1)/2⌋ + 3 cycles,
+after which the lanes finish one a cycle. The check core folds its earlier
+banks while the solve core runs, because a fold takes m cycles and a Forney
+round longer, so only its last bank remains. The commit pass takes ⌈n/4⌉ + 6
+cycles with its grant, and the bound keeps the ⌈n/4⌉ + 16 that EXPIRE_GUARD
+covers. No term depends on the data beyond the count of corrections, so the
+bound holds for every input. brc_corr checks it on every job.
+
+==========  ======  ===  ===  ===  ===  =====  ======  ======
+Code        max     B·m  L    V    F    m + 6  Commit  T_corr
+==========  ======  ===  ===  ===  ===  =====  ======  ======
+(458, 410)  516     96   100  99   239  54     131     1,235
+(512, 504)  530     8    9    9    23   14     144     737
+(255, 223)  297     32   51   50   117  38     80      665
+(204, 172)  246     32   51   50   117  38     67      601
+==========  ======  ===  ===  ===  ===  =====  ======  ======
+
+The table uses ρ = 0, which is the worst case.
+
+Admission and expiry charge each job the larger of its SOFT_BUDGET and its own
+bound D + C (see `Admission test`_), which is T_int + T_corr + 4 (5,812 at
+(458, 410)). SOFT_BUDGET therefore only adds margin. A value at or below D + C
+charges each job exactly its own bound, and a larger value keeps that much time
+for every job of the profile.
 
 Deadlines and expiry
 --------------------
@@ -512,8 +570,8 @@ CORR) expires when any of the following holds:
 * TIME reaches Ug_s, so a word of the stream would otherwise miss its
   deadline, whether it is j or a final word held behind j,
 * j is waiting (QUEUED, REENC or READY), brc_interp is free, and
-  TIME + SOFT_BUDGET_j > Ug_s or K + C_j > Ug_s, so the job could not finish
-  (K and C_j as defined below),
+  TIME + S_j > Ug_s or K + C_j > Ug_s, so the job could not finish (S_j, K
+  and C_j as defined below),
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job (oldest last input beat).
 
@@ -537,12 +595,14 @@ Admission test
 A failed word j is admitted only if its estimated finish E_j is not later than
 Ug_s. E_j is the latest of three bounds, taken when the admission is decided:
 
-   E_prep = TIME + R + (n − k) + 1,024 + SOFT_BUDGET_j,
-   E_queue = B + W + SOFT_BUDGET_j,
+   E_prep = TIME + R + (n − k) + 1,024 + S_j,
+   E_queue = B + W + S_j,
    E_corr = K + W + C_j,
 
-with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. The terms are the
-following, each for the code, ρ and η of its own job.
+with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. S_j = max(SOFT_BUDGET_j,
+D_j + C_j) is the run time that the job is charged from its start in
+brc_interp. The terms are the following, each for the code, ρ and η of its own
+job.
 
 ===========  ===================================================================
 Term         Value
@@ -551,8 +611,11 @@ J            Interval bound N·d + (G − 1)·max(d, ⌈n/18⌉) + 25 (5,100 at
              (458, 410) with η = 10, 300 at (512, 504) with η = 6)
 D            Decision bound J − 9 + ⌈n/18⌉, from the start in brc_interp
 C            T_corr + 4, the correction and commit and the cycles before
-             brc_corr takes the next decision
-Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,274 in
+             brc_corr takes the next decision (1,239 at (458, 410), 741 at
+             (512, 504))
+S            max(SOFT_BUDGET, D + C), also kept as the job's budget for the
+             expiry rule
+Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 in
              the two examples above)
 W            Sum of Q over the waiting jobs (QUEUED, REENC and READY)
 B            Latest of TIME, the start of the job in the engines plus its Q
@@ -580,12 +643,14 @@ already started. A waiting job holds the engines for at most J, brc_corr for at
 most C, and the re-encoding of the job behind it for at most 1,024 cycles
 from its own start, so charging it the largest of the three bounds the
 recursion. The new job therefore starts no later than max(E_prep, E_queue) −
-SOFT_BUDGET_j, reaches brc_corr no later than the later of its start plus D
-and K + W, and finishes within SOFT_BUDGET_j of its start or within C_j of
-reaching brc_corr. When
-brc_interp is the slower stage, as at (458, 410), the charges are the job
-intervals and E_corr never decides. Jobs ahead that expire only make the
-others earlier.
+S_j, reaches brc_corr no later than the later of its start plus D_j and
+K + W, and finishes no later than the later of its start plus D_j + C_j and
+K + W + C_j. Because S_j ≥ D_j + C_j, the first is at most max(E_prep,
+E_queue) and the second is E_corr. With SOFT_BUDGET_j alone in place of S_j, a
+SOFT_BUDGET below D_j + C_j would give an estimate earlier than the finish, so
+a job could be admitted and then expire. When brc_interp is the slower stage,
+as at (458, 410), the charges are the job intervals and E_corr never decides.
+Jobs ahead that expire only make the others earlier.
 
 The bound holds as stated when the waiting jobs and the new job share one code
 and η. A waiting job of another profile with a larger D or a larger

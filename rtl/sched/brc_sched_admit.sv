@@ -65,8 +65,7 @@ module brc_sched_admit
   // Selection margin and the re-encoding bound, the fixed part of a new job's preparation
   localparam int PREP_FIXED = 24 + 1000;
 
-  // Fixed part of T_corr, and the cycles from one commit's end to the next corrector start
-  localparam int CORR_FIXED = 626;
+  // Cycles from one commit's end to the next corrector start
   localparam int CORR_GAP = 4;
 
   // Reciprocal of 18 for the root counter's pace, exact for n up to N_MAX
@@ -110,13 +109,13 @@ module brc_sched_admit
   logic      [   PACE_W-1:0] a3_step_q;
   logic      [   PACE_W-1:0] a3_pace_q;
   job_span_t                 a3_corr_q;
-  job_span_t                 a3_corr_room_q;
   job_span_t                 a3_prep_len_q;
   time_t                     a3_prep_end_q;
   logic      [  FIRST_W-1:0] a4_first_q;
   job_span_t                 a4_rest_q;
   logic      [   PACE_W-1:0] a4_pace_q;
   job_span_t                 a4_corr_q;
+  job_span_t                 a4_own_base_q;
   job_span_t                 a4_floor_q;
   time_t                     a4_prep_end_q;
   time_t                     a4_finish_prep_q;
@@ -124,9 +123,12 @@ module brc_sched_admit
   job_span_t                 a5_decide_q;
   job_span_t                 a5_corr_q;
   job_span_t                 a5_floor_q;
+  job_span_t                 a5_own_q;
   time_t                     a5_prep_end_q;
   time_t                     a5_finish_prep_q;
   time_t                     a5_finish_queue_q;
+  time_t                     a5_finish_prep_own_q;
+  time_t                     a5_finish_queue_own_q;
   time_t                     a5_finish_corr_q;
   time_t                     a5_urgency_q;
 
@@ -188,7 +190,18 @@ module brc_sched_admit
     end
   end
 
-  // Engine span, the job's charge and the three finish estimates
+  // Corrector time with the gaps before and after it
+  job_span_t a3_corr_room;
+
+  assign a3_corr_room = a3_corr_q + job_span_t'(2 * CORR_GAP);
+
+  // Decision and correction bound D + C of the job, which its run time takes when SOFT_BUDGET is
+  // smaller
+  job_span_t a4_own;
+
+  assign a4_own = a4_own_base_q + a4_rest_q;
+
+  // Engine span, the job's charges and the finish estimates
   always_ff @(posedge clk_i) begin
     if (a1_valid) begin
       a2_q      <= a1;
@@ -201,10 +214,7 @@ module brc_sched_admit
       a3_groups_q <= a2_group - 1'b1;
       a3_step_q <= (PACE_W'(a2_iter) > a2_pace_q) ? PACE_W'(a2_iter) : a2_pace_q;
       a3_pace_q <= a2_pace_q;
-      a3_corr_q <= job_span_t'(a2_q.info.n) + job_span_t'(a2_rows_q)
-                   + job_span_t'(CORR_FIXED + CORR_GAP);
-      a3_corr_room_q <= job_span_t'(a2_q.info.n) + job_span_t'(a2_rows_q)
-                        + job_span_t'(CORR_FIXED + 2 * CORR_GAP);
+      a3_corr_q <= corr_time(a2_q.info.n, a2_q.info.parity, a2_q.info.rho);
       a3_prep_len_q <= job_span_t'(a2_rows_q) + job_span_t'(a2_q.info.parity)
                        + job_span_t'(PREP_FIXED);
       a3_prep_end_q <= time_i + time_t'(a2_rows_q) + time_t'(a2_q.info.parity)
@@ -213,12 +223,14 @@ module brc_sched_admit
                           + time_t'(PREP_FIXED) + time_t'(a2_q.budget);
     end
     if (a3_valid_q) begin
-      a4_q          <= a3_q;
-      a4_first_q    <= a3_first_q;
-      a4_rest_q     <= job_span_t'(job_span_t'(a3_groups_q) * job_span_t'(a3_step_q));
-      a4_pace_q     <= a3_pace_q;
-      a4_corr_q     <= a3_corr_q;
-      a4_floor_q    <= (a3_corr_room_q > a3_prep_len_q) ? a3_corr_room_q : a3_prep_len_q;
+      a4_q <= a3_q;
+      a4_first_q <= a3_first_q;
+      a4_rest_q <= job_span_t'(job_span_t'(a3_groups_q) * job_span_t'(a3_step_q));
+      a4_pace_q <= a3_pace_q;
+      a4_corr_q <= a3_corr_q + job_span_t'(CORR_GAP);
+      a4_own_base_q <= job_span_t'(a3_first_q) + job_span_t'(a3_pace_q) + a3_corr_q
+                       + job_span_t'(DECIDE_FIXED + CORR_GAP);
+      a4_floor_q <= (a3_corr_room > a3_prep_len_q) ? a3_corr_room : a3_prep_len_q;
       a4_prep_end_q <= a3_prep_end_q;
     end
     if (a4_valid_q) begin
@@ -228,15 +240,22 @@ module brc_sched_admit
                            + job_span_t'(DECIDE_FIXED);
       a5_corr_q <= a4_corr_q;
       a5_floor_q <= a4_floor_q;
+      a5_own_q <= a4_own;
       a5_prep_end_q <= a4_prep_end_q;
       a5_finish_prep_q <= a4_finish_prep_q;
       a5_finish_queue_q <= start_base_i + time_t'(waiting_charge_i) + time_t'(a4_q.budget);
+      a5_finish_prep_own_q <= a4_prep_end_q + time_t'(a4_own);
+      a5_finish_queue_own_q <= start_base_i + time_t'(waiting_charge_i) + time_t'(a4_own);
       a5_finish_corr_q <= corr_free_i + time_t'(waiting_charge_i) + time_t'(a4_corr_q);
       a5_urgency_q <= ug_i[a4_q.stream];
     end
   end
 
   // Decision
+  logic  a5_late_prep_budget;
+  logic  a5_late_prep_own;
+  logic  a5_late_queue_budget;
+  logic  a5_late_queue_own;
   logic  a5_late_prep;
   logic  a5_late_queue;
   logic  a5_late_corr;
@@ -253,33 +272,40 @@ module brc_sched_admit
     end
   end
 
-  assign a5_late_prep  = earlier(a5_urgency_q, a5_finish_prep_q);
-  assign a5_late_queue = earlier(a5_urgency_q, a5_finish_queue_q);
-  assign a5_late_corr  = earlier(a5_urgency_q, a5_finish_corr_q);
-  assign a5_fits       = !a5_late_prep && !a5_late_queue && !a5_late_corr;
-  assign a5_admit      = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
-  assign alloc_o       = free_pick & {ENTRIES{a5_admit}};
+  assign a5_late_prep_budget  = earlier(a5_urgency_q, a5_finish_prep_q);
+  assign a5_late_prep_own     = earlier(a5_urgency_q, a5_finish_prep_own_q);
+  assign a5_late_queue_budget = earlier(a5_urgency_q, a5_finish_queue_q);
+  assign a5_late_queue_own    = earlier(a5_urgency_q, a5_finish_queue_own_q);
+  assign a5_late_prep         = a5_late_prep_budget || a5_late_prep_own;
+  assign a5_late_queue        = a5_late_queue_budget || a5_late_queue_own;
+  assign a5_late_corr         = earlier(a5_urgency_q, a5_finish_corr_q);
+  assign a5_fits              = !a5_late_prep && !a5_late_queue && !a5_late_corr;
+  assign a5_admit             = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
+  assign alloc_o              = free_pick & {ENTRIES{a5_admit}};
 
   // New entry
   always_comb begin
     entry_o.info     = a5_q.info;
     entry_o.stream   = a5_q.stream;
-    entry_o.budget   = a5_q.budget;
+    entry_o.budget   = (a5_own_q > job_span_t'(a5_q.budget)) ? BUDGET_W'(a5_own_q) : a5_q.budget;
     entry_o.charge   = (a5_span_q > a5_floor_q) ? a5_span_q : a5_floor_q;
     entry_o.decide   = a5_decide_q;
     entry_o.corr     = a5_corr_q;
     entry_o.prep_end = a5_prep_end_q;
   end
 
-  // Latest of the three finish estimates, kept only for the checks
-  time_t estimate_prep_queue;
+  // Latest of the finish estimates, kept only for the checks
+  function automatic time_t later(input time_t a, input time_t b);
+    return earlier(a, b) ? b : a;
+  endfunction
 
-  assign estimate_prep_queue = earlier(
-      a5_finish_prep_q, a5_finish_queue_q
-  ) ? a5_finish_queue_q : a5_finish_prep_q;
-  assign estimate_o = earlier(
-      estimate_prep_queue, a5_finish_corr_q
-  ) ? a5_finish_corr_q : estimate_prep_queue;
+  assign estimate_o = later(
+      later(
+          a5_finish_prep_q, a5_finish_prep_own_q
+      ),
+      later(
+          later(a5_finish_queue_q, a5_finish_queue_own_q), a5_finish_corr_q)
+  );
 
   // -------------------------------------------------------------------------
   // Outputs
