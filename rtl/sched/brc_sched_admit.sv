@@ -295,16 +295,12 @@ module brc_sched_admit
   end
 
   // Latest of the finish estimates, kept only for the checks
-  function automatic time_t later(input time_t a, input time_t b);
-    return earlier(a, b) ? b : a;
-  endfunction
-
-  assign estimate_o = later(
-      later(
+  assign estimate_o = time_max(
+      time_max(
           a5_finish_prep_q, a5_finish_prep_own_q
       ),
-      later(
-          later(a5_finish_queue_q, a5_finish_queue_own_q), a5_finish_corr_q)
+      time_max(
+          time_max(a5_finish_queue_q, a5_finish_queue_own_q), a5_finish_corr_q)
   );
 
   // -------------------------------------------------------------------------
