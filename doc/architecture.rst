@@ -71,16 +71,20 @@ Hard path, last input to last output beat     229 [#m]_         ≤ 256
 Selection done                                245
 Re-encoding                                   ≤ 1,000 (604)
 Interpolation and selection                   ≤ 4,573 (4,557)
-Correction and commit                         ≤ 1,199 (1,176)
-Soft path, last input to last output beat     ≤ 7,128 (6,696)   ≤ 8,500
+Correction and commit                         ≤ 1,235 (1,223)
+Soft path, last input to last output beat     ≤ 7,164 (6,696)   ≤ 8,500
 Interval between soft jobs                    ≤ 4,556 (4,527)   ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
 ============================================  ================  ==============
 
 .. [#m] Measured by ``make test`` (top_hard_b2b). The builds without the soft
    path give 223. Figures in parentheses are the worst seen by ``make test``
-   (reenc_basic, interp_worst, corr_latency, top_soft_latency and
-   top_soft_interval). The others are design figures.
+   (reenc_basic, interp_worst, corr_worst_458, top_soft_latency and
+   top_soft_interval). The others are design figures. The correction figure
+   was planned at 1,200 cycles. Words with 17 or more corrections in the top
+   positions take up to 1,223, because a second bank of corrections folds
+   after the search, so that figure is missed by 23 cycles while the soft path
+   as a whole keeps its target.
 
 The interpolation figure holds for any input. Each backward-forward
 iteration covers the N + 2 coefficients that the partner polynomial can reach

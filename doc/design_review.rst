@@ -279,6 +279,66 @@ reviewed in the same way.
        by a_finish_bound), top_soft_dr20 and top_soft_dr20_b (runs of failed
        words at (512, 504) and (498, 482) as close as admission allows, no
        admitted job expires)
+   * - DR-21
+     - Soft entries were ordered by 4-bit sequence numbers compared modulo 16,
+       which is right only while the live entries span fewer than eight
+       allocations. With one job held in CORR while twelve later jobs were
+       admitted and failed in brc_psel, a later pending job was taken as the
+       oldest, and the slot reserve expired it instead of the held job. Two
+       queue heads, and a re-encoder start carrying two jobs, would need two
+       queued entries sixteen allocations apart, which the queue cannot hold.
+     - high
+     - Entries are ordered by an age matrix. A new entry takes every live entry
+       as older and is cleared from every other row, so nothing wraps. The
+       queue head, the oldest pending job, the retire order and the order
+       checks read it. The proofs order jobs by their own admission record and
+       place no limit on later admissions.
+     - sched_soft_hold_corr (fails on the old ordering, where the reserve
+       expiry took a later job), sched_soft_hold_commit, the assertions
+       a_head_one, a_reenc_pick_one, a_interp_pick_one, a_corr_pick_one and
+       a_age_order in every simulation, and the soft_safety and soft_progress
+       proofs with p_head_one, p_reenc_one, p_interp_one, p_reenc_oldest and
+       p_interp_oldest
+   * - DR-22
+     - The admission estimate charged the new job its SOFT_BUDGET as its run
+       time. With SOFT_BUDGET below the job's own decision and correction
+       bound (2,500 at (458, 410)) a job was admitted whose finish lay past its
+       estimate, so it could expire, and a_finish_bound fired in
+       top_soft_saturate.
+     - medium
+     - The admission pipeline forms the job's own bound D + C and charges the
+       larger of it and SOFT_BUDGET in E_prep and E_queue. The entry keeps
+       that value as its budget, so the expiry rule for waiting jobs uses it
+       too. The enable of a_finish_bound is gone from the RTL.
+     - top_soft_saturate (SOFT_BUDGET 2,500 and 0), a_finish_bound in every
+       top-level test, top_soft_budget_sweep
+   * - DR-23
+     - The corrector bound n + ⌈n/4⌉ + 626 fits only n − k = 48. At (512, 504)
+       brc_corr takes at most 727 cycles against a charge of 1,266, and
+       admission refused words that would have finished. At (458, 410) it was
+       not a bound either. With 17 corrections at the top of the word, two
+       correction banks fold after the search, 1,223 cycles against 1,199.
+     - medium
+     - T_corr follows the schedule of brc_corr as a function of n, n − k and
+       ρ and is computed per job in the admission pipeline. brc_corr asserts
+       on every job that its result and its commit end within it.
+     - a_result_time and a_commit_time in every simulation, corr_worst_458,
+       corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short,
+       corr_worst_8 and corr_worst_8_short (measured against the bound),
+       top_soft_dr20 and top_soft_dr20_b (more words admitted, none expired)
+   * - DR-24
+     - An expired job was said to end within eight cycles, and the advice for
+       EXPIRE_GUARD counted eight. That was proved at 4 slots only. At 64
+       slots seven pending jobs can expire in one cycle, and with one retire a
+       cycle by entry index the last could wait behind later jobs.
+     - low
+     - Entries retire oldest first. The specification states the bound at
+       every size, the end of the job within eight cycles of its expiry test
+       and the word final within nine, and the advice for EXPIRE_GUARD is
+       ⌈n/4⌉ + 169.
+     - a_expire_end in every simulation and in the soft_progress proof,
+       sched_soft_expire_seven (seven jobs expire in one cycle, the last ends
+       eight cycles later)
 
 Register block
 --------------
