@@ -191,6 +191,7 @@ module tb_brc_top;
   `include "brc_tb_soft_tests.svh"
   `include "brc_tb_chase_tests.svh"
   `include "brc_tb_admit_tests.svh"
+  `include "brc_tb_budget_tests.svh"
   `include "brc_tb_enc_tests.svh"
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
@@ -231,6 +232,8 @@ module tb_brc_top;
   `BRC_TB_TEST("soft_single_stream", test_soft_single_stream())
   `BRC_TB_TEST("soft_dr20", test_soft_dr20())
   `BRC_TB_TEST("soft_dr20_b", test_soft_dr20_b())
+  `BRC_TB_TEST("soft_budget_sweep", test_soft_budget_sweep())
+  `BRC_TB_TEST("soft_mixed_profiles", test_soft_mixed_profiles())
 
   // ------------------------------------------------------------------------
   // Test sequence

@@ -39,7 +39,8 @@ $(foreach t,$(TOP_EVENT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 # Soft path
 TOP_SOFT_TESTS := soft_latency soft_interval deadline5_soft soft_ties soft_erasures soft_expire_iter \
                   soft_expire_sweep soft_apply soft_queue_full soft_saturate soft_reset_mid \
-                  soft_integrity soft_dr17 soft_single_stream soft_dr20 soft_dr20_b
+                  soft_integrity soft_dr17 soft_single_stream soft_dr20 soft_dr20_b \
+                  soft_budget_sweep soft_mixed_profiles
 $(foreach t,$(TOP_SOFT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 
 # Chase agreement: the simulation writes every word's LLRs and result, and the brute-force
