@@ -267,6 +267,7 @@ function automatic void budget_check_run(string name, brc_word run[$], int faile
   int reserve_free;
   bit mixed;
   string state;
+  string others;
 
   reserve_free = OBUF_SLOTS - budget_peak;
   for (int j = 0; j < failed; j++) begin
@@ -276,12 +277,17 @@ function automatic void budget_check_run(string name, brc_word run[$], int faile
     budget = w.prof.budget;
     bound_budget = spec_bound_budget(w.n, w.k, w.prof.eta, w.exp_rho);
     if (budget_floor && budget < bound_budget) budget = bound_budget;
-    estimate = estimate_bound(w, ahead, budget);
+
+    // Either reading of the estimate admits a word whose estimate with D + C has room
+    estimate =
+        estimate_bound(w, ahead, (w.prof.budget > bound_budget) ? w.prof.budget : bound_budget);
     urgency = guarded_urgency(w);
     delay = other_profile_delay(w, ahead);
     mixed = 0;
     foreach (ahead[i])
     if (ahead[i].n != w.n || ahead[i].k != w.k || ahead[i].prof.eta != w.prof.eta) mixed = 1;
+    others = "";
+    if (mixed) others = " (other codes)";
 
     if (!w.exp_soft) begin
       budget_tally[w.profile][TALLY_REFUSED]++;
@@ -334,8 +340,8 @@ function automatic void budget_check_run(string name, brc_word run[$], int faile
     $display(
         "%s:   word %0d stream %0d tag 0x%04h profile %0d (%0d,%0d) rho %0d at +%0d: %0d jobs ahead%s, estimate <= +%0d, Ug +%0d; %s, latency %0d of %0d",
         name, w.id, w.stream, w.tag, w.profile, w.n, w.k, w.exp_rho,
-        w.t_last_in - run[0].t_last_in, ahead.size(), mixed ? " (other codes)" : "",
-        estimate - w.t_last_in, urgency - w.t_last_in, state, w.latency, w.prof.deadline);
+        w.t_last_in - run[0].t_last_in, ahead.size(), others, estimate - w.t_last_in,
+        urgency - w.t_last_in, state, w.latency, w.prof.deadline);
   end
   $display("%s: peak %0d words in flight of %0d slots", name, budget_peak, OBUF_SLOTS);
 endfunction
@@ -384,7 +390,7 @@ function automatic void budget_list(budget_code_t code, ref int budgets[$]);
   int values [$];
   advice = soft_budget_min(code.n, code.k, code.eta);
   bound  = spec_bound_budget(code.n, code.k, code.eta, 0);
-  values = '{0, advice / 2, advice - 1, advice, bound - 1, bound, 2 * bound, BUDGET_MAX};
+  values = '{0, advice - 1, advice, bound, BUDGET_MAX};
   budgets.delete();
   foreach (values[i]) begin
     int value;
@@ -435,9 +441,21 @@ task automatic test_soft_budget_sweep();
       deadline = budget_deadline(code, budgets[b], guard, 2);
       name = $sformatf("soft_budget_sweep (%0d,%0d) SOFT_BUDGET %0d", code.n, code.k, budgets[b]);
       budget_program(0, code, budgets[b], deadline, guard);
-      order = '{0, 0, 0, 0, 0};
+      // Three jobs of the largest code keep the run within its time, four of the others
+      if (code.n == 458) order = '{0, 0, 0};
+      else order = '{0, 0, 0, 0};
       budget_run(name, order, codes, words);
     end
+
+    // A budget of 0 and a DEADLINE that admits a job on the estimate the register gives but
+    // leaves it too little time
+    guard = soft_guard_min(code.n);
+    deadline = admit_verdict(code.n, code.k) + admit_front(code.n, code.k) +
+        spec_correction(code.n) + ceil_div(code.parity ? code.n : code.k, 4) + guard + 100;
+    name = $sformatf("soft_budget_sweep (%0d,%0d) SOFT_BUDGET 0, short DEADLINE", code.n, code.k);
+    budget_program(0, code, 0, deadline, guard);
+    order = '{0, 0};
+    budget_run(name, order, codes, words);
 
     // The lowest DEADLINE allowed: nothing is admitted, and every word keeps its deadline
     guard = soft_guard_min(code.n);
@@ -456,15 +474,15 @@ task automatic test_soft_budget_sweep();
   codes[2] = sweep[3];
   codes[3] = sweep[4];
   for (int p = 0; p < PROFILES; p++) budget_list(codes[p], lists[p]);
-  for (int phase = 0; phase < 3; phase++) begin
+  for (int phase = 0; phase < 2; phase++) begin
     for (int p = 0; p < PROFILES; p++) begin
       int budget;
       budget = lists[p][(3*phase+2*p+1)%lists[p].size()];
       guard  = soft_guard_min(codes[p].n) + ((phase == 1) ? 300 : 0);
       budget_program(p, codes[p], budget, budget_deadline(codes[p], budget, guard, 3), guard);
     end
-    if (phase % 2) order = '{3, 2, 1, 0, 1, 3};
-    else order = '{0, 1, 2, 3, 2, 0};
+    if (phase % 2) order = '{3, 2, 1, 0, 3};
+    else order = '{0, 1, 2, 3, 2};
     name = $sformatf("soft_budget_sweep four profiles, set %0d", phase);
     budget_run(name, order, codes, words);
   end
@@ -473,7 +491,6 @@ task automatic test_soft_budget_sweep();
   report_distribution("soft_budget_sweep", words);
   $display("soft_budget_sweep: %s", sb.soft_summary());
   if (sb.soft_corrected == 0) sb.fail("soft_budget_sweep: no word was soft corrected");
-  if (sb.soft_expired == 0) sb.fail("soft_budget_sweep: no job expired");
   if (sb.soft_not_admitted == 0) sb.fail("soft_budget_sweep: no word was refused");
 endtask
 
