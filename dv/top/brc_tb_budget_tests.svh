@@ -55,10 +55,8 @@ endfunction
 // Budget scenario state
 
 localparam int BUDGET_MAX = 65535;
-localparam int BUDGET_TAG_BASE = 'h4000;
 
-// Some settings treat an estimate of max(SOFT_BUDGET, D + C) as the specification's; the
-// plusarg estimate_floor selects that reading for the bound check
+// Take the estimate as max(SOFT_BUDGET, D + C) in the bound check with +estimate_floor
 bit budget_floor = 1'b0;
 
 // Words in flight, for the slot reserve
@@ -84,7 +82,6 @@ localparam int TALLY_EXPIRED = 4;
 localparam int TALLY_BOUND_EXPIRED = 5;
 
 int budget_stream = 0;
-int budget_phase_count = 0;
 
 function automatic int next_budget_stream();
   int stream;
@@ -113,20 +110,25 @@ task automatic budget_program(int profile, budget_code_t code, int budget, int d
                                                                           0));
 endtask
 
-// Failed word of a profile: mostly one the model decodes at a late index, else one with more
-// strong errors than the radius
+// Failed word of a profile: mostly one built to be decoded at a late index, else one with
+// more strong errors than the radius. The model settles each outcome, so a word that decodes
+// at another index is kept.
 function automatic brc_word budget_failed_word(int stream, int profile, budget_code_t code);
   brc_word w;
   int erasures;
   int eta_job;
+  int index;
   erasures = (code.erasures_max > 0) ? rng.range(1, code.erasures_max) : 0;
+  w = null;
   if (rng.chance(80)) begin
     eta_job = eta_job_of(code.n, code.k, code.eta, erasures);
-    w = soft_word_at(stream, profile, (1 << eta_job) - 1 - rng.range(0, (1 << eta_job) / 2 - 1),
-                     erasures);
-  end else begin
-    w = failing_word(stream, profile);
+    index   = (1 << eta_job) - 1 - rng.range(0, (1 << eta_job) / 2 - 1);
+    for (int attempt = 0; attempt < 8 && w == null; attempt++) begin
+      w = soft_word(stream, profile, index ^ (index >> 1), erasures);
+      if (!w.soft_possible) w = null;
+    end
   end
+  if (w == null) w = failing_word(stream, profile);
   w.soft_need = SOFT_ANY;
   return w;
 endfunction
