@@ -511,8 +511,9 @@ Code        max     B·m  L    V    F    m + 6  Commit  T_corr
 The table uses ρ = 0, which is the worst case.
 
 Admission and expiry charge each job the larger of its SOFT_BUDGET and its own
-bound D + C (see `Admission test`_), which is T_int + T_corr + 4 (5,812 at
-(458, 410)). SOFT_BUDGET therefore only adds margin. A value at or below D + C
+bound D + C (see `Admission test`_), 6,356 at (458, 410). D counts every
+forward iteration of the first vector at the full length d, so D + C is larger
+than T_int + T_corr. SOFT_BUDGET therefore only adds margin. A value at or below D + C
 charges each job exactly its own bound, and a larger value keeps that much time
 for every job of the profile.
 
