@@ -215,7 +215,7 @@ module tb_brc_sched_soft;
   longint      edge_count;
   int unsigned errors;
 
-  // Stage times of the soft units, as the soft latency table gives them (corr_time -1: from n)
+  // Stage times of the soft units, as the soft latency table gives them (corr_time -1: the bound)
   int          sel_time;
   int          reenc_time;
   int          corr_time;
@@ -315,9 +315,35 @@ module tb_brc_sched_soft;
     return engine_span(profile, rho) + ceil_div(int'(profile.n), 18) + 16;
   endfunction
 
-  // Correction before the commit, T_corr of the soft latency table less the commit
-  function automatic int correction_time(brc_profile_t profile);
-    return (corr_time >= 0) ? corr_time : int'(profile.n) + 610;
+  // Correction before the commit, the corrector bound T_corr less the commit
+  function automatic int correction_time(brc_profile_t profile, int rho);
+    int n;
+    int parity;
+    int groups;
+    int full;
+    int rest;
+    int search;
+    int banks;
+    int locator;
+    int evaluator;
+    int forney;
+    if (corr_time >= 0) return corr_time;
+    n      = int'(profile.n);
+    parity = int'(profile.n) - int'(profile.k);
+    groups = ceil_div(parity, 16);
+    full   = parity / 16;
+    rest   = parity - 16 * full;
+
+    // Take the search or the row folds
+    search = n + parity + 10;
+    if (groups * parity + 18 > search) search = groups * parity + 18;
+
+    // Add the banks, locator, evaluator, Forney rounds and the last check fold
+    banks = (parity - rho >= 34) ? 2 : 1;
+    locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
+    evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
+    forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
+    return search + banks * parity + locator + evaluator + forney + parity + 6;
   endfunction
 
   function automatic int commit_time(brc_profile_t profile);
@@ -663,9 +689,9 @@ module tb_brc_sched_soft;
       if ((word < 0) || corr_busy) begin
         fail("corrector start while busy or for an unknown job");
       end else begin
-        corr_busy       = 1'b1;
-        corr_job        = corr_start.job;
-        corr_due        = edge_count + longint'(correction_time(words[word].profile));
+        corr_busy = 1'b1;
+        corr_job = corr_start.job;
+        corr_due = edge_count + longint'(correction_time(words[word].profile, words[word].rho));
         corr_waiting_go = 1'b0;
         if (forced_stage == 5) begin
           corr_due = forced_due;
@@ -1286,13 +1312,14 @@ module tb_brc_sched_soft;
     end
   endtask
 
-  // (512, 504) with eta 6: brc_corr takes about four times the job interval. First four
-  // failed words back to back, with a deadline that the first three jobs meet and the fourth,
-  // waiting for three corrections, cannot. Then three more, and a fourth that arrives while
-  // one job is in brc_corr and one in brc_interp, so that only the corrector backlog refuses it.
-  // A fifth job is admitted behind them, and a short-deadline word of its stream then leaves
-  // it no time after the backlog, so the dispatch test expires it before it starts. Last, a
-  // long run of failures with a roomy deadline.
+  // (512, 504) with eta 6. First four failed words back to back, with a deadline that the
+  // first three jobs meet and the fourth, charged the preparation of the three ahead of it,
+  // cannot. Then, with fast selection and re-encoding, three more that pile up in front of
+  // brc_corr, and a fourth that arrives while one job is in brc_corr and two in brc_interp, so
+  // that only the corrector backlog refuses it. A fifth job is admitted behind them, and a
+  // short-deadline word of its stream then leaves it no time after the backlog, so the
+  // dispatch test expires it before it starts. Last, a long run of failures with a roomy
+  // deadline.
   task automatic test_dr20(int jobs);
     brc_profile_t tight;
     brc_profile_t late;
@@ -1303,13 +1330,21 @@ module tb_brc_sched_soft;
     int           waiter;
     int           budget;
     int           guard;
+    int           late_word;
+    int           preparation;
     longint       start;
-    budget = decision_time(make_profile(512, 504, 6, 0, 0, 0, 1'b1), 0) + 512 + 128 + 626;
-    guard = 128 + 168;
-    tight = make_profile(512, 504, 6, 5600 + 248 + guard, guard, budget, 1'b1);
-    late = make_profile(512, 504, 6, 3030 + 248 + guard, guard, budget, 1'b1);
-    roomy = make_profile(512, 504, 6, 40000, guard, budget, 1'b1);
-    urgent = make_profile(512, 504, 6, 3434, guard, budget, 1'b0);
+
+    // Set SOFT_BUDGET to D + C, and the guarded urgency of each word alone in its stream from
+    // its last beat: 4,900 for the close words, between the third word's estimate (about 4,400)
+    // and the fourth's (about 5,400), and 2,400 for the word behind the corrector backlog
+    roomy           = make_profile(512, 504, 6, 40000, 0, 0, 1'b1);
+    budget          = decision_time(roomy, 0) + correction_time(roomy, 0) + commit_time(roomy) + 4;
+    preparation     = 128 + 8 + 1024;
+    guard           = 128 + 169;
+    tight           = make_profile(512, 504, 6, 4900 + 126 + guard, guard, budget, 1'b1);
+    late            = make_profile(512, 504, 6, 2400 + 126 + guard, guard, budget, 1'b1);
+    roomy           = make_profile(512, 504, 6, 40000, guard, budget, 1'b1);
+    urgent          = make_profile(512, 504, 6, 2600, guard, budget, 1'b0);
     check_deadlines = 1'b1;
 
     $display("soft_dr20: SOFT_BUDGET %0d, four failed words back to back, DEADLINE %0d", budget,
@@ -1322,6 +1357,8 @@ module tb_brc_sched_soft;
              refused_count, corrected_count, expired_count);
 
     $display("soft_dr20: three failed words, then one behind the corrector backlog");
+    sel_time   = 60;
+    reenc_time = 100;
     for (int i = 0; i < 3; i++) begin
       ingest_word(8 + i, tight, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
       if (i == 0) begin
@@ -1329,16 +1366,26 @@ module tb_brc_sched_soft;
       end
     end
     start = words[first].end_edge;
-    while (edge_count < start + 3200 - 128) @(posedge clk);
-    ingest_word(11, late, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, word);
+    while (edge_count < start + 1100 - 128) @(posedge clk);
+    ingest_word(11, late, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, late_word);
     ingest_word(12, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, waiter);
     ingest_word(12, urgent, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
     while (!words[word].done) @(posedge clk);
+
+    // Check that the word's own preparation and run time fit its urgency
+    $display("soft_dr20: word behind the backlog decided at +%0d, own estimate +%0d, Ug +%0d",
+             words[late_word].admit_edge - words[late_word].end_edge,
+             words[late_word].admit_edge - words[late_word].end_edge + preparation + budget, 2400);
+    if (words[late_word].admit_edge + preparation + budget > words[late_word].end_edge + 2400) begin
+      fail("dr20: the word's own estimate refuses it, not the corrector backlog");
+    end
     $display("soft_dr20: job behind the backlog %s, %s", words[waiter].side.reason.name(),
              words[waiter].started ? "started" : "never started");
     if ((words[waiter].side.reason != REASON_EXPIRED) || words[waiter].started) begin
       fail("dr20: the job behind the backlog must expire before it starts");
     end
+    sel_time   = 245;
+    reenc_time = 1000;
 
     $display("soft_dr20: %0d failed words back to back, DEADLINE 40,000", jobs);
     for (int i = 0; i < jobs; i++) begin
