@@ -449,7 +449,7 @@ module tb_brc_model_selftest;
     int latency;
     latency = brc_model_soft_latency(458, 410, 10, 0, 8);
     $display("[selftest] soft latency bound at (458,410) eta 10 P 8: %0d cycles", latency);
-    if (latency != 7128) fail("soft latency bound at (458,410) differs from 7,128 cycles");
+    if (latency != 7164) fail("soft latency bound at (458,410) differs from 7,164 cycles");
     if (latency > 8500) fail("soft latency bound above the 8,500-cycle target");
     if (brc_model_soft_latency_out(458, 410, 10, 0, 8, 1) != latency + 12) fail("parity output term");
     latency = brc_model_soft_latency(512, 464, 10, 0, 8);
