@@ -73,7 +73,7 @@ task automatic admit_bound_run(string name, int n, int k, int eta, int share_per
   eta_job = eta_job_of(n, k, eta, 0);
   interval = admit_interval(n, k, eta);
   t_int = soft_t_int(n, k, eta_job, 0);
-  t_corr = soft_t_corr(n);
+  t_corr = soft_t_corr(n, k, 0);
   front = admit_front(n, k);
   verdict = admit_verdict(n, k);
   word_time = admit_word_time(n, k);
@@ -177,15 +177,15 @@ endfunction
 // ------------------------------------------------------------------------
 // Scenarios
 
-// (512, 504), eta 6: I + 25 = 316 against T_corr = 1,266. The fourth word of a run finishes
-// at +3,800 charging I + 25 and at +6,650 at T_corr a job; DEADLINE 3,986 puts its Ug at +3,948.
+// (512, 504), eta 6: I + 25 = 316 against T_corr = 737. The fourth word of a run finishes at
+// +3,259 charging I + 25 and at +4,534 at T_corr a job; DEADLINE 3,681 puts its Ug at +3,642.
 task automatic test_soft_dr20();
-  admit_bound_run("soft_dr20", 512, 504, 6, 25);
+  admit_bound_run("soft_dr20", 512, 504, 6, 75);
 endtask
 
-// (498, 482), eta 3: one vector an engine, I + 25 = 201 against T_corr = 1,249. The fourth
-// word finishes at +3,334 charging I + 25 and at +6,478 at T_corr a job; DEADLINE 3,931 puts
-// its Ug at +3,892.
+// (498, 482), eta 3: one vector an engine, I + 25 = 201 against T_corr = 781. The fourth
+// word finishes at +2,902 charging I + 25 and at +4,606 at T_corr a job; DEADLINE 3,149 puts
+// its Ug at +3,109.
 task automatic test_soft_dr20_b();
   admit_bound_run("soft_dr20_b", 498, 482, 3, 25);
 endtask

@@ -579,8 +579,8 @@ task automatic test_mixed_reset();
   reg_model_reset();
 
   // In the interpolators, in selection or re-encoding, and in correction or commit
-  t_front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458) -
-      ceil_div(410, 4) - 8;
+  t_front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) -
+      soft_t_corr(458, 410, 0) - ceil_div(410, 4) - 8;
   mix_reset_round(0, t_front + 1500, READY_ALWAYS, 0, 0);
   mix_reset_round(1, rng.range(100, t_front - 200), READY_STALLS, 300, 100);
   mix_reset_round(2, t_front + soft_t_int(458, 410, 10, 0) + 300, READY_RANDOM, 85, 0);

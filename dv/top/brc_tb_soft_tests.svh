@@ -42,8 +42,33 @@ function automatic int soft_t_int(int n, int k, int eta_job, int rho);
   return soft_occupancy(n, k, eta_job, rho) + ceil_div(n, 18) + 16;
 endfunction
 
-function automatic int soft_t_corr(int n);
-  return n + ceil_div(n, 4) + 626;
+// Corrector bound T_corr, from the start in brc_corr to the end of the commit
+function automatic int soft_t_corr(int n, int k, int rho);
+  int parity;
+  int groups;
+  int full;
+  int rest;
+  int search;
+  int banks;
+  int locator;
+  int evaluator;
+  int forney;
+  parity = n - k;
+  groups = ceil_div(parity, 16);
+  full   = parity / 16;
+  rest   = parity - 16 * full;
+
+  // Take the search or the row folds
+  search = n + parity + 10;
+  if (groups * parity + 18 > search) search = groups * parity + 18;
+
+  // Add the banks, locator, evaluator and Forney rounds
+  banks = (parity - rho >= 34) ? 2 : 1;
+  locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
+  evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
+  forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
+
+  return search + banks * parity + locator + evaluator + forney + parity + 6 + ceil_div(n, 4) + 16;
 endfunction
 
 function automatic int soft_t_soft(int n, int k, int eta_job, int rho, bit parity);
@@ -51,12 +76,27 @@ function automatic int soft_t_soft(int n, int k, int eta_job, int rho, bit parit
   int t_out;
   t_sel = (n - k) + ceil_div(n, 8) + ceil_div(n, 4) + 24;
   t_out = ceil_div(parity ? n : k, 4) + 8;
-  return t_sel + 1000 + soft_t_int(n, k, eta_job, rho) + soft_t_corr(n) + t_out;
+  return t_sel + 1000 + soft_t_int(n, k, eta_job, rho) + soft_t_corr(n, k, rho) + t_out;
 endfunction
 
-// Recommended SOFT_BUDGET and EXPIRE_GUARD
+// Decision bound D of the admission test, from the start in brc_interp
+function automatic int soft_decision_bound(int n, int k, int eta_job, int rho);
+  int points;
+  int group;
+  int step;
+  int pace;
+  points = n - k - rho;
+  group  = (1 << eta_job) / P;
+  if (group < 1) group = 1;
+  step = ceil_div(points + 2, 2) + 4;
+  pace = ceil_div(n, 18);
+  return points * step + (group - 1) * ((step > pace) ? step : pace) + 25 - 9 + pace;
+endfunction
+
+// SOFT_BUDGET at the job's own bound D + C, and the advised EXPIRE_GUARD. A smaller SOFT_BUDGET
+// is charged as D + C.
 function automatic int soft_budget_min(int n, int k, int eta);
-  return soft_t_int(n, k, eta_job_of(n, k, eta, 0), 0) + soft_t_corr(n);
+  return soft_decision_bound(n, k, eta_job_of(n, k, eta, 0), 0) + soft_t_corr(n, k, 0) + 4;
 endfunction
 
 function automatic int soft_guard_min(int n);
@@ -580,8 +620,9 @@ task automatic test_soft_expire_iter();
   $display("soft_expire_iter: %s", soft_line(second));
 
   // The first job was in the interpolators, and the second took them at once
-  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458);
-  start_bound = soft_t_int(458, 410, 10, 0) + soft_t_corr(458) + ceil_div(410, 4) + 8 + 25 + 8;
+  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
+  start_bound = soft_t_int(458, 410, 10, 0) + soft_t_corr(458, 410, 0) + ceil_div(410, 4) + 8 + 25 +
+      8;
   gap = int'(second.t_last_out - first.t_last_out);
   if (first.exp_reason == REASON_EXPIRED && second.exp_soft) begin
     $display(
@@ -641,7 +682,7 @@ task automatic test_soft_expire_sweep();
 
   max_cycles = 800000;
   guard = soft_guard_min(458);
-  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458);
+  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
   soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
@@ -754,34 +795,79 @@ task automatic test_soft_queue_full();
   $display("soft_queue_full: %s", soft_line(late));
 endtask
 
-// Failing words faster than the engine: first with the recommended budget and a tight
-// deadline, then with a budget too low, so that dispatched jobs expire
+// Failing words faster than the engine at a tight deadline. The first phase sets SOFT_BUDGET
+// to the job's own bound D + C and the second far below it, which admission raises to D + C, so
+// in both every admitted job finishes and none expires. In the third a word with a short
+// deadline joins the stream of each failed word once its job is queued, and the job must
+// expire for that word to leave in time.
 task automatic test_soft_saturate();
   brc_word words[$];
-  int expired_before;
+  brc_word jobs[$];
+  int budgets[3];
+  int expired_total;
   int status;
 
-  max_cycles = 600000;
+  max_cycles = 900000;
   apb.write(REG_IRQ_STATUS, 32'hFF);
-  for (int phase = 0; phase < 2; phase++) begin
+  budgets = '{soft_budget_min(458, 410, 10), 2500, soft_budget_min(458, 410, 10)};
+  soft_profile(1, 458, 410, 10, 3000, soft_guard_min(458), soft_budget_min(458, 410, 10));
+  expired_total = 0;
+  for (int phase = 0; phase < 3; phase++) begin
     words.delete();
-    soft_profile(0, 458, 410, 10, SOFT_REQUIRED_LATENCY, soft_guard_min(458),
-                 (phase == 0) ? soft_budget_min(458, 410, 10) : 2500);
+    jobs.delete();
+    soft_profile(0, 458, 410, 10, SOFT_REQUIRED_LATENCY, soft_guard_min(458), budgets[phase]);
+
+    // Build the words, in the last phase with a follower behind each failure
     for (int i = 0; i < 240; i++) begin
-      if (i % 10 == 3) words.push_back(soft_word_at(i % 32, 0, 1023 - rng.range(0, 200)));
-      else words.push_back(passing_word(i % 32, 0));
+      if (i % 10 == 3) begin
+        words.push_back(soft_word_at(i % 32, 0, 1023 - rng.range(0, 200)));
+        jobs.push_back(words[words.size()-1]);
+      end else if (phase == 2 && i % 10 == 6) begin
+        words.push_back(passing_word((i - 3) % 32, 1));
+      end else begin
+        words.push_back(passing_word(i % 32, 0));
+      end
       words[words.size()-1].soft_need = SOFT_ANY;
     end
     det.gap_percent = 0;
     out.set_mode(READY_ALWAYS);
     sb.clear_soft();
-    $display("[%0d] soft_saturate: %0d words, a failure every 10, SOFT_BUDGET %0d", tb_cycle,
-             words.size(), stim.prof[0].budget);
+    $display("[%0d] soft_saturate: %0d words, a failure every 10, SOFT_BUDGET %0d%s", tb_cycle,
+             words.size(), stim.prof[0].budget,
+             (phase == 2) ? ", a DEADLINE 3000 word behind each failure" : "");
     send_all(words);
     drain(60000);
     report_distribution("soft_saturate", words);
     $display("soft_saturate: %s", sb.soft_summary());
-    if (phase == 1 && sb.soft_expired == 0) sb.fail("soft_saturate: no job expired");
+    expired_total += sb.soft_expired;
+
+    // Check that admitted jobs finish, or expire ahead of a follower
+    foreach (jobs[j]) begin
+      if (!jobs[j].exp_soft) continue;
+      if (phase < 2 && jobs[j].exp_reason == REASON_EXPIRED)
+        sb.fail($sformatf(
+                "%s: admitted with SOFT_BUDGET %0d and then expired, latency %0d",
+                jobs[j].describe(),
+                budgets[phase],
+                jobs[j].latency
+                ));
+      if (phase == 2 && jobs[j].exp_reason != REASON_EXPIRED)
+        sb.fail($sformatf(
+                "%s: finished with reason %s, but a follower's urgency was before its estimate",
+                jobs[j].describe(),
+                jobs[j].exp_reason.name()
+                ));
+    end
+    if (phase < 2 && sb.soft_corrected == 0)
+      sb.fail($sformatf("soft_saturate: no job corrected with SOFT_BUDGET %0d", budgets[phase]));
+    if (phase == 2 && sb.soft_expired == 0) sb.fail("soft_saturate: no job expired");
+
+    // Check that EXPIRED stays clear while nothing has expired
+    if (phase == 1) begin
+      apb.read(REG_IRQ_STATUS, status);
+      if (expired_total == 0 && status[IRQ_EXPIRED])
+        sb.fail("IRQ_STATUS EXPIRED set with no expiry");
+    end
   end
   apb.read(REG_IRQ_STATUS, status);
   if (!status[IRQ_EXPIRED]) sb.fail("IRQ_STATUS EXPIRED not set after expiries");
@@ -850,8 +936,8 @@ task automatic test_soft_reset_mid();
   int t_front;
 
   max_cycles = 400000;
-  t_front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458) -
-      ceil_div(410, 4) - 8;
+  t_front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) -
+      soft_t_corr(458, 410, 0) - ceil_div(410, 4) - 8;
 
   // In the interpolators, then in correction or commit
   soft_reset_at(t_front + 1500);
@@ -891,8 +977,8 @@ task automatic test_soft_integrity();
     begin
       // Force from the end of selection and re-encoding until the word starts to leave
       while (w.t_last_in < 0) @(posedge clk);
-      wait_cycles(soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458
-                  ) - ceil_div(410, 4) - 8);
+      wait_cycles(soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(
+                  458, 410, 0) - ceil_div(410, 4) - 8);
       force `BRC_TB_COMMIT_RDATA = '1;
       while (!(out_if.tvalid === 1'b1) && tb_cycle < w.t_last_in + 20000) @(posedge clk);
       release `BRC_TB_COMMIT_RDATA;
