@@ -28,15 +28,15 @@ function automatic int spec_decision(int n, int k, int eta, int rho);
 endfunction
 
 // Correction and commit C
-function automatic int spec_correction(int n);
-  return soft_t_corr(n) + 4;
+function automatic int spec_correction(int n, int k, int rho);
+  return soft_t_corr(n, k, rho) + 4;
 endfunction
 
 // Charge Q of a waiting job
 function automatic int spec_charge(int n, int k, int eta, int rho);
   int charge;
   charge = spec_interval(n, k, eta, rho);
-  if (spec_correction(n) + 4 > charge) charge = spec_correction(n) + 4;
+  if (spec_correction(n, k, rho) + 4 > charge) charge = spec_correction(n, k, rho) + 4;
   if (admit_front(n, k) > charge) charge = admit_front(n, k);
   return charge;
 endfunction
@@ -44,7 +44,7 @@ endfunction
 // SOFT_BUDGET from which the admission estimate bounds a job's finish: the job reaches
 // brc_corr within D of its start and leaves it within C
 function automatic int spec_bound_budget(int n, int k, int eta, int rho);
-  return spec_decision(n, k, eta, rho) + spec_correction(n);
+  return spec_decision(n, k, eta, rho) + spec_correction(n, k, rho);
 endfunction
 
 function automatic int out_beats(brc_word w);
@@ -203,7 +203,7 @@ function automatic longint estimate_bound(brc_word w, brc_word ahead[$], int bud
     );
   end
   queue_end = time_now + queue_end + charge_max + budget;
-  corr_end  = time_now + corr_end + spec_correction(w.n);
+  corr_end  = time_now + corr_end + spec_correction(w.n, w.k, w.exp_rho);
   if (queue_end > prep_end) prep_end = queue_end;
   if (corr_end > prep_end) prep_end = corr_end;
   return prep_end;
@@ -447,8 +447,8 @@ task automatic test_soft_budget_sweep();
     // A budget of 0 and a DEADLINE that admits a job on the estimate the register gives but
     // leaves it too little time
     guard = soft_guard_min(code.n);
-    deadline = admit_verdict(code.n, code.k) + admit_front(code.n, code.k) +
-        spec_correction(code.n) + ceil_div(code.parity ? code.n : code.k, 4) + guard + 100;
+    deadline = admit_verdict(code.n, code.k) + admit_front(code.n, code.k) + spec_correction(
+        code.n, code.k, 0) + ceil_div(code.parity ? code.n : code.k, 4) + guard + 100;
     name = $sformatf("soft_budget_sweep (%0d,%0d) SOFT_BUDGET 0, short DEADLINE", code.n, code.k);
     budget_program(0, code, 0, deadline, guard);
     order = '{0, 0};
