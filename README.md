@@ -114,10 +114,8 @@ outside CI.
 
 ## Measured results
 
-Figures below were measured by the make target named; targets are the
-specification's. The coverage, mutant and full-size synthesis rows were
-measured on the tree before the scheduler split and the admission change and
-were not repeated on this one.
+Figures below were measured on this tree by the make target named, except
+where a row says otherwise. Targets are the specification's.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -128,24 +126,27 @@ were not repeated on this one.
 | Interpolation, start to last snapshot, (458, 410), η = 10, P = 8 | ≤ 5,075 | 4,525 | `make test` (interp_worst) |
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
-| Correction and commit, (458, 410) | ≤ 1,199 | 1,176 | `make test` (corr_latency) |
+| Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job (1,235 at (458, 410)); 1,200 planned at (458, 410) | (458, 410): 1,176 on random words, 1,223 worst case, 12 under T_corr and 23 over the planned 1,200 (see Known issues); (512, 464) 1,290 of 1,302; (96, 48) 780 of 790; (512, 496) 788 of 798; (32, 16) 188 of 198; (512, 504) 727 of 737; (16, 8) 107 of 117 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
 | Deadline run with the soft engine, 32 streams, 5% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5_soft) |
-| Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | 15 admitted, 15 corrected, 40 refused, 0 expired in each (12 admitted jobs expired before the admission change) | `make test` (top_soft_dr20, top_soft_dr20_b) |
+| Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | (512, 504): 20 admitted, 20 corrected, 35 refused, 0 expired; (498, 482): 19, 19, 36, 0 (each 15, 15, 40, 0 with the earlier corrector charge) | `make test` (top_soft_dr20, top_soft_dr20_b) |
+| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 81 corrected, 23 soft failed and 26 refused in the sweep, 43 corrected, 8 soft failed and 9 refused with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
+| Expiry of seven pending jobs in one cycle at 64 slots, from the expiry test to the end of the job | ≤ 8 cycles, word final ≤ 9 | the last ends 8 cycles after the expiry | `make test` (sched_soft_expire_seven) |
 | Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make test` (top_hard_b2b_reduced) |
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
-| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (816, 150 and 152 corrected, the rest soft failed as the check expects), no word refused or expired; measured on a tree before the last scheduler and corrector changes | `make chase` (outside CI; 7,360 s on 8 cores shared with other runs, not timed on an idle machine) |
+| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (816, 150 and 152 corrected, the rest soft failed as the check expects), no word refused or expired. Measured on an earlier tree. Since then the decoding datapath (selector, re-encoder, interpolators, root counters, corrector) has changed only by checks and comments, and the scheduler's admission, ordering and expiry have changed. The small run in `make test` passed on this tree | `make chase` (outside CI; 7,360 s on 8 cores shared with other runs, not timed on an idle machine) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
 | Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
 | Generator build after reset or an APPLY that changes n, k or ENABLE | ≤ 1,024 cycles with `s_enc_tready_o` low | at most 205 cycles | `make test` (top_enc_apply, top_reg_dr12) |
 | Combining of a re-read, full and hard-only builds | every combined word decodes as the model decodes the saturated sums | blocks whose two reads each fail decode once combined, on the hard path and on the soft path; sums at both ends of the LLR range exact | `make test` (top_combine_two_reads, top_combine_saturate and their `_hard` versions) |
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
+| Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
 | Lint, three builds | clean | clean | `make lint` |
 | Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.6% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
-| Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, a soft job final within eight cycles of its expiry or last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction (admission and expiry decisions left free) | `make formal` |
+| Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (30, over every unit) | all killed or proved equivalent, at most two waived | 25 killed; m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
@@ -154,7 +155,7 @@ were not repeated on this one.
 | Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +15.5 ps, hold +84.3 ps; fast: setup +1,287.9 ps, hold +22.8 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +75 ps worst setup slack (a scheduler urgency path), 728,861 cells, 130,798 µm² | `make synth` |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +66.1 ps worst setup slack (the scheduler's sum of waiting charges), 730,085 cells, 131,435 µm² | `make synth` |
 
 ## Known issues
 
@@ -184,30 +185,30 @@ were not repeated on this one.
   and m028 take about four and two minutes. Both proofs are of the unit at
   P = 2, the size of the reduced build. At P = 8 they also passed, in 855 s and
   441 s, above the runner's limit of 600 s a row.
-* brc_sel queues up to three finished records in front of its record writer.
-  That three are enough at full size, at the hard decoder's tightest spacing,
-  is not proved. The selector proof covers n ≤ 8 and n − k ≤ 4, where no record
-  ever waits, and the full-size bound was found by a search over word sequences
-  outside the project. The assertions a_array_free and a_push_fits check both
-  bounds in every simulation.
-* Admission charges each job the corrector bound T_corr = n + ⌈n/4⌉ + 626,
-  about twice what brc_corr takes on the words of top_soft_dr20 (about 600
-  cycles a job at (512, 504)). Where the corrector is the slower stage it
-  therefore refuses words that would have finished in time: in top_soft_dr20
-  the second word of every run is refused. The bound is exact only when the
-  waiting jobs share the new job's code and η.
-* top_soft_saturate fails and is listed in dv/known_issues.txt. Its second
-  phase sets SOFT_BUDGET to 2,500, below the specification's advice, and the
-  new assertion a_finish_bound, which takes the admission estimate as a bound
-  and holds only with an adequate SOFT_BUDGET, fires there. The assertion is
-  not yet switched off for that phase, as the unit tests do for their slow
-  soft units.
-* Soft job entries are ordered by 4-bit sequence numbers. With eight
-  admissions behind one pending job two queue heads could appear; no trace
-  was found, and the scheduler proofs exclude that case by assumption.
-* The eight-cycle bound from expiry to final is proved at 4 slots only. By
-  the retire order it is nine cycles at 64 slots with seven jobs expiring
-  together, which is not proved.
+* brc_sel queues up to three finished records in front of its record writer,
+  and three are reached, so the queue has no spare slot. That three are
+  enough rests on scripts/sel_queue_search.py, a search of every word sequence
+  at the hard decoder's start spacing on a cycle model of the selector, not on
+  a proof of the RTL. The model admits every job at the latest decision and
+  takes words of 13 rows or more by their first rows with the loosest spacing,
+  both argued to be the worst case but not checked by machine. The selector
+  proof covers n ≤ 8 and n − k ≤ 4 only. The assertions a_array_free and
+  a_push_fits check both bounds in every simulation, and sel_starve drives the
+  case in which a word finds the array busy.
+* The corrector takes up to 1,223 cycles at (458, 410), 23 over the 1,200
+  planned for it, when 17 or more corrections lie in the top positions of the
+  word, because a second bank of corrections then folds after the search.
+  Admission and expiry charge the true bound (T_corr, 1,235), and the soft
+  path keeps its 8,500-cycle target with a bound of 7,164.
+* The admission estimate is exact when the waiting jobs share the new job's
+  code and η. A waiting job of another profile with a larger decision bound or
+  preparation time can delay the new job by at most the difference.
+  top_soft_mixed_profiles queues jobs of different codes behind each other and
+  saw no admitted job expire.
+* The bound from an expiry to the end of a soft job (eight cycles, the word
+  final after nine) is proved at 4 slots only. At 64 slots the assertion
+  a_expire_end checks it in every simulation, and sched_soft_expire_seven
+  reaches it with seven jobs expiring in one cycle.
 * The cover property c_corr_go_unsettled of brc_sched_load (a corrector start
   before a new job's entry has settled) is not hit by any test.
 * At the laid-out size (OBUF_SLOTS = 8) a soft job under back-to-back traffic
