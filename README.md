@@ -144,7 +144,7 @@ where a row says otherwise. Targets are the specification's.
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
 | Lint, three builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 97.9% of lines, 98.6% of branches; 110 of 110 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 126 of 126 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
@@ -155,15 +155,14 @@ where a row says otherwise. Targets are the specification's.
 | Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +15.5 ps, hold +84.3 ps; fast: setup +1,287.9 ps, hold +22.8 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +66.1 ps worst setup slack (the scheduler's sum of waiting charges), 730,085 cells, 131,435 µm² | `make synth` |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +121.7 ps worst setup slack (the scheduler's sum of waiting charges), 732,357 cells, 131,586 µm² | `make synth` |
 
 ## Known issues
 
 * Full-size synthesis spends spare time on area, so its setup margin moves by
-  tens of picoseconds from run to run: the same scheduler gave +163 ps on a
-  tree without the selector's record queue, and a run before the last
-  corrector change gave −26 ps on the corrector's distance path, which that
-  change took off the path. The design has not been laid out at full size.
+  tens of picoseconds from run to run. On this tree it gave +66 ps with the
+  earlier port constraints and +122 ps with the present ones, and earlier trees
+  gave from −26 to +163 ps. The design has not been laid out at full size.
 * `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). Its
   setup margin at the slow corner is thin (+15.5 ps), on a path from an
   encoder input port through about 40 hold buffers: the ports' minimum input
@@ -209,8 +208,6 @@ where a row says otherwise. Targets are the specification's.
   final after nine) is proved at 4 slots only. At 64 slots the assertion
   a_expire_end checks it in every simulation, and sched_soft_expire_seven
   reaches it with seven jobs expiring in one cycle.
-* The cover property c_corr_go_unsettled of brc_sched_load (a corrector start
-  before a new job's entry has settled) is not hit by any test.
 * At the laid-out size (OBUF_SLOTS = 8) a soft job under back-to-back traffic
   holds the slot that takes the store to its reserve, so it expires soon after
   admission. The reduced build therefore corrects nothing on the soft path at
