@@ -1373,6 +1373,7 @@ task automatic test_combine_soft_autofree();
   brc_word result;
   brc_word failed;
   brc_word expiring;
+  brc_word follower;
   brc_word passing[$];
   brc_word named;
   comb_slot_view_t view;
@@ -1409,17 +1410,24 @@ task automatic test_combine_soft_autofree();
   join
   comb_check_slots("combine_soft_autofree, soft result");
 
-  // A soft failure leaves its slot BUSY, and so does an expired job
+  // A soft failure leaves its slot BUSY, and so does a job that expires when a word with a short
+  // deadline joins its stream while it waits
   failed = failing_word(2, 2);
   comb_send_checked(failed, "combine_soft_autofree, soft failure");
-  prof = stim.prof[3];
-  prof.deadline = 4000;
-  prof.guard = 600;
-  prof.budget = 1000;
-  program_profile(3, prof);
+  comb_profile(1, 458, 410, 0, 0);
+  prof = stim.prof[1];
+  prof.deadline = 3000;
+  program_profile(1, prof);
   expiring = soft_word_at(3, 3, 1023);
   expiring.soft_need = SOFT_EXPIRE;
-  comb_send_checked(expiring, "combine_soft_autofree, expired job");
+  follower = passing_word(3, 1);
+  fork
+    comb_send_checked(expiring, "combine_soft_autofree, expired job");
+    begin
+      while (expiring.t_last_in < 0) @(posedge clk);
+      send_at(follower, expiring.t_last_in + 8);
+    end
+  join
   comb_free_all_slots();
 
   // A busy slot keeps its word while later soft jobs of the same store slot and job ID, but

@@ -860,12 +860,20 @@ task automatic reg_mismatch_run(brc_word w, longint start, int write_offset, int
   wait_idle(16);
 endtask
 
+// Word sent into the stream of a job a given number of cycles after the job's last input beat
+task automatic reg_send_behind(brc_word job, brc_word follower, int join_at);
+  while (job.t_last_in < 0) @(posedge clk);
+  send_at(follower, job.t_last_in + join_at);
+endtask
+
 // Soft path and combining: outcomes, their counters and interrupts
 task automatic test_reg_irq_soft();
   brc_word w;
   brc_word retained;
   brc_word template;
+  brc_word follower;
   int guard;
+  int join_at;
   int status;
   int value;
   int set_delay;
@@ -880,9 +888,11 @@ task automatic test_reg_irq_soft();
 
   max_cycles = 400000;
   guard = soft_guard_min(458);
+  join_at = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) -
+      soft_t_corr(458, 410, 0) + 200;
   soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
-  soft_profile(1, 458, 410, 10, 4500, guard, 2000);
-  soft_profile(2, 458, 410, 10, 13000, 9000, 1500);
+  soft_profile(1, 458, 410, 10, 3000, guard, soft_budget_min(458, 410, 10));
+  soft_profile(2, 458, 410, 10, 13000, 9000, soft_budget_min(458, 410, 10));
   hard_profile(3, 458, 410, 12000, 600, 0);
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
@@ -921,13 +931,18 @@ task automatic test_reg_irq_soft();
   apb.write(REG_IRQ_STATUS, 32'hFF);
   reg_pop_records("not admitted");
 
-  // Expiry by a short DEADLINE, then by a long EXPIRE_GUARD
+  // Expiry by the short DEADLINE, then by the long EXPIRE_GUARD, of a word that joins the
+  // job's stream once the job is in the interpolators
   for (int p = 1; p <= 2; p++) begin
-    w = soft_word_at(5 + p, p, 1023);
+    w = soft_word_at(5 + p, 0, 1023);
     w.soft_need = SOFT_EXPIRE;
-    $display("[%0d] reg_irq_soft: a job that expires by its %s", tb_cycle,
+    follower = passing_word(5 + p, p);
+    $display("[%0d] reg_irq_soft: a job that expires by the %s of a later word", tb_cycle,
              (p == 1) ? "DEADLINE" : "EXPIRE_GUARD");
-    reg_run('{w});
+    fork
+      reg_run('{w});
+      reg_send_behind(w, follower, join_at);
+    join
     $display("reg_irq_soft: %s", soft_line(w));
     expect_status((1 << IRQ_REC_AVAIL) | (1 << IRQ_UNCORRECTABLE) | (1 << IRQ_EXPIRED),
                   "after an expired job");
@@ -939,16 +954,22 @@ task automatic test_reg_irq_soft();
   end
 
   // W1C of EXPIRED around its set; the same LLRs give the same expiry cycle
-  template = soft_word_at(8, 1, 1023);
+  template = soft_word_at(8, 0, 1023);
   template.soft_need = SOFT_EXPIRE;
   w = reg_copy_word(template);
-  w1c_race(IRQ_EXPIRED, w, 3000, 0, set_edge);
+  fork
+    w1c_race(IRQ_EXPIRED, w, 3000, 0, set_edge);
+    reg_send_behind(w, passing_word(8, 1), join_at);
+  join
   model_push(w);
   set_delay = int'(set_edge - w.t_last_in);
   same_set  = 0;
   for (int offset = -1; offset <= 1; offset++) begin
     w = reg_copy_word(template);
-    w1c_race(IRQ_EXPIRED, w, set_delay, offset, set_edge);
+    fork
+      w1c_race(IRQ_EXPIRED, w, set_delay, offset, set_edge);
+      reg_send_behind(w, passing_word(8, 1), join_at);
+    join
     model_push(w);
     if (set_edge - w.t_last_in == set_delay && offset == 0) same_set = 1;
   end

@@ -589,74 +589,81 @@ task automatic test_soft_erasures();
   end
 endtask
 
-// Expiry in the middle of interpolation while the next job waits. A job whose budget is set
-// too low is dispatched and expires mid-iteration; a job of another stream waits behind it
-// and must take the engine at once. Then a short-deadline word joins the stream of a running
-// job and pulls its urgency forward.
-task automatic test_soft_expire_iter();
-  brc_word first;
-  brc_word second;
+// Expiry in the middle of interpolation while the next job waits. A passing word with a short
+// deadline joins the stream of a job once the job is in the interpolators, and pulls the
+// stream's guarded urgency into the job's backward-forward iterations. A job of another stream
+// waits in READY behind it and must take the engines at once.
+task automatic expire_iter_run(string what, int stream, int follower_profile, int join_at,
+                               int index);
   brc_word held;
-  brc_word passing;
+  brc_word follower;
+  brc_word waiting;
+  int front;
   int start_bound;
   int gap;
+  longint urgency;
+
+  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
+  start_bound = soft_t_int(458, 410, 10, 0) + soft_t_corr(458, 410, 0) + ceil_div(410, 4) + 8 + 25 +
+      8;
+
+  held = soft_word_at(stream, 0, 1023);
+  held.soft_need = SOFT_EXPIRE;
+  waiting = soft_word_at(stream + 1, 0, index);
+  follower = make_word(stream, follower_profile, 3, 0);
+  $display("[%0d] soft_expire_iter: %s, a DEADLINE %0d word joins at +%0d", tb_cycle, what,
+           stim.prof[follower_profile].deadline, join_at);
+  send_all('{held, waiting});
+  send_at(follower, held.t_last_in + join_at);
+  drain(60000);
+  $display("soft_expire_iter: %s", soft_line(held));
+  $display("soft_expire_iter: %s", soft_line(follower));
+  $display("soft_expire_iter: %s", soft_line(waiting));
+
+  // Urgency of the follower, less the output of both words and its guard
+  urgency = follower.t_last_in + stim.prof[follower_profile].deadline - 2 * ceil_div(410, 4) -
+      stim.prof[follower_profile].guard;
+
+  // Check the expiry against the interpolation window and the urgency
+  if (held.exp_reason != REASON_EXPIRED || !waiting.exp_soft) return;
+  gap = int'(waiting.t_last_out - held.t_last_out);
+  $display(
+      "soft_expire_iter: urgency at +%0d, job left %0d cycles after its input, next job %0d cycles later (bound %0d)",
+      urgency - held.t_last_in, held.latency, gap, start_bound);
+  if (held.latency < front || held.latency > front + soft_t_int(458, 410, 10, 0))
+    sb.fail($sformatf(
+            "%s: expired after %0d cycles, not during interpolation", held.describe(), held.latency
+            ));
+  if (held.t_last_out < urgency + ceil_div(410, 4))
+    sb.fail($sformatf(
+            "%s: left at %0d, before its stream's urgency %0d",
+            held.describe(),
+            held.t_last_out,
+            urgency
+            ));
+  if (gap > start_bound)
+    sb.fail($sformatf(
+            "%s: next job left %0d cycles after the expiry, bound %0d",
+            held.describe(),
+            gap,
+            start_bound
+            ));
+endtask
+
+task automatic test_soft_expire_iter();
   int front;
 
   max_cycles = 400000;
+  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
   soft_profile(0, 458, 410, 10, 40000, soft_guard_min(458), soft_budget_min(458, 410, 10));
-  soft_profile(1, 458, 410, 10, 4500, soft_guard_min(458), 2000);
+  soft_profile(1, 458, 410, 10, 1500, soft_guard_min(458), soft_budget_min(458, 410, 10));
   soft_profile(2, 458, 410, 10, 3000, soft_guard_min(458), soft_budget_min(458, 410, 10));
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
 
-  first = soft_word_at(1, 1, 1023);
-  first.soft_need = SOFT_EXPIRE;
-  second = soft_word_at(2, 0, 1000);
-  $display("[%0d] soft_expire_iter: a job with a short budget, then a job of another stream",
-           tb_cycle);
-  send_all('{first, second});
-  drain(60000);
-  $display("soft_expire_iter: %s", soft_line(first));
-  $display("soft_expire_iter: %s", soft_line(second));
-
-  // The first job was in the interpolators, and the second took them at once
-  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
-  start_bound = soft_t_int(458, 410, 10, 0) + soft_t_corr(458, 410, 0) + ceil_div(410, 4) + 8 + 25 +
-      8;
-  gap = int'(second.t_last_out - first.t_last_out);
-  if (first.exp_reason == REASON_EXPIRED && second.exp_soft) begin
-    $display(
-        "soft_expire_iter: first job left %0d cycles after its input, second %0d cycles later (bound %0d)",
-        first.latency, gap, start_bound);
-    if (first.latency < front)
-      sb.fail($sformatf(
-              "%s: expired after %0d cycles, before interpolation", first.describe(), first.latency
-              ));
-    if (gap > start_bound)
-      sb.fail($sformatf(
-              "second job left %0d cycles after the first expired, bound %0d", gap, start_bound));
-  end
-
-  // Short deadline joining the stream of a job in the interpolators, with another job waiting
-  held = soft_word_at(9, 0, 1023);
-  held.soft_need = SOFT_EXPIRE;
-  passing = make_word(9, 2, 3, 0);
-  second = soft_word_at(10, 0, 900);
-  $display("[%0d] soft_expire_iter: a word with DEADLINE 3000 joins the stream of a running job",
-           tb_cycle);
-  send_all('{held, second});
-  send_at(passing, held.t_last_in + front + 300);
-  drain(60000);
-  $display("soft_expire_iter: %s", soft_line(held));
-  $display("soft_expire_iter: %s", soft_line(passing));
-  $display("soft_expire_iter: %s", soft_line(second));
-  if (held.exp_reason == REASON_EXPIRED &&
-      (held.latency < front || held.latency > front + soft_t_int(
-          458, 410, 10, 0
-      )))
-    sb.fail($sformatf(
-            "%s: expired after %0d cycles, not during interpolation", held.describe(), held.latency
-            ));
+  // Expire early in the iterations, just past the first vector, then near their middle
+  expire_iter_run("expiry early in the iterations", 1, 1, front + 200, 1000);
+  expire_iter_run("expiry in the middle of the iterations", 9, 2, front + 300, 900);
 endtask
 
 // Expiry swept over the stages of a soft job. A passing word with a short deadline joins the
