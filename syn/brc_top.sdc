@@ -5,8 +5,10 @@ set reset_port rst_ni
 set clock_period 3000
 set clock_uncertainty 50
 
-# Expected insertion delay of the clock tree
-set clock_insertion 400
+# Insertion delay of the clock tree, between its fast-corner (about 250) and
+# slow-corner (about 430) values, so that the port paths meet hold at both
+# corners with little padding
+set clock_insertion 300
 
 # Port budgets
 set input_delay_max 600
