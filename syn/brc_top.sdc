@@ -5,10 +5,11 @@ set reset_port rst_ni
 set clock_period 3000
 set clock_uncertainty 50
 
-# Insertion delay of the clock tree, between its fast-corner (about 250) and
-# slow-corner (about 430) values, so that the port paths meet hold at both
-# corners with little padding
-set clock_insertion 300
+# Insertion delay of the clock tree at the fast corner (about 250; about 430 at
+# the slow corner). A larger figure leaves the outputs short of hold time at the
+# fast corner, because the tree there is shorter than the registers outside
+# are assumed to see. Inputs take a little hold padding at the slow corner.
+set clock_insertion 200
 
 # Port budgets
 set input_delay_max 600
