@@ -150,9 +150,9 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (32, over every unit: the 30 drawn and one each on the age matrix and the admission's corrector term) | all killed or proved equivalent, at most two waived | 27 killed (m032 by sched_soft_hold_corr, m033 by sched_soft_dr20); m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
-| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +169.4 ps, 460,238 cells, 78,052.5 µm² | `make pnr` |
-| Reduced-build layout | every net routed, no router or final rule violation | 658,278 cells, 98 macros, die 479.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +15.5 ps, hold +84.3 ps; fast: setup +1,287.9 ps, hold +22.8 ps | `make pnr` |
+| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +154.2 ps, 78,275.4 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 664,502 cells, 98 macros, die 479.7 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +802.0 ps, hold +73.1 ps. Fast: setup +1,543.5 ps, hold +19.1 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` |
 | Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +121.7 ps worst setup slack (the scheduler's sum of waiting charges), 732,357 cells, 131,586 µm² | `make synth` |
@@ -163,22 +163,31 @@ where a row says otherwise. Targets are the specification's.
   tens of picoseconds from run to run. On this tree it gave +66 ps with the
   earlier port constraints and +122 ps with the present ones, and earlier trees
   gave from −26 to +163 ps. The design has not been laid out at full size.
-* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). Its
-  setup margin at the slow corner is thin (+15.5 ps), on a path from an
-  encoder input port through about 40 hold buffers: the ports' minimum input
-  delays do not account for the clock tree's latency, so hold repair pads many
-  input paths. The equivalence check proves the RTL against the synthesized
-  netlist with its clock-and-reset control rule off, because every ASAP7
-  flip-flop stores the complement of its input, and the synthesized against
-  the routed netlist with the rule on (tools/README.rst gives the reason).
-* `.ci/run` prints the wall time of each step and the processor time used
-  so far. It was not timed on an idle machine on this tree: a clean-clone run
-  was started on an 8-core machine shared with layout, proof and simulation
-  runs at a load of 15 to 30, where a single testbench build took up to 15
-  minutes. The last idle measurement, 852 s on 8 cores with 194 tests and
-  about 81 CPU-minutes with 21 fewer tests, puts a 2-core machine at 45 to 60
-  minutes or more with the reduced build and the new tests, an estimate
-  that was not measured.
+* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The port
+  delays are taken against a virtual clock whose source latency is the clock
+  tree's insertion delay at the fast corner (200 ps in the constraints). With
+  the ports timed from the ideal edge, hold repair had padded the input paths
+  by the whole tree delay and left an encoder input path 0.1 ps short of setup
+  time. With 400 ps, or 300 ps, the outputs missed hold at the fast corner by
+  38 and 18 ps. The constraints assume that the registers outside the block
+  see a clock tree of the same delay. The equivalence check proves the RTL
+  against the synthesized netlist with its clock-and-reset control rule off,
+  because every ASAP7 flip-flop stores the complement of its input, and the
+  synthesized against the routed netlist with the rule on (tools/README.rst
+  gives the reason).
+* `.ci/run` on a clean clone of this tree passed in 3,294 s on 8 cores that a
+  layout run shared (lint 66 s, test 1,615 s with 212 tests, the proofs beside
+  them 325 s, sim-alt-ci 53 s, mutants-ci 1,507 s), with 11,609 s of processor
+  time. Most of the mutant step went to row m033, which then named
+  top_soft_dr20 and so built the top-level testbench twice. The row now names
+  sched_soft_dr20, which catches it in under a minute, and the run was not
+  repeated after that change. The time on an idle 8-core machine was not
+  measured. Pinned to 2 cores, with the rest of the machine busy, the tree
+  before this release's scheduler changes (198 tests) passed in 4,566 s
+  (76 minutes) with 8,570 s of processor time. Lint and test of this tree take
+  26% more processor time (8,542 s against 6,802 s), which puts a 2-core
+  machine at about 90 to 95 minutes, inside the 120-minute limit. That is an
+  estimate, not a measurement.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
