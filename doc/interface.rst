@@ -436,9 +436,9 @@ T_reenc   1,000                                                               1,
 F         ⌊(N + 2)²/4⌋ + 4·N + 31                                             848
 I         F + (G − 1)·max(d, ⌈n/18⌉)                                          4,531
 T_int     I + ⌈n/18⌉ + 16                                                     4,573
-T_corr    Corrector bound, below (includes the commit)                        1,235
+T_corr    Corrector bound, below (includes the commit)                        1,135
 T_out     ⌈k/4⌉ + 8, or ⌈n/4⌉ + 8 with OUT_PARITY                             111
-T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,164
+T_soft    T_sel + T_reenc + T_int + T_corr + T_out                            7,064
 ========  ==================================================================  ==========
 
 The (458, 410) column uses ρ = 0, η = 10 and P = 8. The worst case is ρ = 0.
@@ -460,12 +460,13 @@ T_corr counts from the cycle in which brc_corr accepts the job to the cycle
 after the end of its commit, with the commit granted in the cycle after the
 result. It follows the corrector's schedule. The record rows are read and V(x)
 is built, the serial Chien search visits the n positions, and the solve core
-folds the corrections into the syndromes, finds the locator and evaluator, and
-gives the values of R̄ in Forney rounds of 16 lanes. The check core then folds
-the last bank of solved values, and the commit pass writes the ⌈n/4⌉ rows.
-With m = n − k, G = ⌈m/16⌉, q = ⌊m/16⌋ and r = m − 16q, the bound is
+folds the corrections into the syndromes, takes V(x) as its locator, finds the
+evaluator and gives the values of R̄ in Forney rounds of 16 lanes. The check
+core then folds the last bank of solved values, and the commit pass writes the
+⌈n/4⌉ rows. With m = n − k, G = ⌈m/16⌉, q = ⌊m/16⌋ and r = m − 16q, the bound
+is
 
-   T_corr = max(n + m + 10, G·m + 18) + B·m + L + V + F + m + 6 + ⌈n/4⌉ + 16.
+   T_corr = max(n + m + 10, G·m + 18) + B·m + V + F + m + 6 + ⌈n/4⌉ + 16.
 
 =====================  ====================================================  =========================
 Term                   Value                                                 Step
@@ -475,7 +476,6 @@ max                    n + m + 10, or G·m + 18 when that is larger            R
                                                                              of loaded rows
 B·m                    B = 2 when m − ρ ≥ 34, otherwise 1                    Folds of the correction
                                                                              banks
-L                      m + 1 + 8q(q − 1) + q(r + 1)                          Locator
 V                      m + 1 + 17(G − 1) + 8(G − 1)(G − 2)                   Evaluator
 F                      G·(m + ⌊(m − 1)/2⌋ + 3) + ((m − 1) mod 16) + 2        Forney rounds
 m + 6                                                                        Last check fold and result
@@ -489,29 +489,30 @@ later than the search only when G = 3 and n < 2m + 8. A job has at most
 ⌊(m − ρ)/2⌋ corrections in R, and the solve core folds them in banks of 16,
 m cycles a bank. A bank folds as soon as it fills, but with 17 or more
 corrections the first bank can fill at the end of the search, so two banks
-remain. The locator multiplies by one factor of V(x) per step over the chunks
-of 16 coefficients that the factor reaches. The evaluator takes one chunk of
-Ω(x) at a time, and each Forney round takes m + ⌊(m − 1)/2⌋ + 3 cycles,
-after which the lanes finish one a cycle. The check core folds its earlier
-banks while the solve core runs, because a fold takes m cycles and a Forney
-round longer, so only its last bank remains. The commit pass takes ⌈n/4⌉ + 6
-cycles with its grant, and the bound keeps the ⌈n/4⌉ + 16 that EXPIRE_GUARD
-covers. No term depends on the data beyond the count of corrections, so the
-bound holds for every input. brc_corr checks it on every job.
+remain. V(x) is built one factor a cycle while the record rows are read, long
+before the folds end, so the solve core starts on the evaluator as soon as its
+last fold ends. The evaluator takes one chunk of Ω(x) at a time, and each
+Forney round takes m + ⌊(m − 1)/2⌋ + 3 cycles, after which the lanes finish
+one a cycle. The check core folds its earlier banks while the solve core runs,
+because a fold takes m cycles and a Forney round longer, so only its last bank
+remains. The commit pass takes ⌈n/4⌉ + 6 cycles with its grant, and the bound
+keeps the ⌈n/4⌉ + 16 that EXPIRE_GUARD covers. No term depends on the data
+beyond the count of corrections, so the bound holds for every input. brc_corr
+checks it on every job.
 
-==========  ======  ===  ===  ===  ===  =====  ======  ======
-Code        max     B·m  L    V    F    m + 6  Commit  T_corr
-==========  ======  ===  ===  ===  ===  =====  ======  ======
-(458, 410)  516     96   100  99   239  54     131     1,235
-(512, 504)  530     8    9    9    23   14     144     737
-(255, 223)  297     32   51   50   117  38     80      665
-(204, 172)  246     32   51   50   117  38     67      601
-==========  ======  ===  ===  ===  ===  =====  ======  ======
+==========  ======  ===  ===  ===  =====  ======  ======
+Code        max     B·m  V    F    m + 6  Commit  T_corr
+==========  ======  ===  ===  ===  =====  ======  ======
+(458, 410)  516     96   99   239  54     131     1,135
+(512, 504)  530     8    9    23   14     144     728
+(255, 223)  297     32   50   117  38     80      614
+(204, 172)  246     32   50   117  38     67      550
+==========  ======  ===  ===  ===  =====  ======  ======
 
 The table uses ρ = 0, which is the worst case.
 
 Admission and expiry charge each job the larger of its SOFT_BUDGET and its own
-bound D + C (see `Admission test`_), 6,356 at (458, 410). D counts every
+bound D + C (see `Admission test`_), 6,256 at (458, 410). D counts every
 forward iteration of the first vector at the full length d, so D + C is larger
 than T_int + T_corr. SOFT_BUDGET therefore only adds margin. A value at or below D + C
 charges each job exactly its own bound, and a larger value keeps that much time
@@ -609,7 +610,7 @@ J            Interval bound N·d + (G − 1)·max(d, ⌈n/18⌉) + 25 (5,100 at
              (458, 410) with η = 10, 300 at (512, 504) with η = 6)
 D            Decision bound J − 9 + ⌈n/18⌉, from the start in brc_interp
 C            T_corr + 4, the correction and commit and the cycles before
-             brc_corr takes the next decision (1,239 at (458, 410), 741 at
+             brc_corr takes the next decision (1,139 at (458, 410), 732 at
              (512, 504))
 S            max(SOFT_BUDGET, D + C), also kept as the job's budget for the
              expiry rule
