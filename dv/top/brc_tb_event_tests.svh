@@ -165,6 +165,8 @@ task automatic test_records();
       brc_word race;
       longint  push_edge;
       longint  pop_edge;
+      int      dropped_before;
+      dropped_before = rec_model_dropped;
       for (int i = 0; i < fills[f]; i++) fill_words.push_back(failing_word(rng.range(0, 31), 0));
       if (fill_words.size() > 0) run_words(fill_words);
       race = failing_word(rng.range(0, 31), 0);
@@ -192,6 +194,9 @@ task automatic test_records();
       end
       $display("[%0d] records: %0d held, pop at %0d, push at %0d: model holds %0d, %0d dropped",
                tb_cycle, fills[f], pop_edge, push_edge, rec_model.size(), rec_model_dropped);
+
+      // Sample whether this round dropped a record, so that rounds below the depth count as held
+      cov.sample_records(rec_model_dropped > dropped_before);
       pop_all_records($sformatf(
                       "pop %0d cycles from a push into %0d held", pop_edge - push_edge, fills[f]));
     end
