@@ -272,6 +272,8 @@ module brc_sched_admit
     end
   end
 
+  // Test the budget and own-bound finishes apart rather than the finish of their larger one,
+  // because taking the larger before the sums would put a compare in front of the adders
   assign a5_late_prep_budget  = earlier(a5_urgency_q, a5_finish_prep_q);
   assign a5_late_prep_own     = earlier(a5_urgency_q, a5_finish_prep_own_q);
   assign a5_late_queue_budget = earlier(a5_urgency_q, a5_finish_queue_q);
