@@ -127,16 +127,17 @@ module brc_corr
   sym_t                                         solve_out_value;
   sym_t                                         solve_out_vprime;
   logic                                         solve_done;
-  sym_t             [     PAR_MAX:0]            solve_v_coef;
   logic                                         check_go;
   logic                                         check_busy;
   logic                                         check_out_valid;
   logic                                         check_done;
   logic                                         check_syn_zero;
 
-  // The check core returns no values and the solve core no syndrome verdict
+  // The check core returns no values, and the solve core no syndrome verdict and only the V(x)
+  // it was given
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                         solve_syn_zero;
+  sym_t             [     PAR_MAX:0]            solve_v_coef;
   logic             [     PAR_W-1:0]            check_out_index;
   sym_t                                         check_out_value;
   sym_t                                         check_out_vprime;
@@ -360,8 +361,11 @@ module brc_corr
   end
 
   // The fold adds every loaded value into the syndromes. The solve core loads the hard symbols,
-  // which removes them, and the check core loads zeros and gets every change as a term.
-  brc_era_core u_solve (
+  // which removes them, and the check core loads zeros and gets every change as a term. The
+  // solve core takes V(x) from the record read instead of building it after its folds.
+  brc_era_core #(
+      .VPOLY_IN(1'b1)
+  ) u_solve (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (era_start_q),
@@ -385,6 +389,7 @@ module brc_corr
       .done_o      (solve_done),
       .syn_zero_o  (solve_syn_zero),
       .v_coef_o    (solve_v_coef),
+      .v_coef_i    (v_coef),
       .abort_i     (era_abort)
   );
 
@@ -412,6 +417,7 @@ module brc_corr
       .done_o      (check_done),
       .syn_zero_o  (check_syn_zero),
       .v_coef_o    (check_v_coef),
+      .v_coef_i    ('0),
       .abort_i     (era_abort)
   );
 
@@ -731,8 +737,10 @@ module brc_corr
   `BRC_ASSERT(a_rows_before_out, !(row_valid_q && solve_out_valid && state_q == CORR_SOLVE), clk_i,
               rst_ni)
   `BRC_ASSERT(a_out_order, out_valid |-> out_index == rbar_avail_q, clk_i, rst_ni)
-  `BRC_ASSERT(a_solve_v_match, solve_done && state_q == CORR_SOLVE |-> solve_v_coef == v_coef,
-              clk_i, rst_ni)
+
+  // The solve core copies V(x) when its last fold ends, which comes after its go and so in
+  // CORR_SOLVE. Every row must be read and its factor applied by then.
+  `BRC_ASSERT(a_solve_v_ready, state_q == CORR_SOLVE |-> rd_idle && !vpoly_busy, clk_i, rst_ni)
   `BRC_ASSERT(a_solve_vprime, solve_out_valid && state_q == CORR_SOLVE |-> solve_out_vprime != '0,
               clk_i, rst_ni)
   `BRC_ASSERT(a_solve_go_busy, solve_go |-> solve_busy, clk_i, rst_ni)

@@ -157,6 +157,7 @@ module brc_reenc
       .done_o      (era_done),
       .syn_zero_o  (era_syn_zero),
       .v_coef_o    (era_v_coef),
+      .v_coef_i    ('0),
       .abort_i     (era_abort_q)
   );
 

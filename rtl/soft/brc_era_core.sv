@@ -7,7 +7,9 @@ module brc_era_core
   import brc_gf_pkg::*;
   import brc_soft_pkg::*;
   import brc_era_pkg::*;
-(
+#(
+    parameter bit VPOLY_IN = 1'b0
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             start_i,
@@ -31,6 +33,7 @@ module brc_era_core
     output logic             done_o,
     output logic             syn_zero_o,
     output sym_t [PAR_MAX:0] v_coef_o,
+    input  sym_t [PAR_MAX:0] v_coef_i,
     input  logic             abort_i
 );
 
@@ -360,9 +363,15 @@ module brc_era_core
           fold_step_d = PAR_W'(1);
         end
 
+        // Leave the folds for the check, the evaluator or the locator
         if (fold_done) begin
           if (check_q) begin
             state_d = ST_CHECK;
+          end else if (VPOLY_IN) begin
+            state_d      = ST_EVALUATOR;
+            vpoly_d      = v_coef_i;
+            eval_load_d  = 1'b1;
+            eval_chunk_d = '0;
           end else begin
             state_d           = ST_LOCATOR;
             vpoly_d           = '0;
