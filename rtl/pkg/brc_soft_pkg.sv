@@ -139,12 +139,10 @@ package brc_soft_pkg;
     logic      [      3:0] rest;
     logic      [      1:0] groups;
     job_span_t             m;
-    job_span_t             r;
     job_span_t             period;
     job_span_t             search;
     job_span_t             loads;
     job_span_t             banks;
-    job_span_t             locator;
     job_span_t             evaluator;
     job_span_t             forney;
     job_span_t             commit;
@@ -153,7 +151,6 @@ package brc_soft_pkg;
     logic      [  N_W-1:0] rows;
 
     m = job_span_t'(parity);
-    r = job_span_t'(parity[3:0]);
     full = parity[5:4];
     rest = parity[3:0];
     groups = full + 2'(rest != '0);
@@ -172,13 +169,7 @@ package brc_soft_pkg;
     // Folds of the correction banks, two when up to 24 corrections are possible
     banks = (parity - rho >= PAR_W'(34)) ? m << 1 : m;
 
-    // Locator, evaluator and Forney steps of the solve
-    unique case (full)
-      2'd0:    locator = m + job_span_t'(1);
-      2'd1:    locator = m + r + job_span_t'(2);
-      2'd2:    locator = m + (r << 1) + job_span_t'(19);
-      default: locator = m + (r << 1) + r + job_span_t'(52);
-    endcase
+    // Evaluator and Forney steps of the solve
     unique case (groups)
       2'd1: begin
         evaluator = m + job_span_t'(1);
@@ -199,7 +190,7 @@ package brc_soft_pkg;
     rows   = (n + N_W'(3)) >> 2;
     commit = job_span_t'(rows) + job_span_t'(16);
 
-    return ((search > loads) ? search : loads) + banks + locator + evaluator + forney + m
+    return ((search > loads) ? search : loads) + banks + evaluator + forney + m
            + job_span_t'(6) + commit;
   endfunction
 
