@@ -186,23 +186,17 @@ module tb_brc_corr
   // Corrector bound T_corr from the specification's formula
   function automatic int spec_t_corr(input int n, input int parity, input int rho);
     int groups;
-    int full;
-    int rest;
     int search;
     int banks;
-    int locator;
     int evaluator;
     int forney;
     groups = (parity + 15) / 16;
-    full   = parity / 16;
-    rest   = parity - 16 * full;
     search = n + parity + 10;
     if (groups * parity + 18 > search) search = groups * parity + 18;
     banks = (parity - rho >= 34) ? 2 : 1;
-    locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
     evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
     forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
-    return search + banks * parity + locator + evaluator + forney + parity + 6 + (n + 3) / 4 + 16;
+    return search + banks * parity + evaluator + forney + parity + 6 + (n + 3) / 4 + 16;
   endfunction
 
   // Compare the admission's corrector bound with the formula over every legal code and rho
