@@ -71,8 +71,8 @@ Hard path, last input to last output beat     229 [#m]_         ≤ 256
 Selection done                                245
 Re-encoding                                   ≤ 1,000 (604)
 Interpolation and selection                   ≤ 4,573 (4,557)
-Correction and commit                         ≤ 1,235 (1,223)
-Soft path, last input to last output beat     ≤ 7,164 (6,696)   ≤ 8,500
+Correction and commit                         ≤ 1,135 (1,123)
+Soft path, last input to last output beat     ≤ 7,064 (6,596)   ≤ 8,500
 Interval between soft jobs                    ≤ 4,556 (4,527)   ≤ 5,100
 Failure rate the soft engine covers           about 1 in 44
 ============================================  ================  ==============
@@ -81,10 +81,11 @@ Failure rate the soft engine covers           about 1 in 44
    path give 223. Figures in parentheses are the worst seen by ``make test``
    (reenc_basic, interp_worst, corr_worst_458, top_soft_latency and
    top_soft_interval). The others are design figures. The correction figure
-   was planned at 1,200 cycles. Words with 17 or more corrections in the top
-   positions take up to 1,223, because a second bank of corrections folds
-   after the search, so that figure is missed by 23 cycles while the soft path
-   as a whole keeps its target.
+   was planned at 1,200 cycles. The worst words have 17 or more corrections
+   in the top positions, and a second bank of corrections then folds after
+   the search. They take 1,123 cycles, within the plan, because the solve
+   core of brc_corr takes V(x) from the record read and starts its evaluator
+   as soon as its last fold ends.
 
 The interpolation figure holds for any input. Each backward-forward
 iteration covers the N + 2 coefficients that the partner polynomial can reach

@@ -150,11 +150,14 @@ brc_reenc and brc_corr each instantiate a copy of the same erasure-decoder
 core (brc_era_core). It loads the n − k erased positions l_m, the value of the
 word at each of them and the syndromes of the word, folds in further sparse
 terms (position and value) if given, and then returns e_m and V'(α^(l_m)) for
-m = 0 … n − k − 1 and the coefficients of V(x) = Π (x − α^(l_m)). In check
-mode it folds the terms into the syndromes and reports whether they are all
-zero. It runs 16 multipliers a cycle and finishes a 48-parity job 552 cycles
-after its last load. Because extra terms are folded sixteen at a time, the
-core paces them with a ready signal.
+m = 0 … n − k − 1 and the coefficients of V(x) = Π (x − α^(l_m)). It builds
+V(x) after its folds, one factor a step, unless its VPOLY_IN parameter is set.
+It then loads V(x) from an input when the last fold ends and goes straight on
+to the evaluator, which saves the 100 locator cycles of a 48-parity job. In
+check mode it folds the terms into the syndromes and reports whether they are
+all zero. It runs 16 multipliers a cycle, and in brc_reenc it finishes a
+48-parity job 552 cycles after its last load. Because extra terms are folded
+sixteen at a time, the core paces them with a ready signal.
 
 Interpolation and selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -207,13 +210,15 @@ Signal                             Direction         Meaning
 brc_corr runs a serial Chien search over positions 0 … n − 1 of q1, q0, q1'
 and V, and forms e_j = α^(−j)·q0(α^j) / (q1'(α^j)·V(α^j)) at each root in R.
 It then runs its erasure-decoder core with those corrections as sparse terms
-and R̄ erased, and counts the distance to the chosen test vector. A second copy
-of the core, in check mode, folds each change as soon as it is known and checks
-the syndromes of the whole change set. Nothing is written unless both checks
-pass. The commit reads each row of the store slot of the job, writes it back
-with the changes applied and the erasure flags cleared, and forms the
-syndromes of what it wrote. A nonzero read-back syndrome gives reason
-integrity, and the output then shows all lanes erased.
+and R̄ erased, and counts the distance to the chosen test vector. This core
+takes V(x) from brc_corr, which builds it one factor a cycle while the record
+rows are read, and starts its evaluator as soon as its last fold ends. A
+second copy of the core, in check mode, folds each change as soon as it is
+known and checks the syndromes of the whole change set. Nothing is written
+unless both checks pass. The commit reads each row of the store slot of the
+job, writes it back with the changes applied and the erasure flags cleared,
+and forms the syndromes of what it wrote. A nonzero read-back syndrome gives
+reason integrity, and the output then shows all lanes erased.
 
 Backward-forward interpolation
 ------------------------------
