@@ -670,8 +670,9 @@ module tb_brc_corr
       $display("TRACE %0d correction at %0d", cycle - start_cycle, dut.chien_corr_pos);
   end
 
-  // Outputs stay quiet in reset
-  always @(negedge clk) begin
+  // Check the outputs quiet in reset at the rising edge, because the falling edge is where the
+  // test drives the reset and the two would race
+  always @(posedge clk) begin
     if (!rst_n && (result_valid !== 1'b0 || commit_done_valid !== 1'b0 || cm_wr_valid !== 1'b0
                    || rec_rd_valid !== 1'b0 || start_ready !== 1'b0)) begin
       fail("output active in reset");
