@@ -321,7 +321,10 @@ reviewed in the same way.
      - medium
      - T_corr follows the schedule of brc_corr as a function of n, n − k and
        ρ and is computed per job in the admission pipeline. brc_corr asserts
-       on every job that its result and its commit end within it.
+       on every job that its result and its commit end within it. The solve
+       core takes V(x) from the record read instead of building it again after
+       its folds, which brings the worst case at (458, 410) to 1,123 cycles
+       against a bound of 1,135.
      - a_result_time and a_commit_time in every simulation, corr_worst_458,
        corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short,
        corr_worst_8 and corr_worst_8_short (measured against the bound),
