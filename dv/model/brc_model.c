@@ -1005,29 +1005,35 @@ static int ceil_div(int a, int b)
     return (a + b - 1) / b;
 }
 
-/* Corrector bound from the start in brc_corr to the end of the commit */
-static int corr_latency(int n, int k, int rho)
+/* Corrector bound T_corr, from the start in brc_corr to the end of the commit */
+int brc_model_corr_latency(int n, int k, int rho)
 {
     int par = n - k;
-    int groups = ceil_div(par, LAT_CORR_BANK);
-    int full = par / LAT_CORR_BANK;
-    int rest = par - LAT_CORR_BANK * full;
+    int groups;
     int search;
     int banks;
-    int locator;
     int evaluator;
     int forney;
 
+    if (!code_legal(n, k) || rho < 0 || rho > par) {
+        return -1;
+    }
+    groups = ceil_div(par, LAT_CORR_BANK);
+
+    /* Record rows and search, or the folds of the loaded rows */
     search = n + par + LAT_CORR_SEARCH;
     if (groups * par + LAT_CORR_FOLD_START > search) {
         search = groups * par + LAT_CORR_FOLD_START;
     }
+
+    /* Correction banks, evaluator and Forney rounds */
     banks = (par - rho >= LAT_CORR_TWO_BANKS) ? 2 : 1;
-    locator = par + 1 + 8 * full * (full - 1) + full * (rest + 1);
     evaluator = par + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
     forney = groups * (par + (par - 1) / 2 + 3) + (par - 1) % LAT_CORR_BANK + 2;
-    return search + banks * par + locator + evaluator + forney + par + LAT_CORR_RESULT +
-           ceil_div(n, 4) + LAT_COMMIT_EXTRA;
+
+    /* Last check fold, result, grant and commit */
+    return search + banks * par + evaluator + forney + par + LAT_CORR_RESULT + ceil_div(n, 4) +
+           LAT_COMMIT_EXTRA;
 }
 
 int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int out_parity)
@@ -1059,7 +1065,7 @@ int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int ou
     interp = (points + 2) * (points + 2) / 4 + LAT_INTERP_STAGES * points + LAT_INTERP_START +
              (group - 1) * (root_pace > step ? root_pace : step) + root_pace + LAT_PSEL_DRAIN;
 
-    corr = corr_latency(n, k, rho);
+    corr = brc_model_corr_latency(n, k, rho);
     out = ceil_div(out_parity ? n : k, 4) + LAT_OUT_EXTRA;
     return select + LAT_REENC + interp + corr + out;
 }

@@ -82,6 +82,12 @@ package brc_model_pkg;
     input int out_parity
   );
 
+  import "DPI-C" function int brc_model_corr_latency(
+    input int n,
+    input int k,
+    input int rho
+  );
+
   // Channel
   import "DPI-C" function int brc_model_channel(
     input  int seed,

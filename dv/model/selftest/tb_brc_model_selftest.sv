@@ -449,12 +449,32 @@ module tb_brc_model_selftest;
     int latency;
     latency = brc_model_soft_latency(458, 410, 10, 0, 8);
     $display("[selftest] soft latency bound at (458,410) eta 10 P 8: %0d cycles", latency);
-    if (latency != 7164) fail("soft latency bound at (458,410) differs from 7,164 cycles");
+    if (latency != 7064) fail("soft latency bound at (458,410) differs from 7,064 cycles");
     if (latency > 8500) fail("soft latency bound above the 8,500-cycle target");
     if (brc_model_soft_latency_out(458, 410, 10, 0, 8, 1) != latency + 12) fail("parity output term");
     latency = brc_model_soft_latency(512, 464, 10, 0, 8);
     $display("[selftest] soft latency bound at (512,464) eta 10 P 8: %0d cycles", latency);
     if (brc_model_soft_latency(458, 410, 10, 0, 0) != -1) fail("latency with P = 0");
+  endtask
+
+  // Corrector bound against the table of the soft latency section
+  task automatic check_corr_latency();
+    int code_n[4] = '{458, 512, 255, 204};
+    int code_k[4] = '{410, 504, 223, 172};
+    int bound[4] = '{1135, 728, 614, 550};
+    int latency;
+    foreach (code_n[c]) begin
+      latency = brc_model_corr_latency(code_n[c], code_k[c], 0);
+      $display("[selftest] corrector bound at (%0d,%0d): %0d cycles", code_n[c], code_k[c],
+               latency);
+      if (latency != bound[c]) begin
+        fail($sformatf("corrector bound at (%0d,%0d) differs from %0d cycles", code_n[c],
+                       code_k[c], bound[c]));
+      end
+    end
+    if (brc_model_corr_latency(458, 410, 14) != 1135) fail("corrector bound at n - k - rho = 34");
+    if (brc_model_corr_latency(458, 410, 15) != 1135 - 48) fail("corrector bound with one bank");
+    if (brc_model_corr_latency(458, 410, 49) != -1) fail("corrector bound with rho above n - k");
   endtask
 
   initial begin
@@ -478,6 +498,7 @@ module tb_brc_model_selftest;
     check_soft_channel(200, 152, 8, 550, MODEL_CHANNEL_AWGN, 80);
     check_soft_channel(60, 44, 6, 550, MODEL_CHANNEL_AWGN, 200);
     check_latency();
+    check_corr_latency();
 
     if (failures == 0) begin
       $display("PASS");
