@@ -183,29 +183,7 @@ module tb_brc_corr
     end
   endfunction
 
-  // Corrector bound T_corr from the specification's formula
-  function automatic int spec_t_corr(input int n, input int parity, input int rho);
-    int groups;
-    int full;
-    int rest;
-    int search;
-    int banks;
-    int locator;
-    int evaluator;
-    int forney;
-    groups = (parity + 15) / 16;
-    full   = parity / 16;
-    rest   = parity - 16 * full;
-    search = n + parity + 10;
-    if (groups * parity + 18 > search) search = groups * parity + 18;
-    banks = (parity - rho >= 34) ? 2 : 1;
-    locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
-    evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
-    forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
-    return search + banks * parity + locator + evaluator + forney + parity + 6 + (n + 3) / 4 + 16;
-  endfunction
-
-  // Compare the admission's corrector bound with the formula over every legal code and rho
+  // Compare the admission's corrector bound with the model over every legal code and rho
   function automatic void check_corr_time();
     int checked;
     int expected;
@@ -214,11 +192,11 @@ module tb_brc_corr
     for (int n = 4; n <= 512; n++) begin
       for (int parity = 2; parity <= 48 && 2 * parity <= n; parity++) begin
         for (int rho = 0; rho + 2 <= parity; rho++) begin
-          expected = spec_t_corr(n, parity, rho);
+          expected = brc_model_corr_latency(n, n - parity, rho);
           seen = int'(corr_time(N_W'(n), PAR_W'(parity), PAR_W'(rho)));
           if (seen != expected) begin
             fail($sformatf(
-                 "corr_time(%0d, %0d, %0d) is %0d, the formula gives %0d",
+                 "corr_time(%0d, %0d, %0d) is %0d, the model gives %0d",
                  n,
                  parity,
                  rho,
@@ -230,12 +208,12 @@ module tb_brc_corr
         end
       end
     end
-    $display("corr_time matches the formula on %0d codes and erasure counts", checked);
+    $display("corr_time matches the model on %0d codes and erasure counts", checked);
   endfunction
 
   // Corrector bound of the code at rho = 0, where it is largest
   function automatic int t_corr();
-    return spec_t_corr(code_n, code_n - code_k, 0);
+    return brc_model_corr_latency(code_n, code_k, 0);
   endfunction
 
   // Watchdog on each wait for the DUT
@@ -885,7 +863,7 @@ module tb_brc_corr
 
     latency = done_cycles[0] - start_cycle;
     result_latency = result_cycles[0] - start_cycle;
-    bound = spec_t_corr(j.n, j.parity, j.rho);
+    bound = brc_model_corr_latency(j.n, j.k, j.rho);
     $display(
         "[%0d] job %0d %s: (%0d,%0d) rho %0d index %0d, %0d changes, result after %0d, commit done after %0d cycles, T_corr %0d",
         cycle, j.index, KIND_NAME[j.kind], j.n, j.k, j.rho, j.tv_index, j.expect_errors,
