@@ -3,6 +3,7 @@
 module tb_brc_sched_soft;
   import brc_pkg::*;
   import brc_soft_pkg::*;
+  import brc_model_pkg::brc_model_corr_latency;
 
   localparam int SLOTS = 64;
   localparam int SLOT_W = $clog2(SLOTS);
@@ -317,33 +318,8 @@ module tb_brc_sched_soft;
 
   // Correction before the commit, the corrector bound T_corr less the commit
   function automatic int correction_time(brc_profile_t profile, int rho);
-    int n;
-    int parity;
-    int groups;
-    int full;
-    int rest;
-    int search;
-    int banks;
-    int locator;
-    int evaluator;
-    int forney;
     if (corr_time >= 0) return corr_time;
-    n      = int'(profile.n);
-    parity = int'(profile.n) - int'(profile.k);
-    groups = ceil_div(parity, 16);
-    full   = parity / 16;
-    rest   = parity - 16 * full;
-
-    // Take the search or the row folds
-    search = n + parity + 10;
-    if (groups * parity + 18 > search) search = groups * parity + 18;
-
-    // Add the banks, locator, evaluator, Forney rounds and the last check fold
-    banks = (parity - rho >= 34) ? 2 : 1;
-    locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
-    evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
-    forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
-    return search + banks * parity + locator + evaluator + forney + parity + 6;
+    return brc_model_corr_latency(int'(profile.n), int'(profile.k), rho) - commit_time(profile);
   endfunction
 
   function automatic int commit_time(brc_profile_t profile);

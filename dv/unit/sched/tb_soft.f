@@ -12,4 +12,5 @@ rtl/sched/brc_sched_table.sv
 rtl/sched/brc_sched_candidate.sv
 rtl/sched/brc_sched_record.sv
 rtl/sched/brc_sched.sv
+dv/model/brc_model_pkg.sv
 dv/unit/sched/tb_brc_sched_soft.sv

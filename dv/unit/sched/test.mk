@@ -41,69 +41,83 @@ sched_stale_ARGS := +seed=5 +test=stale +words=300
 TESTS += sched_soft_basic
 sched_soft_basic_TB   := dv/unit/sched/tb_soft.f
 sched_soft_basic_TOP  := tb_brc_sched_soft
+sched_soft_basic_C    := dv/model/brc_model.c
 sched_soft_basic_ARGS := +seed=1 +test=basic
 
 TESTS += sched_soft_dr17
 sched_soft_dr17_TB   := dv/unit/sched/tb_soft.f
 sched_soft_dr17_TOP  := tb_brc_sched_soft
+sched_soft_dr17_C    := dv/model/brc_model.c
 sched_soft_dr17_ARGS := +seed=2 +test=dr17 +count=12
 
 TESTS += sched_soft_dr19
 sched_soft_dr19_TB   := dv/unit/sched/tb_soft.f
 sched_soft_dr19_TOP  := tb_brc_sched_soft
+sched_soft_dr19_C    := dv/model/brc_model.c
 sched_soft_dr19_ARGS := +seed=3 +test=dr19 +count=5000
 
 TESTS += sched_soft_expiry
 sched_soft_expiry_TB   := dv/unit/sched/tb_soft.f
 sched_soft_expiry_TOP  := tb_brc_sched_soft
+sched_soft_expiry_C    := dv/model/brc_model.c
 sched_soft_expiry_ARGS := +seed=4 +test=expiry
 
 TESTS += sched_soft_saturate
 sched_soft_saturate_TB   := dv/unit/sched/tb_soft.f
 sched_soft_saturate_TOP  := tb_brc_sched_soft
+sched_soft_saturate_C    := dv/model/brc_model.c
 sched_soft_saturate_ARGS := +seed=5 +test=saturate +count=120
 
 TESTS += sched_soft_reserve
 sched_soft_reserve_TB   := dv/unit/sched/tb_soft.f
 sched_soft_reserve_TOP  := tb_brc_sched_soft
+sched_soft_reserve_C    := dv/model/brc_model.c
 sched_soft_reserve_ARGS := +seed=6 +test=reserve +count=1500
 
 TESTS += sched_soft_queue_full
 sched_soft_queue_full_TB   := dv/unit/sched/tb_soft.f
 sched_soft_queue_full_TOP  := tb_brc_sched_soft
+sched_soft_queue_full_C    := dv/model/brc_model.c
 sched_soft_queue_full_ARGS := +seed=7 +test=queue_full
 
 TESTS += sched_soft_random
 sched_soft_random_TB   := dv/unit/sched/tb_soft.f
 sched_soft_random_TOP  := tb_brc_sched_soft
+sched_soft_random_C    := dv/model/brc_model.c
 sched_soft_random_ARGS := +seed=8 +test=random +count=3000
 
 TESTS += sched_soft_reset
 sched_soft_reset_TB   := dv/unit/sched/tb_soft.f
 sched_soft_reset_TOP  := tb_brc_sched_soft
+sched_soft_reset_C    := dv/model/brc_model.c
 sched_soft_reset_ARGS := +seed=9 +test=reset
 
 TESTS += sched_soft_behind
 sched_soft_behind_TB   := dv/unit/sched/tb_soft.f
 sched_soft_behind_TOP  := tb_brc_sched_soft
+sched_soft_behind_C    := dv/model/brc_model.c
 sched_soft_behind_ARGS := +seed=10 +test=behind
 
 TESTS += sched_soft_dr20
 sched_soft_dr20_TB   := dv/unit/sched/tb_soft.f
 sched_soft_dr20_TOP  := tb_brc_sched_soft
+sched_soft_dr20_C    := dv/model/brc_model.c
 sched_soft_dr20_ARGS := +seed=11 +test=dr20 +count=16
 
 TESTS += sched_soft_hold_corr
 sched_soft_hold_corr_TB   := dv/unit/sched/tb_soft.f
 sched_soft_hold_corr_TOP  := tb_brc_sched_soft
+sched_soft_hold_corr_C    := dv/model/brc_model.c
 sched_soft_hold_corr_ARGS := +seed=12 +test=hold_corr
 
 TESTS += sched_soft_hold_commit
 sched_soft_hold_commit_TB   := dv/unit/sched/tb_soft.f
 sched_soft_hold_commit_TOP  := tb_brc_sched_soft
+sched_soft_hold_commit_C    := dv/model/brc_model.c
 sched_soft_hold_commit_ARGS := +seed=13 +test=hold_commit
 
 TESTS += sched_soft_expire_seven
 sched_soft_expire_seven_TB   := dv/unit/sched/tb_soft.f
 sched_soft_expire_seven_TOP  := tb_brc_sched_soft
+sched_soft_expire_seven_C    := dv/model/brc_model.c
 sched_soft_expire_seven_ARGS := +seed=14 +test=expire_seven
