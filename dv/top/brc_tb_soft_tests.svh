@@ -42,33 +42,9 @@ function automatic int soft_t_int(int n, int k, int eta_job, int rho);
   return soft_occupancy(n, k, eta_job, rho) + ceil_div(n, 18) + 16;
 endfunction
 
-// Corrector bound T_corr, from the start in brc_corr to the end of the commit
+// Corrector bound T_corr from the reference model
 function automatic int soft_t_corr(int n, int k, int rho);
-  int parity;
-  int groups;
-  int full;
-  int rest;
-  int search;
-  int banks;
-  int locator;
-  int evaluator;
-  int forney;
-  parity = n - k;
-  groups = ceil_div(parity, 16);
-  full   = parity / 16;
-  rest   = parity - 16 * full;
-
-  // Take the search or the row folds
-  search = n + parity + 10;
-  if (groups * parity + 18 > search) search = groups * parity + 18;
-
-  // Add the banks, locator, evaluator and Forney rounds
-  banks = (parity - rho >= 34) ? 2 : 1;
-  locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
-  evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
-  forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
-
-  return search + banks * parity + locator + evaluator + forney + parity + 6 + ceil_div(n, 4) + 16;
+  return brc_model_corr_latency(n, k, rho);
 endfunction
 
 function automatic int soft_t_soft(int n, int k, int eta_job, int rho, bit parity);
