@@ -1308,17 +1308,20 @@ module tb_brc_sched_soft;
     int           guard;
     int           late_word;
     int           preparation;
+    int           backlog_urgency;
     longint       start;
 
     // Set SOFT_BUDGET to D + C, and the guarded urgency of each word alone in its stream from
     // its last beat: 4,900 for the close words, between the third word's estimate (about 4,400)
-    // and the fourth's (about 5,400), and 2,400 for the word behind the corrector backlog
+    // and the fourth's (about 5,400), and 2,360 for the word behind the corrector backlog,
+    // between its own estimate (2,338) and the backlog's (2,376)
     roomy           = make_profile(512, 504, 6, 40000, 0, 0, 1'b1);
     budget          = decision_time(roomy, 0) + correction_time(roomy, 0) + commit_time(roomy) + 4;
     preparation     = 128 + 8 + 1024;
     guard           = 128 + 169;
+    backlog_urgency = 2360;
     tight           = make_profile(512, 504, 6, 4900 + 126 + guard, guard, budget, 1'b1);
-    late            = make_profile(512, 504, 6, 2400 + 126 + guard, guard, budget, 1'b1);
+    late            = make_profile(512, 504, 6, backlog_urgency + 126 + guard, guard, budget, 1'b1);
     roomy           = make_profile(512, 504, 6, 40000, guard, budget, 1'b1);
     urgent          = make_profile(512, 504, 6, 2600, guard, budget, 1'b0);
     check_deadlines = 1'b1;
@@ -1351,8 +1354,10 @@ module tb_brc_sched_soft;
     // Check that the word's own preparation and run time fit its urgency
     $display("soft_dr20: word behind the backlog decided at +%0d, own estimate +%0d, Ug +%0d",
              words[late_word].admit_edge - words[late_word].end_edge,
-             words[late_word].admit_edge - words[late_word].end_edge + preparation + budget, 2400);
-    if (words[late_word].admit_edge + preparation + budget > words[late_word].end_edge + 2400) begin
+             words[late_word].admit_edge - words[late_word].end_edge + preparation + budget,
+             backlog_urgency);
+    if (words[late_word].admit_edge + preparation + budget
+        > words[late_word].end_edge + backlog_urgency) begin
       fail("dr20: the word's own estimate refuses it, not the corrector backlog");
     end
     $display("soft_dr20: job behind the backlog %s, %s", words[waiter].side.reason.name(),
