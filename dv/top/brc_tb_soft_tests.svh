@@ -679,7 +679,7 @@ task automatic test_soft_expire_sweep();
   // Urgency offsets from the job's last input beat: waiting, interpolation, the decision, then
   // across the start of the commit in small steps
   offsets = '{150, 400, 800, front + 600, 3000, 5000};
-  for (int delta = -40; delta <= 40; delta += 40) offsets.push_back(base - 1310 + delta);
+  for (int delta = -40; delta <= 40; delta += 40) offsets.push_back(base - 1210 + delta);
   fine_from = offsets.size();
   for (int delta = -40; delta <= 40; delta += 5) offsets.push_back(base - 240 + delta);
 
