@@ -3,6 +3,7 @@
 module tb_brc_sched_soft;
   import brc_pkg::*;
   import brc_soft_pkg::*;
+  import brc_model_pkg::brc_model_corr_latency;
 
   localparam int SLOTS = 64;
   localparam int SLOT_W = $clog2(SLOTS);
@@ -317,33 +318,8 @@ module tb_brc_sched_soft;
 
   // Correction before the commit, the corrector bound T_corr less the commit
   function automatic int correction_time(brc_profile_t profile, int rho);
-    int n;
-    int parity;
-    int groups;
-    int full;
-    int rest;
-    int search;
-    int banks;
-    int locator;
-    int evaluator;
-    int forney;
     if (corr_time >= 0) return corr_time;
-    n      = int'(profile.n);
-    parity = int'(profile.n) - int'(profile.k);
-    groups = ceil_div(parity, 16);
-    full   = parity / 16;
-    rest   = parity - 16 * full;
-
-    // Take the search or the row folds
-    search = n + parity + 10;
-    if (groups * parity + 18 > search) search = groups * parity + 18;
-
-    // Add the banks, locator, evaluator, Forney rounds and the last check fold
-    banks = (parity - rho >= 34) ? 2 : 1;
-    locator = parity + 1 + 8 * full * (full - 1) + full * (rest + 1);
-    evaluator = parity + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
-    forney = groups * (parity + (parity - 1) / 2 + 3) + (parity - 1) % 16 + 2;
-    return search + banks * parity + locator + evaluator + forney + parity + 6;
+    return brc_model_corr_latency(int'(profile.n), int'(profile.k), rho) - commit_time(profile);
   endfunction
 
   function automatic int commit_time(brc_profile_t profile);
@@ -1332,17 +1308,20 @@ module tb_brc_sched_soft;
     int           guard;
     int           late_word;
     int           preparation;
+    int           backlog_urgency;
     longint       start;
 
     // Set SOFT_BUDGET to D + C, and the guarded urgency of each word alone in its stream from
     // its last beat: 4,900 for the close words, between the third word's estimate (about 4,400)
-    // and the fourth's (about 5,400), and 2,400 for the word behind the corrector backlog
+    // and the fourth's (about 5,400), and 2,360 for the word behind the corrector backlog,
+    // between its own estimate (2,338) and the backlog's (2,376)
     roomy           = make_profile(512, 504, 6, 40000, 0, 0, 1'b1);
     budget          = decision_time(roomy, 0) + correction_time(roomy, 0) + commit_time(roomy) + 4;
     preparation     = 128 + 8 + 1024;
     guard           = 128 + 169;
+    backlog_urgency = 2360;
     tight           = make_profile(512, 504, 6, 4900 + 126 + guard, guard, budget, 1'b1);
-    late            = make_profile(512, 504, 6, 2400 + 126 + guard, guard, budget, 1'b1);
+    late            = make_profile(512, 504, 6, backlog_urgency + 126 + guard, guard, budget, 1'b1);
     roomy           = make_profile(512, 504, 6, 40000, guard, budget, 1'b1);
     urgent          = make_profile(512, 504, 6, 2600, guard, budget, 1'b0);
     check_deadlines = 1'b1;
@@ -1375,8 +1354,10 @@ module tb_brc_sched_soft;
     // Check that the word's own preparation and run time fit its urgency
     $display("soft_dr20: word behind the backlog decided at +%0d, own estimate +%0d, Ug +%0d",
              words[late_word].admit_edge - words[late_word].end_edge,
-             words[late_word].admit_edge - words[late_word].end_edge + preparation + budget, 2400);
-    if (words[late_word].admit_edge + preparation + budget > words[late_word].end_edge + 2400) begin
+             words[late_word].admit_edge - words[late_word].end_edge + preparation + budget,
+             backlog_urgency);
+    if (words[late_word].admit_edge + preparation + budget
+        > words[late_word].end_edge + backlog_urgency) begin
       fail("dr20: the word's own estimate refuses it, not the corrector backlog");
     end
     $display("soft_dr20: job behind the backlog %s, %s", words[waiter].side.reason.name(),
