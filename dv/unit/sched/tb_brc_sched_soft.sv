@@ -71,6 +71,12 @@ module tb_brc_sched_soft;
     bit            lost;
     time_t         done_time;
     brc_out_side_t side;
+    time_t         decide_time;
+    time_t         decide_ug;
+    time_t         decide_estimate;
+    bit            result_seen;
+    time_t         result_time;
+    time_t         result_ug;
   } word_t;
 
   typedef struct {
@@ -350,6 +356,58 @@ module tb_brc_sched_soft;
     return ceil_div(int'(profile.n), 4) + 16;
   endfunction
 
+  // Corrector bound T_corr of the specification, with the commit
+  function automatic int spec_corr_time(brc_profile_t profile, int rho);
+    int n;
+    int m;
+    int groups;
+    int search;
+    int banks;
+    int evaluator;
+    int forney;
+    n      = int'(profile.n);
+    m      = int'(profile.n) - int'(profile.k);
+    groups = ceil_div(m, 16);
+    search = n + m + 10;
+    if (groups * m + 18 > search) search = groups * m + 18;
+    banks     = (m - rho >= 34) ? 2 : 1;
+    evaluator = m + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
+    forney    = groups * (m + (m - 1) / 2 + 3) + (m - 1) % 16 + 2;
+    return search + banks * m + evaluator + forney + m + 6 + commit_time(profile);
+  endfunction
+
+  // Terms of the admission test: own bound D + C, run time S and charge Q
+  function automatic int spec_own(brc_profile_t profile, int rho);
+    int interval;
+    interval = engine_span(profile, rho) + 25;
+    return interval - 9 + ceil_div(int'(profile.n), 18) + spec_corr_time(profile, rho) + 4;
+  endfunction
+
+  function automatic int spec_run(brc_profile_t profile, int rho);
+    int own;
+    own = spec_own(profile, rho);
+    return (int'(profile.soft_budget) > own) ? int'(profile.soft_budget) : own;
+  endfunction
+
+  function automatic int spec_prep(brc_profile_t profile);
+    return ceil_div(int'(profile.n), 4) + int'(profile.n) - int'(profile.k) + 1024;
+  endfunction
+
+  function automatic int spec_charge(brc_profile_t profile, int rho);
+    int charge;
+    charge = engine_span(profile, rho) + 25;
+    if (spec_corr_time(profile, rho) + 8 > charge) charge = spec_corr_time(profile, rho) + 8;
+    if (spec_prep(profile) > charge) charge = spec_prep(profile);
+    return charge;
+  endfunction
+
+  // Signed distance from time a to time b
+  function automatic int time_gap(time_t a, time_t b);
+    time_t diff;
+    diff = b - a;
+    return diff[TIME_W-1] ? -int'(time_t'(-diff)) : int'(diff);
+  endfunction
+
   // -------------------------------------------------------------------------
   // Clock, time and watchdog
 
@@ -358,8 +416,17 @@ module tb_brc_sched_soft;
     forever #5 clk = ~clk;
   end
 
+  // Start TIME anywhere, so that a run can cross the wrap of the counter
+  time_t time_start;
+
+  initial begin
+    int start;
+    time_start = '0;
+    if ($value$plusargs("time_start=%d", start)) time_start = time_t'(start);
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) time_now <= '0;
+    if (!rst_n) time_now <= time_start;
     else time_now <= time_now + 1'b1;
   end
 
@@ -506,9 +573,12 @@ module tb_brc_sched_soft;
         fail($sformatf("admission decision for job %0d, which is not a candidate", admit.info.job.id
              ));
       end else begin
-        words[word].decided    = 1'b1;
-        words[word].admitted   = admit.admitted;
-        words[word].admit_edge = edge_count;
+        words[word].decided         = 1'b1;
+        words[word].admitted        = admit.admitted;
+        words[word].admit_edge      = edge_count;
+        words[word].decide_time     = time_now - 1'b1;
+        words[word].decide_ug       = u_dut.g_soft.u_soft.u_admit.a5_urgency_q;
+        words[word].decide_estimate = u_dut.g_soft.u_soft.u_admit.estimate_o;
         if ((edge_count - words[word].verdict_edge < 2)
             || (edge_count - words[word].verdict_edge > 8)) begin
           fail($sformatf(
@@ -681,6 +751,16 @@ module tb_brc_sched_soft;
       dec.job   <= dec_queue[0].job;
       dec.pass  <= (word >= 0) && (words[word].plan != PLAN_NO_PASS);
       dec.index <= TV_W'((word >= 0) ? words[word].soft_tv : 0);
+    end
+
+    // Note the time and urgency of each result
+    if (corr_result_valid) begin
+      word = job_word(corr_result.job);
+      if ((word >= 0) && !words[word].result_seen) begin
+        words[word].result_seen = 1'b1;
+        words[word].result_time = time_now;
+        words[word].result_ug   = u_dut.urgency_g[words[word].stream];
+      end
     end
 
     // Corrector and commit
@@ -1599,6 +1679,147 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  // A lone job at (458, 410) with SOFT_BUDGET 0 is charged the specification's D + C, so it is
+  // admitted exactly when TIME + R + (n - k) + 1,024 + D + C is not later than Ug at its decision
+  task automatic test_admit_bound();
+    brc_profile_t profile;
+    int           word;
+    int           prep_run;
+    int           offset;
+    int           margins  [4];
+    $display("soft_admit_bound: lone jobs at (458, 410), SOFT_BUDGET 0, decided against Ug");
+    profile  = make_profile(458, 410, 10, 60000, 284, 0, 1'b1);
+    prep_run = spec_prep(profile) + spec_run(profile, 0);
+    $display("soft_admit_bound: D + C %0d, T_corr %0d, E_prep - TIME %0d", spec_own(profile, 0),
+             spec_corr_time(profile, 0), prep_run);
+
+    // Measure Ug - TIME at the decision against DEADLINE
+    ingest_word(0, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    while (!words[word].done) @(posedge clk);
+    offset = time_gap(words[word].decide_time, words[word].decide_ug) - int'(profile.deadline);
+    $display("soft_admit_bound: Ug - TIME at the decision is DEADLINE %0d", offset);
+
+    // Ask for a margin, then check the decision against the margin that the word had
+    margins = '{-20, 10, 50, 90};
+    foreach (margins[i]) begin
+      int margin;
+      profile.deadline = DEADLINE_W'(prep_run + margins[i] - offset);
+      ingest_word(1 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      while (!words[word].done) @(posedge clk);
+      margin = time_gap(words[word].decide_time + time_t'(prep_run), words[word].decide_ug);
+      $display("soft_admit_bound: Ug - E %0d, admitted %0d, estimate - TIME %0d", margin,
+               words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
+               ));
+      if (words[word].admitted != (margin >= 0)) begin
+        fail($sformatf("word %0d admitted %0d with Ug - E = %0d", word, words[word].admitted, margin
+             ));
+      end
+    end
+
+    // Repeat at the boundary with SOFT_BUDGET 7,000, above D + C, so that S is the budget
+    profile.soft_budget = BUDGET_W'(7000);
+    prep_run = spec_prep(profile) + spec_run(profile, 0);
+    $display("soft_admit_bound: SOFT_BUDGET 7,000, E_prep - TIME %0d", prep_run);
+    margins = '{-4, -3, -1, 0};
+    foreach (margins[i]) begin
+      int margin;
+      profile.deadline = DEADLINE_W'(prep_run + margins[i] - offset);
+      ingest_word(5 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      while (!words[word].done) @(posedge clk);
+      margin = time_gap(words[word].decide_time + time_t'(prep_run), words[word].decide_ug);
+      $display("soft_admit_bound: Ug - E %0d, admitted %0d, estimate - TIME %0d", margin,
+               words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
+               ));
+      if (words[word].admitted != (margin >= 0)) begin
+        fail($sformatf("word %0d admitted %0d with Ug - E = %0d", word, words[word].admitted, margin
+             ));
+      end
+    end
+  endtask
+
+  // Two failed words of a short code, verdicts four cycles apart, on an idle scheduler. The
+  // second job is charged from the end of the first job's preparation, so its estimate is at
+  // least that end plus the first job's charge plus its own run time.
+  task automatic test_close_pair();
+    brc_profile_t roomy;
+    brc_profile_t tight;
+    int           word;
+    int           first;
+    int           second;
+    int           least;
+    int           offset;
+    $display("soft_close_pair: two failed (12, 8) words with verdicts four cycles apart");
+    roomy    = make_profile(12, 8, 4, 200000, 172, 0, 1'b1);
+    sel_time = 4 + 2 + 3 + 24;
+    least    = spec_prep(roomy) + spec_charge(roomy, 0) + spec_run(roomy, 0);
+
+    // Measure Ug - TIME at the decision against DEADLINE
+    ingest_word(0, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    while (!words[word].done) @(posedge clk);
+    offset = time_gap(words[word].decide_time, words[word].decide_ug) - int'(roomy.deadline);
+
+    // Give the second word Ug 1,600 after its decision, short of the estimate that it needs
+    tight = roomy;
+    tight.deadline = DEADLINE_W'(1600 - offset);
+    ingest_word(1, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(2, tight, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, second);
+    while (!words[second].done) @(posedge clk);
+    $display("soft_close_pair: Ug +%0d, estimate +%0d, needed +%0d: admitted %0d, %s", time_gap(
+             words[second].decide_time, words[second].decide_ug), time_gap(
+             words[second].decide_time, words[second].decide_estimate), least - time_gap(
+             words[first].decide_time, words[second].decide_time), words[second].admitted,
+             words[second].side.reason.name());
+    while (!words[first].done) @(posedge clk);
+
+    // Run a second pair with roomy deadlines, so that a_finish_bound sees the second job end
+    ingest_word(3, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(4, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, second);
+    while (!words[second].decided) @(posedge clk);
+    $display("soft_close_pair: decisions at TIME %0d and %0d, estimates +%0d and +%0d",
+             words[first].decide_time, words[second].decide_time, time_gap(
+             words[first].decide_time, words[first].decide_estimate), time_gap(
+             words[first].decide_time, words[second].decide_estimate));
+    $display("soft_close_pair: second estimate must be at least +%0d from the first decision",
+             least);
+    if (time_gap(words[first].decide_time, words[second].decide_estimate) < least) begin
+      fail("close_pair: the second estimate leaves out the first job's preparation");
+    end
+  endtask
+
+  // One job whose result arrives a few cycles before TIME reaches Ug. The specification expires
+  // a job only once TIME reaches Ug, so each of these jobs commits.
+  task automatic test_reach_edge();
+    brc_profile_t profile;
+    int           word;
+    $display("soft_reach_edge: results just before TIME reaches Ug");
+    slow_units();
+    profile = make_profile(64, 48, 4, 4000, 60, 1200, 1'b1);
+    for (int lead = 6; lead >= 1; lead--) begin
+      longint ug_edge;
+      ingest_word(lead, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+      while (!words[word].decided) @(posedge clk);
+      ug_edge = edge_count + longint'(time_gap(time_now, u_dut.urgency_g[lead]));
+      forced_stage = 5;
+      forced_due = ug_edge - lead;
+      while (!words[word].done) @(posedge clk);
+      forced_stage = 0;
+      $display("soft_reach_edge: result at Ug - %0d (seen %0d), word %0d %s", lead, time_gap(
+               words[word].result_time, words[word].result_ug), word,
+               words[word].side.reason.name());
+      if (words[word].result_seen && (time_gap(
+              words[word].result_time, words[word].result_ug
+          ) > 0) && (words[word].side.reason == REASON_EXPIRED)) begin
+        fail($sformatf(
+             "word %0d expired with its result %0d cycles before Ug",
+             word,
+             time_gap(
+                 words[word].result_time, words[word].result_ug
+             )
+             ));
+      end
+    end
+  endtask
+
   // -------------------------------------------------------------------------
   // Main
 
@@ -1717,6 +1938,9 @@ module tb_brc_sched_soft;
       "hold_corr": test_hold_corr();
       "hold_commit": test_hold_commit();
       "expire_seven": test_expire_seven();
+      "admit_bound": test_admit_bound();
+      "close_pair": test_close_pair();
+      "reach_edge": test_reach_edge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
