@@ -51,6 +51,9 @@ module brc_sched_load
   // Handoffs after an interpolator start before its precomputed values may be used
   localparam int SETTLE = 4;
 
+  // Cycles from the state that start_base describes to the admission decision that reads it
+  localparam int DECIDE_LEAD = 2;
+
   typedef logic [ENTRIES-1:0] mask_t;
 
   function automatic job_span_t pick_span(input mask_t pick, input job_span_t span[ENTRIES]);
@@ -119,12 +122,13 @@ module brc_sched_load
   // loaded, so only the other two states count.
 
   mask_t head_pick;
-  logic  head_valid_q;
-  time_t head_prep_q;
   time_t start_base_q;
+  time_t time_base;
   time_t engine_base;
   time_t head_base;
 
+  // Pick the head from this cycle's states, as the waiting charge does, so that a job admitted
+  // three cycles before the next decision is already the head that the decision sees
   always_comb begin
     head_pick = reenc_i;
     if ((reenc_i | ready_i) == '0) begin
@@ -132,17 +136,14 @@ module brc_sched_load
     end
   end
 
-  assign engine_base = engine_busy_q ? engine_end_q : time_i + time_t'(1);
-  assign head_base   = head_valid_q ? head_prep_q : time_i + time_t'(1);
+  assign time_base   = time_i + time_t'(DECIDE_LEAD);
+  assign engine_base = engine_busy_q ? engine_end_q : time_base;
+  assign head_base   = (head_pick != '0) ? pick_time(head_pick, prep_end_i) : time_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      head_prep_q  <= '0;
       start_base_q <= '0;
     end else begin
-      head_valid_q <= (head_pick != '0);
-      head_prep_q  <= pick_time(head_pick, prep_end_i);
       start_base_q <= time_max(engine_base, head_base);
     end
   end

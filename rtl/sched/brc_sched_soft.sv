@@ -166,12 +166,15 @@ module brc_sched_soft
     return found;
   endfunction
 
-  // Order of the jobs, a cycle behind
+  // Order of the jobs, a cycle behind, and the queue head of this cycle
   mask_t oldest_q;
   mask_t queue_head_q;
+  mask_t queue_head;
+
+  assign queue_head = is_queued & ~older_any(is_queued, age_q);
 
   // The engines take a job only while brc_psel can hold one more decision
-  logic  interp_room;
+  logic interp_room;
 
   assign interp_room = (popcount(is_interp) < COUNT_W'(2));
 
@@ -468,7 +471,7 @@ module brc_sched_soft
       queue_head_q <= '0;
       oldest_q     <= '0;
     end else begin
-      queue_head_q <= is_queued & ~older_any(is_queued, age_q);
+      queue_head_q <= queue_head;
       oldest_q     <= pending & ~older_any(pending, age_q);
     end
   end
@@ -486,7 +489,7 @@ module brc_sched_soft
       .ready_i            (is_ready),
       .interp_i           (is_interp),
       .started_i          (started),
-      .queue_head_i       (queue_head_q),
+      .queue_head_i       (queue_head),
       .charge_i           (charge_q),
       .decide_i           (decide_q),
       .corr_i             (corr_q),
