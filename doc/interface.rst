@@ -560,13 +560,21 @@ Expiry
 A pending soft job j of stream s (states QUEUED, REENC, READY, INTERP and
 CORR) expires when any of the following holds:
 
-* TIME reaches Ug_s, so a word of the stream would otherwise miss its
+* TIME reaches Ug_s − 3, so a word of the stream would otherwise miss its
   deadline, whether it is j or a final word held behind j,
 * j is waiting (QUEUED, REENC or READY), brc_interp is free, and
-  TIME + S_j > Ug_s or K + C_j > Ug_s, so the job could not finish (S_j, K
-  and C_j as defined below),
+  TIME + S_j > Ug_s − 3 or K + C_j > Ug_s − 3, so the job could not finish
+  before the first rule expires it (S_j, K and C_j as defined below),
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job (oldest last input beat).
+
+A rule fires in the cycle in which its condition holds, and TIME is that
+cycle's value. brc_sched reads Ug_s two cycles late for the first rule and
+three cycles late for the second, and K one cycle late. The three cycles below
+Ug_s make up for the late reading when Ug_s falls. While Ug_s holds, a job
+therefore expires in the cycle in which TIME equals Ug_s − 3. A result that
+reaches brc_sched in that cycle is not committed, and one that arrives a cycle
+earlier is.
 
 An expired job is removed from the queue or its stage is aborted, and the word
 becomes final as uncorrectable with reason expired. Let cycle t be the last
@@ -592,7 +600,10 @@ Admission test
 ~~~~~~~~~~~~~~
 
 A failed word j is admitted only if its estimated finish E_j is not later than
-Ug_s. E_j is the latest of three bounds, taken when the admission is decided:
+Ug_s − 3, the point at which the first expiry rule fires, so that an admitted
+job is not expired before E_j while Ug_s holds. The admission is decided in the
+fifth cycle after the hard verdict. E_j uses TIME of that cycle and Ug_s of the
+cycle before it, and it is the latest of three bounds:
 
    E_prep = TIME + R + (n − k) + 1,024 + S_j,
    E_queue = B + W + S_j,
@@ -600,8 +611,10 @@ Ug_s. E_j is the latest of three bounds, taken when the admission is decided:
 
 with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. S_j = max(SOFT_BUDGET_j,
 D_j + C_j) is the run time that the job is charged from its start in
-brc_interp. The terms are the following, each for the code, ρ and η of its own
-job.
+brc_interp. B, W and K describe the jobs as they stood two cycles before the
+decision. Because decisions are at least three cycles apart, they include
+every job admitted before j. The terms are the following, each for the code,
+ρ and η of its own job.
 
 ===========  ===================================================================
 Term         Value
@@ -619,8 +632,8 @@ Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 in
 W            Sum of Q over the waiting jobs (QUEUED, REENC and READY)
 B            Latest of TIME, the start of the job in the engines plus its Q
              while the engines run it, and the end of the oldest waiting job's
-             own selection and re-encoding (its admission TIME + R + (n − k) +
-             1,024) while that job is QUEUED or REENC
+             own selection and re-encoding (TIME of its decision + R + (n − k)
+             + 1,024) while that job is QUEUED or REENC
 K            Corrector bound, below
 ===========  ===================================================================
 

@@ -68,6 +68,12 @@ module brc_sched_admit
   // Cycles from one commit's end to the next corrector start
   localparam int CORR_GAP = 4;
 
+  // The second stage reads TIME three cycles before the decision, whose TIME the estimates use
+  localparam int DECIDE_AHEAD = 3;
+
+  // The reach expiry fires when TIME reaches Ug - 3, so a job must finish by then
+  localparam int REACH_LEAD = 3;
+
   // Reciprocal of 18 for the root counter's pace, exact for n up to N_MAX
   localparam int RECIP18 = 3641;
   localparam int RECIP18_SHIFT = 16;
@@ -130,7 +136,7 @@ module brc_sched_admit
   time_t                     a5_finish_prep_own_q;
   time_t                     a5_finish_queue_own_q;
   time_t                     a5_finish_corr_q;
-  time_t                     a5_urgency_q;
+  time_t                     a5_limit_q;
 
   // Points, test-vector exponent and root counter pace
   logic      [  ERASCNT_W:0] a1_rho_limit;
@@ -218,9 +224,9 @@ module brc_sched_admit
       a3_prep_len_q <= job_span_t'(a2_rows_q) + job_span_t'(a2_q.info.parity)
                        + job_span_t'(PREP_FIXED);
       a3_prep_end_q <= time_i + time_t'(a2_rows_q) + time_t'(a2_q.info.parity)
-                       + time_t'(PREP_FIXED);
+                       + time_t'(PREP_FIXED + DECIDE_AHEAD);
       a4_finish_prep_q <= time_i + time_t'(a2_rows_q) + time_t'(a2_q.info.parity)
-                          + time_t'(PREP_FIXED) + time_t'(a2_q.budget);
+                          + time_t'(PREP_FIXED + DECIDE_AHEAD) + time_t'(a2_q.budget);
     end
     if (a3_valid_q) begin
       a4_q <= a3_q;
@@ -247,7 +253,7 @@ module brc_sched_admit
       a5_finish_prep_own_q <= a4_prep_end_q + time_t'(a4_own);
       a5_finish_queue_own_q <= start_base_i + time_t'(waiting_charge_i) + time_t'(a4_own);
       a5_finish_corr_q <= corr_free_i + time_t'(waiting_charge_i) + time_t'(a4_corr_q);
-      a5_urgency_q <= ug_i[a4_q.stream];
+      a5_limit_q <= ug_i[a4_q.stream] - time_t'(REACH_LEAD);
     end
   end
 
@@ -274,13 +280,13 @@ module brc_sched_admit
 
   // Test the budget and own-bound finishes apart rather than the finish of their larger one,
   // because taking the larger before the sums would put a compare in front of the adders
-  assign a5_late_prep_budget  = earlier(a5_urgency_q, a5_finish_prep_q);
-  assign a5_late_prep_own     = earlier(a5_urgency_q, a5_finish_prep_own_q);
-  assign a5_late_queue_budget = earlier(a5_urgency_q, a5_finish_queue_q);
-  assign a5_late_queue_own    = earlier(a5_urgency_q, a5_finish_queue_own_q);
+  assign a5_late_prep_budget  = earlier(a5_limit_q, a5_finish_prep_q);
+  assign a5_late_prep_own     = earlier(a5_limit_q, a5_finish_prep_own_q);
+  assign a5_late_queue_budget = earlier(a5_limit_q, a5_finish_queue_q);
+  assign a5_late_queue_own    = earlier(a5_limit_q, a5_finish_queue_own_q);
   assign a5_late_prep         = a5_late_prep_budget || a5_late_prep_own;
   assign a5_late_queue        = a5_late_queue_budget || a5_late_queue_own;
-  assign a5_late_corr         = earlier(a5_urgency_q, a5_finish_corr_q);
+  assign a5_late_corr         = earlier(a5_limit_q, a5_finish_corr_q);
   assign a5_fits              = !a5_late_prep && !a5_late_queue && !a5_late_corr;
   assign a5_admit             = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
   assign alloc_o              = free_pick & {ENTRIES{a5_admit}};

@@ -42,8 +42,10 @@ module brc_sched_expiry
   localparam int ENTRIES = REC_ENTRIES;
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
 
-  // Expiry tests run a few cycles behind the urgency, so they look this far ahead
-  localparam time_t LEAD = time_t'(4);
+  // A job expires when TIME reaches Ug - 3, and the tests register their result a cycle after
+  // they read the clock
+  localparam time_t REACH_LEAD = time_t'(3);
+  localparam time_t LEAD = REACH_LEAD + time_t'(1);
 
   typedef logic [ENTRIES-1:0] mask_t;
 
@@ -63,8 +65,10 @@ module brc_sched_expiry
   logic  [1:0] settle_q   [ENTRIES];
   mask_t       settled;
   time_t       time_lead;
+  time_t       corr_lead;
 
   assign time_lead = time_i + LEAD;
+  assign corr_lead = corr_free_i + REACH_LEAD;
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -72,7 +76,7 @@ module brc_sched_expiry
       ug_budget_q[e] <= ug_job_q[e] - time_t'(budget_i[e]);
       ug_corr_q[e]   <= ug_job_q[e] - time_t'(corr_i[e]);
       reached_q[e]   <= !earlier(time_lead, ug_job_q[e]);
-      hopeless_q[e]  <= earlier(ug_budget_q[e], time_lead) || earlier(ug_corr_q[e], corr_free_i);
+      hopeless_q[e]  <= earlier(ug_budget_q[e], time_lead) || earlier(ug_corr_q[e], corr_lead);
     end
   end
 
@@ -160,8 +164,7 @@ module brc_sched_expiry
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      backlog_only_q[e] <= earlier(ug_corr_q[e], corr_free_i) &&
-          !earlier(ug_budget_q[e], time_lead);
+      backlog_only_q[e] <= earlier(ug_corr_q[e], corr_lead) && !earlier(ug_budget_q[e], time_lead);
     end
   end
 
