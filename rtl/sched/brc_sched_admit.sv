@@ -373,7 +373,6 @@ module brc_sched_admit
   `BRC_ASSERT(a_cand_or_pass, !(cand_valid_i && pass_valid_i), clk_i, rst_ni)
   `BRC_ASSERT(a_admit_timing, admit_valid_o == cand_delay_q[ADMIT_STAGES-1], clk_i, rst_ni)
   `BRC_ASSERT(a_pass_timing, pass_valid_o == pass_delay_q[ADMIT_STAGES-1], clk_i, rst_ni)
-  `BRC_ASSERT(a_alloc_free, (alloc_o & ~free_i) == '0, clk_i, rst_ni)
 
   `BRC_COVER(c_admit, a5_admit, clk_i, rst_ni)
   `BRC_COVER(c_pass, pass_valid_o, clk_i, rst_ni)

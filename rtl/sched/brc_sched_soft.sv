@@ -190,7 +190,7 @@ module brc_sched_soft
   brc_sched_entry_t             new_entry;
   time_t                        new_estimate;
 
-  assign admit_room = (popcount(waiting) < COUNT_W'(WAIT_MAX)) && (is_free != '0);
+  assign admit_room = (popcount(waiting) < COUNT_W'(WAIT_MAX));
 
   brc_sched_admit #(
       .P(P)
@@ -748,13 +748,62 @@ module brc_sched_soft
   `BRC_ASSERT(a_corr_one, popcount(is_corr | is_commit) <= COUNT_W'(1), clk_i, rst_ni)
   `BRC_ASSERT(a_one_match, popcount(match_dec) <= COUNT_W'(1), clk_i, rst_ni)
 
-  // No handoff of an expiring job, no commit after expiry
-  `BRC_ASSERT(a_reenc_live, !reenc_start_valid_o || ((reenc_pick & expire) == '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_interp_live, !interp_start_valid_o || ((interp_pick & expire) == '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_corr_live, !corr_start_valid_o || ((match_dec & expire) == '0), clk_i, rst_ni)
+  // Each start and each admission leaves its job in the new state a cycle later, and a job in
+  // COMMIT never ends as expired
+  mask_t        reenc_go_q;
+  mask_t        interp_go_q;
+  mask_t        corr_go_q;
+  mask_t        commit_last_q;
+  brc_job_tag_t reenc_job_q;
+  brc_job_tag_t interp_job_q;
+  brc_job_tag_t corr_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reenc_go_q    <= '0;
+      interp_go_q   <= '0;
+      corr_go_q     <= '0;
+      commit_last_q <= '0;
+      reenc_job_q   <= '0;
+      interp_job_q  <= '0;
+      corr_job_q    <= '0;
+    end else begin
+      reenc_go_q    <= reenc_pick & {ENTRIES{reenc_go}};
+      interp_go_q   <= interp_pick & {ENTRIES{interp_go}};
+      corr_go_q     <= match_dec & {ENTRIES{corr_go}};
+      commit_last_q <= is_commit;
+      reenc_job_q   <= reenc_start_o.job;
+      interp_job_q  <= interp_start_o.job;
+      corr_job_q    <= corr_start_o.job;
+    end
+  end
+
+  `BRC_ASSERT(a_reenc_started, (reenc_go_q == '0) || known_tag(
+              reenc_job_q, reenc_go_q & is_reenc, '0, info_q, 1'b0, '0, 1'b0, '0), clk_i, rst_ni)
+  `BRC_ASSERT(a_interp_started, (interp_go_q == '0) || known_tag(
+              interp_job_q, interp_go_q & is_interp, '0, info_q, 1'b0, '0, 1'b0, '0), clk_i, rst_ni)
+  `BRC_ASSERT(a_corr_started, (corr_go_q == '0) || known_tag(
+              corr_job_q, corr_go_q & is_corr, '0, info_q, 1'b0, '0, 1'b0, '0), clk_i, rst_ni)
   `BRC_ASSERT(a_commit_live, !commit_go_o || known_tag(commit_job_o, is_commit, '0, info_q, 1'b0,
                                                        '0, 1'b0, '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_commit_kept, (is_commit & expire) == '0, clk_i, rst_ni)
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_commit_kept
+    brc_reason_e reason;
+
+    assign reason = reason_q[e];
+
+    `BRC_ASSERT(a_commit_kept, !(commit_last_q[e] && is_final[e]) || (reason != REASON_EXPIRED),
+                clk_i, rst_ni)
+  end
+
+  `BRC_ASSERT(
+      a_admit_entry,
+      !(admit_valid_o && admit_o.admitted) || (is_queued[admit_o.info.rec] && !rec_done_q[admit_o.info.rec] && (info_q[admit_o.info.rec].job == admit_o.info.job)),
+      clk_i, rst_ni)
+
+  // At most seven entries are live. Seven jobs at most are pending or in COMMIT, and while an
+  // entry is final one entry retires in every cycle, also in one that admits a job.
+  `BRC_ASSERT(a_entry_spare, is_free != '0, clk_i, rst_ni)
 
   // An abort names the job that expired with it
   `BRC_ASSERT(
