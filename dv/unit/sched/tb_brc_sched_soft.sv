@@ -14,6 +14,10 @@ module tb_brc_sched_soft;
   localparam int HDD_LATENCY = 120;
   localparam int VERDICT_GAP = 4;
 
+  // Admission decided five cycles after the verdict, and jobs expire when TIME reaches Ug - 3
+  localparam int DECIDE_AFTER_VERDICT = 5;
+  localparam int REACH_LEAD = 3;
+
   // Soft outcome planned for a word, as the soft units will report it
   typedef enum int {
     PLAN_CORRECT,
@@ -71,6 +75,7 @@ module tb_brc_sched_soft;
     bit            lost;
     time_t         done_time;
     brc_out_side_t side;
+    time_t         verdict_time;
     time_t         decide_time;
     time_t         decide_ug;
     time_t         decide_estimate;
@@ -576,9 +581,19 @@ module tb_brc_sched_soft;
         words[word].decided         = 1'b1;
         words[word].admitted        = admit.admitted;
         words[word].admit_edge      = edge_count;
-        words[word].decide_time     = time_now - 1'b1;
-        words[word].decide_ug       = u_dut.g_soft.u_soft.u_admit.a5_urgency_q;
+        words[word].decide_time     = words[word].verdict_time + time_t'(DECIDE_AFTER_VERDICT);
+        words[word].decide_ug       = urgency_past[words[word].stream][2];
         words[word].decide_estimate = u_dut.g_soft.u_soft.u_admit.estimate_o;
+        if (time_now - 1'b1 != words[word].decide_time) begin
+          fail($sformatf(
+               "decision for word %0d at TIME %0d, %0d cycles after its verdict",
+               word,
+               time_now - 1'b1,
+               time_gap(
+                   words[word].verdict_time, time_now - 1'b1
+               )
+               ));
+        end
         if ((edge_count - words[word].verdict_edge < 2)
             || (edge_count - words[word].verdict_edge > 8)) begin
           fail($sformatf(
@@ -759,7 +774,7 @@ module tb_brc_sched_soft;
       if ((word >= 0) && !words[word].result_seen) begin
         words[word].result_seen = 1'b1;
         words[word].result_time = time_now;
-        words[word].result_ug   = u_dut.urgency_g[words[word].stream];
+        words[word].result_ug   = urgency_past[words[word].stream][2];
       end
     end
 
@@ -1033,6 +1048,7 @@ module tb_brc_sched_soft;
         verdict.erasures  <= ERASCNT_W'(words[word].rho);
         words[word].judged       = 1'b1;
         words[word].verdict_edge = edge_count + 1;
+        words[word].verdict_time = time_now + 1'b1;
       end
     end
   endtask
@@ -1097,9 +1113,21 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  // Guarded urgency of each stream in the last three cycles, the latest first
+  time_t urgency_past[STREAMS][3];
+
+  task automatic note_urgency();
+    for (int s = 0; s < STREAMS; s++) begin
+      urgency_past[s][2] = urgency_past[s][1];
+      urgency_past[s][1] = urgency_past[s][0];
+      urgency_past[s][0] = u_dut.urgency_g[s];
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       edge_count++;
+      note_urgency();
       observe_order();
       if (take_req && !slot_avail) begin
         stall_cycles++;
@@ -1680,14 +1708,15 @@ module tb_brc_sched_soft;
   endtask
 
   // A lone job at (458, 410) with SOFT_BUDGET 0 is charged the specification's D + C, so it is
-  // admitted exactly when TIME + R + (n - k) + 1,024 + D + C is not later than Ug at its decision
+  // admitted exactly when TIME + R + (n - k) + 1,024 + D + C is not later than Ug - 3, with
+  // TIME of the decision cycle and Ug of the cycle before it
   task automatic test_admit_bound();
     brc_profile_t profile;
     int           word;
     int           prep_run;
     int           offset;
     int           margins  [4];
-    $display("soft_admit_bound: lone jobs at (458, 410), SOFT_BUDGET 0, decided against Ug");
+    $display("soft_admit_bound: lone jobs at (458, 410), SOFT_BUDGET 0, decided against Ug - 3");
     profile  = make_profile(458, 410, 10, 60000, 284, 0, 1'b1);
     prep_run = spec_prep(profile) + spec_run(profile, 0);
     $display("soft_admit_bound: D + C %0d, T_corr %0d, E_prep - TIME %0d", spec_own(profile, 0),
@@ -1703,16 +1732,16 @@ module tb_brc_sched_soft;
     margins = '{-20, 10, 50, 90};
     foreach (margins[i]) begin
       int margin;
-      profile.deadline = DEADLINE_W'(prep_run + margins[i] - offset);
+      profile.deadline = DEADLINE_W'(prep_run + margins[i] + REACH_LEAD - offset);
       ingest_word(1 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
       while (!words[word].done) @(posedge clk);
-      margin = time_gap(words[word].decide_time + time_t'(prep_run), words[word].decide_ug);
-      $display("soft_admit_bound: Ug - E %0d, admitted %0d, estimate - TIME %0d", margin,
+      margin = admit_margin(word, prep_run);
+      $display("soft_admit_bound: Ug - 3 - E %0d, admitted %0d, estimate - TIME %0d", margin,
                words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
                ));
       if (words[word].admitted != (margin >= 0)) begin
-        fail($sformatf("word %0d admitted %0d with Ug - E = %0d", word, words[word].admitted, margin
-             ));
+        fail($sformatf(
+             "word %0d admitted %0d with Ug - 3 - E = %0d", word, words[word].admitted, margin));
       end
     end
 
@@ -1723,19 +1752,25 @@ module tb_brc_sched_soft;
     margins = '{-4, -3, -1, 0};
     foreach (margins[i]) begin
       int margin;
-      profile.deadline = DEADLINE_W'(prep_run + margins[i] - offset);
+      profile.deadline = DEADLINE_W'(prep_run + margins[i] + REACH_LEAD - offset);
       ingest_word(5 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
       while (!words[word].done) @(posedge clk);
-      margin = time_gap(words[word].decide_time + time_t'(prep_run), words[word].decide_ug);
-      $display("soft_admit_bound: Ug - E %0d, admitted %0d, estimate - TIME %0d", margin,
+      margin = admit_margin(word, prep_run);
+      $display("soft_admit_bound: Ug - 3 - E %0d, admitted %0d, estimate - TIME %0d", margin,
                words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
                ));
       if (words[word].admitted != (margin >= 0)) begin
-        fail($sformatf("word %0d admitted %0d with Ug - E = %0d", word, words[word].admitted, margin
-             ));
+        fail($sformatf(
+             "word %0d admitted %0d with Ug - 3 - E = %0d", word, words[word].admitted, margin));
       end
     end
   endtask
+
+  // Room that a lone word had at its decision, Ug - 3 - E_prep
+  function automatic int admit_margin(int word, int prep_run);
+    return time_gap(words[word].decide_time + time_t'(prep_run),
+                    words[word].decide_ug - time_t'(REACH_LEAD));
+  endfunction
 
   // Two failed words of a short code, verdicts four cycles apart, on an idle scheduler. The
   // second job is charged from the end of the first job's preparation, so its estimate is at
@@ -1787,7 +1822,8 @@ module tb_brc_sched_soft;
   endtask
 
   // One job whose result arrives a few cycles before TIME reaches Ug. The specification expires
-  // a job only once TIME reaches Ug, so each of these jobs commits.
+  // a job in the cycle in which TIME reaches Ug - 3, with Ug of two cycles earlier, and a result
+  // that arrives in that cycle is not committed. Results up to Ug - 4 commit.
   task automatic test_reach_edge();
     brc_profile_t profile;
     int           word;
@@ -1796,6 +1832,8 @@ module tb_brc_sched_soft;
     profile = make_profile(64, 48, 4, 4000, 60, 1200, 1'b1);
     for (int lead = 6; lead >= 1; lead--) begin
       longint ug_edge;
+      int     room;
+      bit     expect_expired;
       ingest_word(lead, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
       while (!words[word].decided) @(posedge clk);
       ug_edge = edge_count + longint'(time_gap(time_now, u_dut.urgency_g[lead]));
@@ -1803,18 +1841,16 @@ module tb_brc_sched_soft;
       forced_due = ug_edge - lead;
       while (!words[word].done) @(posedge clk);
       forced_stage = 0;
-      $display("soft_reach_edge: result at Ug - %0d (seen %0d), word %0d %s", lead, time_gap(
-               words[word].result_time, words[word].result_ug), word,
-               words[word].side.reason.name());
-      if (words[word].result_seen && (time_gap(
-              words[word].result_time, words[word].result_ug
-          ) > 0) && (words[word].side.reason == REASON_EXPIRED)) begin
+      room = time_gap(words[word].result_time, words[word].result_ug);
+      expect_expired = !words[word].result_seen || (room <= REACH_LEAD);
+      $display("soft_reach_edge: result at Ug - %0d, word %0d %s, expected %s", room, word,
+               words[word].side.reason.name(), expect_expired ? "expired" : "committed");
+      if ((words[word].side.reason == REASON_EXPIRED) != expect_expired) begin
         fail($sformatf(
-             "word %0d expired with its result %0d cycles before Ug",
+             "word %0d ended %s with its result %0d cycles before Ug",
              word,
-             time_gap(
-                 words[word].result_time, words[word].result_ug
-             )
+             words[word].side.reason.name(),
+             room
              ));
       end
     end
