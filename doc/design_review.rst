@@ -339,6 +339,38 @@ reviewed in the same way.
      - a_expire_end in every simulation and in the soft_progress proof,
        sched_soft_expire_seven (seven jobs expire in one cycle, the last ends
        eight cycles later)
+   * - DR-25
+     - Two failed (12, 8) words with verdicts four cycles apart on an idle
+       scheduler. The first job reached the queue head of the start estimate
+       B about four cycles after its admission, so the second decision took
+       B as TIME and left out the first job's preparation, about 1,030
+       cycles. With a tight deadline the second word was admitted and then
+       expired, and with roomy deadlines a_finish_bound fired.
+     - medium
+     - The load logic picks the queue head from the states of the same cycle
+       as the waiting charge W. B and W then describe the jobs two cycles
+       before the decision, which includes a job admitted three cycles
+       earlier, the closest that decisions can be.
+     - sched_soft_close_pair (the second word refused with Ug 1,600 cycles
+       after its decision, and a second estimate of at least the first job's
+       preparation and charge plus its own run time), a_finish_bound in every
+       simulation
+   * - DR-26
+     - The reach expiry fired when TIME reached Ug − 3, where the
+       specification said Ug, and the estimates used TIME three cycles before
+       the decision. At (458, 410) with SOFT_BUDGET 7,000 words were admitted
+       with E one and three cycles past Ug, and results two and three cycles
+       before Ug expired. An admitted job could expire up to six cycles before
+       the finish that its admission relied on.
+     - low
+     - The expiry keeps its lead, because it reads Ug late, and the
+       specification states that a job expires when TIME reaches Ug − 3. The
+       dispatch test compares both TIME + S and K + C with Ug − 3. The
+       admission requires E ≤ Ug − 3, with TIME of the decision cycle, five
+       cycles after the verdict.
+     - sched_soft_reach_edge (results seven to four cycles before Ug commit,
+       three and two expire), sched_soft_admit_bound (SOFT_BUDGET 7,000 at
+       −4, −3, −1 and 0 cycles from Ug − 3)
 
 Register block
 --------------
