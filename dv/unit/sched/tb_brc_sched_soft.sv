@@ -15,6 +15,10 @@ module tb_brc_sched_soft;
   localparam int HDD_LATENCY = 120;
   localparam int VERDICT_GAP = 4;
 
+  // Admission decided five cycles after the verdict, and jobs expire when TIME reaches Ug - 3
+  localparam int DECIDE_AFTER_VERDICT = 5;
+  localparam int REACH_LEAD = 3;
+
   // Soft outcome planned for a word, as the soft units will report it
   typedef enum int {
     PLAN_CORRECT,
@@ -72,6 +76,13 @@ module tb_brc_sched_soft;
     bit            lost;
     time_t         done_time;
     brc_out_side_t side;
+    time_t         verdict_time;
+    time_t         decide_time;
+    time_t         decide_ug;
+    time_t         decide_estimate;
+    bit            result_seen;
+    time_t         result_time;
+    time_t         result_ug;
   } word_t;
 
   typedef struct {
@@ -326,6 +337,58 @@ module tb_brc_sched_soft;
     return ceil_div(int'(profile.n), 4) + 16;
   endfunction
 
+  // Corrector bound T_corr of the specification, with the commit
+  function automatic int spec_corr_time(brc_profile_t profile, int rho);
+    int n;
+    int m;
+    int groups;
+    int search;
+    int banks;
+    int evaluator;
+    int forney;
+    n      = int'(profile.n);
+    m      = int'(profile.n) - int'(profile.k);
+    groups = ceil_div(m, 16);
+    search = n + m + 10;
+    if (groups * m + 18 > search) search = groups * m + 18;
+    banks     = (m - rho >= 34) ? 2 : 1;
+    evaluator = m + 1 + 17 * (groups - 1) + 8 * (groups - 1) * (groups - 2);
+    forney    = groups * (m + (m - 1) / 2 + 3) + (m - 1) % 16 + 2;
+    return search + banks * m + evaluator + forney + m + 6 + commit_time(profile);
+  endfunction
+
+  // Terms of the admission test: own bound D + C, run time S and charge Q
+  function automatic int spec_own(brc_profile_t profile, int rho);
+    int interval;
+    interval = engine_span(profile, rho) + 25;
+    return interval - 9 + ceil_div(int'(profile.n), 18) + spec_corr_time(profile, rho) + 4;
+  endfunction
+
+  function automatic int spec_run(brc_profile_t profile, int rho);
+    int own;
+    own = spec_own(profile, rho);
+    return (int'(profile.soft_budget) > own) ? int'(profile.soft_budget) : own;
+  endfunction
+
+  function automatic int spec_prep(brc_profile_t profile);
+    return ceil_div(int'(profile.n), 4) + int'(profile.n) - int'(profile.k) + 1024;
+  endfunction
+
+  function automatic int spec_charge(brc_profile_t profile, int rho);
+    int charge;
+    charge = engine_span(profile, rho) + 25;
+    if (spec_corr_time(profile, rho) + 8 > charge) charge = spec_corr_time(profile, rho) + 8;
+    if (spec_prep(profile) > charge) charge = spec_prep(profile);
+    return charge;
+  endfunction
+
+  // Signed distance from time a to time b
+  function automatic int time_gap(time_t a, time_t b);
+    time_t diff;
+    diff = b - a;
+    return diff[TIME_W-1] ? -int'(time_t'(-diff)) : int'(diff);
+  endfunction
+
   // -------------------------------------------------------------------------
   // Clock, time and watchdog
 
@@ -334,8 +397,17 @@ module tb_brc_sched_soft;
     forever #5 clk = ~clk;
   end
 
+  // Start TIME anywhere, so that a run can cross the wrap of the counter
+  time_t time_start;
+
+  initial begin
+    int start;
+    time_start = '0;
+    if ($value$plusargs("time_start=%d", start)) time_start = time_t'(start);
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) time_now <= '0;
+    if (!rst_n) time_now <= time_start;
     else time_now <= time_now + 1'b1;
   end
 
@@ -482,9 +554,22 @@ module tb_brc_sched_soft;
         fail($sformatf("admission decision for job %0d, which is not a candidate", admit.info.job.id
              ));
       end else begin
-        words[word].decided    = 1'b1;
-        words[word].admitted   = admit.admitted;
-        words[word].admit_edge = edge_count;
+        words[word].decided         = 1'b1;
+        words[word].admitted        = admit.admitted;
+        words[word].admit_edge      = edge_count;
+        words[word].decide_time     = words[word].verdict_time + time_t'(DECIDE_AFTER_VERDICT);
+        words[word].decide_ug       = urgency_past[words[word].stream][2];
+        words[word].decide_estimate = u_dut.g_soft.u_soft.u_admit.estimate_o;
+        if (time_now - 1'b1 != words[word].decide_time) begin
+          fail($sformatf(
+               "decision for word %0d at TIME %0d, %0d cycles after its verdict",
+               word,
+               time_now - 1'b1,
+               time_gap(
+                   words[word].verdict_time, time_now - 1'b1
+               )
+               ));
+        end
         if ((edge_count - words[word].verdict_edge < 2)
             || (edge_count - words[word].verdict_edge > 8)) begin
           fail($sformatf(
@@ -657,6 +742,16 @@ module tb_brc_sched_soft;
       dec.job   <= dec_queue[0].job;
       dec.pass  <= (word >= 0) && (words[word].plan != PLAN_NO_PASS);
       dec.index <= TV_W'((word >= 0) ? words[word].soft_tv : 0);
+    end
+
+    // Note the time and urgency of each result
+    if (corr_result_valid) begin
+      word = job_word(corr_result.job);
+      if ((word >= 0) && !words[word].result_seen) begin
+        words[word].result_seen = 1'b1;
+        words[word].result_time = time_now;
+        words[word].result_ug   = urgency_past[words[word].stream][2];
+      end
     end
 
     // Corrector and commit
@@ -929,6 +1024,7 @@ module tb_brc_sched_soft;
         verdict.erasures  <= ERASCNT_W'(words[word].rho);
         words[word].judged       = 1'b1;
         words[word].verdict_edge = edge_count + 1;
+        words[word].verdict_time = time_now + 1'b1;
       end
     end
   endtask
@@ -993,9 +1089,21 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  // Guarded urgency of each stream in the last three cycles, the latest first
+  time_t urgency_past[STREAMS][3];
+
+  task automatic note_urgency();
+    for (int s = 0; s < STREAMS; s++) begin
+      urgency_past[s][2] = urgency_past[s][1];
+      urgency_past[s][1] = urgency_past[s][0];
+      urgency_past[s][0] = u_dut.urgency_g[s];
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       edge_count++;
+      note_urgency();
       observe_order();
       if (take_req && !slot_avail) begin
         stall_cycles++;
@@ -1580,6 +1688,155 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  // A lone job at (458, 410) with SOFT_BUDGET 0 is charged the specification's D + C, so it is
+  // admitted exactly when TIME + R + (n - k) + 1,024 + D + C is not later than Ug - 3, with
+  // TIME of the decision cycle and Ug of the cycle before it
+  task automatic test_admit_bound();
+    brc_profile_t profile;
+    int           word;
+    int           prep_run;
+    int           offset;
+    int           margins  [4];
+    $display("soft_admit_bound: lone jobs at (458, 410), SOFT_BUDGET 0, decided against Ug - 3");
+    profile  = make_profile(458, 410, 10, 60000, 284, 0, 1'b1);
+    prep_run = spec_prep(profile) + spec_run(profile, 0);
+    $display("soft_admit_bound: D + C %0d, T_corr %0d, E_prep - TIME %0d", spec_own(profile, 0),
+             spec_corr_time(profile, 0), prep_run);
+
+    // Measure Ug - TIME at the decision against DEADLINE
+    ingest_word(0, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    while (!words[word].done) @(posedge clk);
+    offset = time_gap(words[word].decide_time, words[word].decide_ug) - int'(profile.deadline);
+    $display("soft_admit_bound: Ug - TIME at the decision is DEADLINE %0d", offset);
+
+    // Ask for a margin, then check the decision against the margin that the word had
+    margins = '{-20, 10, 50, 90};
+    foreach (margins[i]) begin
+      int margin;
+      profile.deadline = DEADLINE_W'(prep_run + margins[i] + REACH_LEAD - offset);
+      ingest_word(1 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      while (!words[word].done) @(posedge clk);
+      margin = admit_margin(word, prep_run);
+      $display("soft_admit_bound: Ug - 3 - E %0d, admitted %0d, estimate - TIME %0d", margin,
+               words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
+               ));
+      if (words[word].admitted != (margin >= 0)) begin
+        fail($sformatf(
+             "word %0d admitted %0d with Ug - 3 - E = %0d", word, words[word].admitted, margin));
+      end
+    end
+
+    // Repeat at the boundary with SOFT_BUDGET 7,000, above D + C, so that S is the budget
+    profile.soft_budget = BUDGET_W'(7000);
+    prep_run = spec_prep(profile) + spec_run(profile, 0);
+    $display("soft_admit_bound: SOFT_BUDGET 7,000, E_prep - TIME %0d", prep_run);
+    margins = '{-4, -3, -1, 0};
+    foreach (margins[i]) begin
+      int margin;
+      profile.deadline = DEADLINE_W'(prep_run + margins[i] + REACH_LEAD - offset);
+      ingest_word(5 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      while (!words[word].done) @(posedge clk);
+      margin = admit_margin(word, prep_run);
+      $display("soft_admit_bound: Ug - 3 - E %0d, admitted %0d, estimate - TIME %0d", margin,
+               words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
+               ));
+      if (words[word].admitted != (margin >= 0)) begin
+        fail($sformatf(
+             "word %0d admitted %0d with Ug - 3 - E = %0d", word, words[word].admitted, margin));
+      end
+    end
+  endtask
+
+  // Room that a lone word had at its decision, Ug - 3 - E_prep
+  function automatic int admit_margin(int word, int prep_run);
+    return time_gap(words[word].decide_time + time_t'(prep_run),
+                    words[word].decide_ug - time_t'(REACH_LEAD));
+  endfunction
+
+  // Two failed words of a short code, verdicts four cycles apart, on an idle scheduler. The
+  // second job is charged from the end of the first job's preparation, so its estimate is at
+  // least that end plus the first job's charge plus its own run time.
+  task automatic test_close_pair();
+    brc_profile_t roomy;
+    brc_profile_t tight;
+    int           word;
+    int           first;
+    int           second;
+    int           least;
+    int           offset;
+    $display("soft_close_pair: two failed (12, 8) words with verdicts four cycles apart");
+    roomy    = make_profile(12, 8, 4, 200000, 172, 0, 1'b1);
+    sel_time = 4 + 2 + 3 + 24;
+    least    = spec_prep(roomy) + spec_charge(roomy, 0) + spec_run(roomy, 0);
+
+    // Measure Ug - TIME at the decision against DEADLINE
+    ingest_word(0, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    while (!words[word].done) @(posedge clk);
+    offset = time_gap(words[word].decide_time, words[word].decide_ug) - int'(roomy.deadline);
+
+    // Give the second word Ug 1,600 after its decision, short of the estimate that it needs
+    tight = roomy;
+    tight.deadline = DEADLINE_W'(1600 - offset);
+    ingest_word(1, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(2, tight, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, second);
+    while (!words[second].done) @(posedge clk);
+    $display("soft_close_pair: Ug +%0d, estimate +%0d, needed +%0d: admitted %0d, %s", time_gap(
+             words[second].decide_time, words[second].decide_ug), time_gap(
+             words[second].decide_time, words[second].decide_estimate), least - time_gap(
+             words[first].decide_time, words[second].decide_time), words[second].admitted,
+             words[second].side.reason.name());
+    while (!words[first].done) @(posedge clk);
+
+    // Run a second pair with roomy deadlines, so that a_finish_bound sees the second job end
+    ingest_word(3, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(4, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, second);
+    while (!words[second].decided) @(posedge clk);
+    $display("soft_close_pair: decisions at TIME %0d and %0d, estimates +%0d and +%0d",
+             words[first].decide_time, words[second].decide_time, time_gap(
+             words[first].decide_time, words[first].decide_estimate), time_gap(
+             words[first].decide_time, words[second].decide_estimate));
+    $display("soft_close_pair: second estimate must be at least +%0d from the first decision",
+             least);
+    if (time_gap(words[first].decide_time, words[second].decide_estimate) < least) begin
+      fail("close_pair: the second estimate leaves out the first job's preparation");
+    end
+  endtask
+
+  // One job whose result arrives a few cycles before TIME reaches Ug. The specification expires
+  // a job in the cycle in which TIME reaches Ug - 3, with Ug of two cycles earlier, and a result
+  // that arrives in that cycle is not committed. Results up to Ug - 4 commit.
+  task automatic test_reach_edge();
+    brc_profile_t profile;
+    int           word;
+    $display("soft_reach_edge: results just before TIME reaches Ug");
+    slow_units();
+    profile = make_profile(64, 48, 4, 4000, 60, 1200, 1'b1);
+    for (int lead = 6; lead >= 1; lead--) begin
+      longint ug_edge;
+      int     room;
+      bit     expect_expired;
+      ingest_word(lead, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+      while (!words[word].decided) @(posedge clk);
+      ug_edge = edge_count + longint'(time_gap(time_now, u_dut.urgency_g[lead]));
+      forced_stage = 5;
+      forced_due = ug_edge - lead;
+      while (!words[word].done) @(posedge clk);
+      forced_stage = 0;
+      room = time_gap(words[word].result_time, words[word].result_ug);
+      expect_expired = !words[word].result_seen || (room <= REACH_LEAD);
+      $display("soft_reach_edge: result at Ug - %0d, word %0d %s, expected %s", room, word,
+               words[word].side.reason.name(), expect_expired ? "expired" : "committed");
+      if ((words[word].side.reason == REASON_EXPIRED) != expect_expired) begin
+        fail($sformatf(
+             "word %0d ended %s with its result %0d cycles before Ug",
+             word,
+             words[word].side.reason.name(),
+             room
+             ));
+      end
+    end
+  endtask
+
   // -------------------------------------------------------------------------
   // Main
 
@@ -1698,6 +1955,9 @@ module tb_brc_sched_soft;
       "hold_corr": test_hold_corr();
       "hold_commit": test_hold_commit();
       "expire_seven": test_expire_seven();
+      "admit_bound": test_admit_bound();
+      "close_pair": test_close_pair();
+      "reach_edge": test_reach_edge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
