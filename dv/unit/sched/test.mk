@@ -125,19 +125,23 @@ sched_soft_expire_seven_ARGS := +seed=14 +test=expire_seven
 TESTS += sched_soft_admit_bound
 sched_soft_admit_bound_TB   := dv/unit/sched/tb_soft.f
 sched_soft_admit_bound_TOP  := tb_brc_sched_soft
+sched_soft_admit_bound_C    := dv/model/brc_model.c
 sched_soft_admit_bound_ARGS := +seed=15 +test=admit_bound
 
 TESTS += sched_soft_close_pair
 sched_soft_close_pair_TB   := dv/unit/sched/tb_soft.f
 sched_soft_close_pair_TOP  := tb_brc_sched_soft
+sched_soft_close_pair_C    := dv/model/brc_model.c
 sched_soft_close_pair_ARGS := +seed=16 +test=close_pair
 
 TESTS += sched_soft_reach_edge
 sched_soft_reach_edge_TB   := dv/unit/sched/tb_soft.f
 sched_soft_reach_edge_TOP  := tb_brc_sched_soft
+sched_soft_reach_edge_C    := dv/model/brc_model.c
 sched_soft_reach_edge_ARGS := +seed=17 +test=reach_edge
 
 TESTS += sched_soft_wrap
 sched_soft_wrap_TB   := dv/unit/sched/tb_soft.f
 sched_soft_wrap_TOP  := tb_brc_sched_soft
+sched_soft_wrap_C    := dv/model/brc_model.c
 sched_soft_wrap_ARGS := +seed=11 +test=dr20 +count=16 +time_start=16770000

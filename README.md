@@ -213,12 +213,6 @@ where a row says otherwise. Targets are the specification's.
   preparation time can delay the new job by at most the difference.
   top_soft_mixed_profiles queues jobs of different codes behind each other and
   saw no admitted job expire.
-* sched_soft_admit_bound fails in three of its eight boundary cases, those
-  with SOFT_BUDGET 0. The specification's T_corr no longer has the locator
-  term, while the admission's corrector bound still adds it, so the RTL
-  estimate at (458, 410) is 100 cycles later than the test's and words with
-  10, 50 and 90 cycles of room are refused. The cases with SOFT_BUDGET 7,000
-  pass.
 * The bound from an expiry to the end of a soft job (eight cycles, the word
   final after nine) is proved at 4 slots only. At 64 slots the assertion
   a_expire_end checks it in every simulation, and sched_soft_expire_seven
