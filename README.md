@@ -121,16 +121,17 @@ where a row says otherwise. Targets are the specification's.
 | --- | --- | --- | --- |
 | Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path) | `make test` (top_hard_b2b) |
 | Input stalls, (458, 410) back to back | none | 0 | `make test` (top_hard_b2b) |
-| Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,696 (6,798 at (512, 464)) | `make test` (top_soft_latency) |
+| Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,596 (6,698 at (512, 464)) against the bound T_soft of 7,064 | `make test` (top_soft_latency) |
 | Interval between soft jobs, saturated queue | ≤ 5,100 | 4,527 | `make test` (top_soft_interval, interp_worst) |
 | Interpolation, start to last snapshot, (458, 410), η = 10, P = 8 | ≤ 5,075 | 4,525 | `make test` (interp_worst) |
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
-| Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job (1,235 at (458, 410)); 1,200 planned at (458, 410) | (458, 410): 1,176 on random words, 1,223 worst case, 12 under T_corr and 23 over the planned 1,200 (see Known issues); (512, 464) 1,290 of 1,302; (96, 48) 780 of 790; (512, 496) 788 of 798; (32, 16) 188 of 198; (512, 504) 727 of 737; (16, 8) 107 of 117 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
+| Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
 | Deadline run with the soft engine, 32 streams, 5% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5_soft) |
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | (512, 504): 20 admitted, 20 corrected, 35 refused, 0 expired; (498, 482): 19, 19, 36, 0 (each 15, 15, 40, 0 with the earlier corrector charge) | `make test` (top_soft_dr20, top_soft_dr20_b) |
-| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 81 corrected, 23 soft failed and 26 refused in the sweep, 43 corrected, 8 soft failed and 9 refused with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
+| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 70 corrected, 14 soft failed and 27 refused in the sweep, 46 corrected, 5 soft failed and 9 refused with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
 | Expiry of seven pending jobs in one cycle at 64 slots, from the expiry test to the end of the job | ≤ 8 cycles, word final ≤ 9 | the last ends 8 cycles after the expiry | `make test` (sched_soft_expire_seven) |
+| Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair) |
 | Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make test` (top_hard_b2b_reduced) |
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
@@ -203,16 +204,29 @@ where a row says otherwise. Targets are the specification's.
   proof covers n ≤ 8 and n − k ≤ 4 only. The assertions a_array_free and
   a_push_fits check both bounds in every simulation, and sel_starve drives the
   case in which a word finds the array busy.
-* The corrector takes up to 1,223 cycles at (458, 410), 23 over the 1,200
-  planned for it, when 17 or more corrections lie in the top positions of the
-  word, because a second bank of corrections then folds after the search.
-  Admission and expiry charge the true bound (T_corr, 1,235), and the soft
-  path keeps its 8,500-cycle target with a bound of 7,164.
 * The admission estimate is exact when the waiting jobs share the new job's
   code and η. A waiting job of another profile with a larger decision bound or
   preparation time can delay the new job by at most the difference.
   top_soft_mixed_profiles queues jobs of different codes behind each other and
   saw no admitted job expire.
+* The admission's start estimate B and waiting charge W describe the jobs as
+  they were two cycles before the decision. A job that starts or leaves in
+  those two cycles is still charged, so the estimate is conservative there.
+  The boundary of the dispatch rule on the corrector's side (K + C against
+  Ug − 3) has no directed test.
+* a_finish_bound compares each finish with the RTL's own estimate, so it
+  cannot show an estimate that is too long. sched_soft_admit_bound checks
+  the estimate against the specification's formulas at its boundary. The
+  scheduler's soft unit testbench switches a_finish_bound off in 9 of its 18
+  soft tests, because their stand-in soft units run slower than the
+  specification's bounds to reach expiry and queue cases.
+* T_corr is two cycles above the corrector's schedule when two banks of
+  corrections fold after the search (1,133 at (458, 410) against the stated
+  1,135), and one to four cycles above it for n < 8. The specification keeps
+  the simpler formula, which errs on the safe side.
+* The erasure core's own testbench runs it only with its built-in locator. The
+  mode in which it takes V(x) from its input runs in the corrector's tests
+  and in every top-level soft test.
 * The bound from an expiry to the end of a soft job (eight cycles, the word
   final after nine) is proved at 4 slots only. At 64 slots the assertion
   a_expire_end checks it in every simulation, and sched_soft_expire_seven
@@ -235,9 +249,6 @@ where a row says otherwise. Targets are the specification's.
   on an enumeration of every legal geometry of three consecutive words that is
   not part of the project. The logic behind the first two stays in the RTL as a
   guard.
-* The covergroup bin cp_dropped.held_only is never hit: the records scenario
-  samples the record FIFO only after it has overflowed, and no other scenario
-  samples it.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
 * The scheduler proofs leave the admission and expiry decisions free, so
