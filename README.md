@@ -136,7 +136,7 @@ where a row says otherwise. Targets are the specification's.
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
-| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (816, 150 and 152 corrected, the rest soft failed as the check expects), no word refused or expired. Measured on an earlier tree. Since then the decoding datapath (selector, re-encoder, interpolators, root counters, corrector) has changed only by checks and comments, and the scheduler's admission, ordering and expiry have changed. The small run in `make test` passed on this tree | `make chase` (outside CI; 7,360 s on 8 cores shared with other runs, not timed on an idle machine) |
+| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; 1,321 s and 3,966 s of processor time with 4 processes on 8 cores shared with the layout and mutant runs) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
 | Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
@@ -151,19 +151,23 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (32, over every unit: the 30 drawn and one each on the age matrix and the admission's corrector term) | all killed or proved equivalent, at most two waived | 27 killed (m032 by sched_soft_hold_corr, m033 by sched_soft_dr20); m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
-| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +154.2 ps, 78,275.4 µm² | `make pnr` |
-| Reduced-build layout | every net routed, no router or final rule violation | 664,502 cells, 98 macros, die 479.7 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +802.0 ps, hold +73.1 ps. Fast: setup +1,543.5 ps, hold +19.1 ps | `make pnr` |
+| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +47.7 ps, 78,178.6 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 660,976 cells, 98 macros, die 479.4 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +795.6 ps, hold +89.7 ps. Fast: setup +1,564.1 ps, hold +27.3 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +121.7 ps worst setup slack (the scheduler's sum of waiting charges), 732,357 cells, 131,586 µm² | `make synth` |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +9.6 ps worst setup slack (the encoder's input to parity path), 729,316 cells, 131,313 µm² | `make synth` |
 
 ## Known issues
 
 * Full-size synthesis spends spare time on area, so its setup margin moves by
-  tens of picoseconds from run to run. On this tree it gave +66 ps with the
-  earlier port constraints and +122 ps with the present ones, and earlier trees
-  gave from −26 to +163 ps. The design has not been laid out at full size.
+  tens to a hundred picoseconds from run to run and its worst path moves
+  between units. On this tree it gave +9.6 ps, on the encoder's path from its
+  input register to the parity registers, which this release did not change.
+  The tree before the corrector and admission changes gave +66 and +122 ps
+  with the scheduler's sum of waiting charges as the worst path, and earlier
+  trees gave from −26 to +163 ps. The design has not been laid out at full
+  size.
 * `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The port
   delays are taken against a virtual clock whose source latency is the clock
   tree's insertion delay at the fast corner (200 ps in the constraints). With
