@@ -180,19 +180,14 @@ where a row says otherwise. Targets are the specification's.
   because every ASAP7 flip-flop stores the complement of its input, and the
   synthesized against the routed netlist with the rule on (tools/README.rst
   gives the reason).
-* `.ci/run` on a clean clone of this tree passed in 3,294 s on 8 cores that a
-  layout run shared (lint 66 s, test 1,615 s with 212 tests, the proofs beside
-  them 325 s, sim-alt-ci 53 s, mutants-ci 1,507 s), with 11,609 s of processor
-  time. Most of the mutant step went to row m033, which then named
-  top_soft_dr20 and so built the top-level testbench twice. The row now names
-  sched_soft_dr20, which catches it in under a minute, and the run was not
-  repeated after that change. The time on an idle 8-core machine was not
-  measured. Pinned to 2 cores, with the rest of the machine busy, the tree
-  before this release's scheduler changes (198 tests) passed in 4,566 s
-  (76 minutes) with 8,570 s of processor time. Lint and test of this tree take
-  26% more processor time (8,542 s against 6,802 s), which puts a 2-core
-  machine at about 90 to 95 minutes, inside the 120-minute limit. That is an
-  estimate, not a measurement.
+* CI time was measured on clean clones of trees that differ from this one
+  only in the corrector and admission changes and their tests (the last adds
+  four scheduler tests). On 8 cores, with work starting on the other cores
+  part way through, `.ci/run` passed in 969 s with 6,355 s of processor time
+  (test 652 s, the proofs beside it 156 s, mutants-ci 224 s). Pinned to 2
+  cores, with the other six busy, it passed in 3,370 s (56 minutes) with
+  6,530 s of processor time (test 2,270 s, formal 222 s, sim-alt-ci 91 s,
+  mutants-ci 711 s), well inside the 120-minute limit.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
