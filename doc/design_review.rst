@@ -153,7 +153,7 @@ Findings
        re-encoder takes 4,608 cycles.
      - medium
      - Shared erasure-decoder core with about 16 multipliers a cycle.
-     - reenc_basic (604 cycles), corr_latency (1,176 cycles), corr_512
+     - reenc_basic (604 cycles), corr_latency (1,076 cycles), corr_512
 
 Second review
 -------------
