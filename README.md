@@ -145,7 +145,7 @@ where a row says otherwise. Targets are the specification's.
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
 | Lint, three builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 126 of 126 cover properties and 81 of 82 covergroup bins hit (see Known issues) | `make test`, then `make coverage-report` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 126 of 126 cover properties and 82 of 82 covergroup bins hit | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
@@ -180,14 +180,15 @@ where a row says otherwise. Targets are the specification's.
   because every ASAP7 flip-flop stores the complement of its input, and the
   synthesized against the routed netlist with the rule on (tools/README.rst
   gives the reason).
-* CI time was measured on clean clones of trees that differ from this one
-  only in the corrector and admission changes and their tests (the last adds
-  four scheduler tests). On 8 cores, with work starting on the other cores
-  part way through, `.ci/run` passed in 969 s with 6,355 s of processor time
-  (test 652 s, the proofs beside it 156 s, mutants-ci 224 s). Pinned to 2
-  cores, with the other six busy, it passed in 3,370 s (56 minutes) with
-  6,530 s of processor time (test 2,270 s, formal 222 s, sim-alt-ci 91 s,
-  mutants-ci 711 s), well inside the 120-minute limit.
+* `.ci/run` on a clean clone of this tree passed in 956 s on an idle 8-core
+  machine, with 6,522 s of processor time (lint 40 s, test 685 s with 216
+  tests, the proofs beside them 198 s, sim-alt-ci 32 s, mutants-ci 172 s).
+  The 2-core time was measured on the tree before the corrector and admission
+  changes: pinned to 2 cores, with the other six busy, it passed in 3,370 s
+  (56 minutes) with 6,530 s of processor time (test 2,270 s, formal 222 s,
+  sim-alt-ci 91 s, mutants-ci 711 s). On 8 cores that tree took 6,355 s of
+  processor time, 3% less than this one, so a 2-core machine needs about
+  an hour, well inside the 120-minute limit.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
