@@ -10,3 +10,4 @@ rtl/reenc/brc_reenc.sv
 dv/model/brc_model_pkg.sv
 dv/unit/reenc/tb_brc_era_core.sv
 dv/unit/reenc/tb_brc_reenc.sv
+dv/unit/reenc/tb_brc_era_core_vpoly.sv

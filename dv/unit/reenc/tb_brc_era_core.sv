@@ -1,9 +1,12 @@
 // Erasure decoder core testbench
 
-module tb_brc_era_core;
+module tb_brc_era_core
   import brc_pkg::*;
   import brc_soft_pkg::*;
   import brc_model_pkg::*;
+#(
+    parameter bit VPOLY_IN = 1'b0
+);
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int JOB_TIMEOUT = 5000;
@@ -41,6 +44,7 @@ module tb_brc_era_core;
   logic                    done;
   logic                    syn_zero;
   sym_t        [PAR_MAX:0] v_coef;
+  sym_t        [PAR_MAX:0] v_coef_in;
   logic                    abort;
 
   longint                  cycle;
@@ -63,7 +67,9 @@ module tb_brc_era_core;
   longint                  start_cycle;
   int                      worst_parity;
 
-  brc_era_core dut (
+  brc_era_core #(
+      .VPOLY_IN(VPOLY_IN)
+  ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .start_i     (start),
@@ -87,6 +93,7 @@ module tb_brc_era_core;
       .done_o      (done),
       .syn_zero_o  (syn_zero),
       .v_coef_o    (v_coef),
+      .v_coef_i    (v_coef_in),
       .abort_i     (abort)
   );
 
@@ -163,6 +170,21 @@ module tb_brc_era_core;
     term_value = '0;
     go         = 1'b0;
     abort      = 1'b0;
+    v_coef_in  = '0;
+  endtask
+
+  // Fill the V(x) input with noise
+  task automatic scramble_vpoly();
+    for (int i = 0; i <= PAR_MAX; i++) begin
+      v_coef_in[i] = sym_t'($urandom_range(1023));
+    end
+  endtask
+
+  // Drive V(x) on the input
+  task automatic drive_vpoly(input int v[49]);
+    for (int i = 0; i <= PAR_MAX; i++) begin
+      v_coef_in[i] = sym_t'(v[i]);
+    end
   endtask
 
   // Pick count distinct positions below n
@@ -214,6 +236,15 @@ module tb_brc_era_core;
       end
     end
 
+    // V(x) over the erased positions
+    exp_v    = '{default: 0};
+    exp_v[0] = 1;
+    for (int m = 0; m < par; m++) begin
+      for (int i = m + 1; i >= 0; i--) begin
+        exp_v[i] = gmul(exp_v[i], apow(erased[m])) ^ ((i > 0) ? exp_v[i-1] : 0);
+      end
+    end
+
     // Terms: errors that the terms cancel, spread over the rest of the word
     term_at  = new[term_count];
     term_val = new[term_count];
@@ -242,7 +273,11 @@ module tb_brc_era_core;
     seen_done = 0;
 
     // Start
+    // Hold V(x) as noise until go, so that a core that takes it before its last fold fails
     @(negedge clk);
+    if (VPOLY_IN) begin
+      scramble_vpoly();
+    end
     start_cycle = cycle;
     start = 1'b1;
     parity = PAR_W'(par);
@@ -268,6 +303,9 @@ module tb_brc_era_core;
       if (m == par - 1 && term_count == 0 && gap_pct == 0) begin
         go       = 1'b1;
         go_cycle = cycle;
+        if (VPOLY_IN) begin
+          drive_vpoly(exp_v);
+        end
       end
       @(negedge clk);
       spent++;
@@ -330,6 +368,9 @@ module tb_brc_era_core;
     if (!(term_count == 0 && gap_pct == 0)) begin
       go       = 1'b1;
       go_cycle = cycle;
+      if (VPOLY_IN) begin
+        drive_vpoly(exp_v);
+      end
       @(negedge clk);
       go = 1'b0;
     end
@@ -398,13 +439,6 @@ module tb_brc_era_core;
     end
 
     // V(x) coefficients
-    exp_v    = '{default: 0};
-    exp_v[0] = 1;
-    for (int m = 0; m < par; m++) begin
-      for (int i = m + 1; i >= 0; i--) begin
-        exp_v[i] = gmul(exp_v[i], apow(erased[m])) ^ ((i > 0) ? exp_v[i-1] : 0);
-      end
-    end
     for (int i = 0; i <= par; i++) begin
       if (int'(v_coef[i]) != exp_v[i]) begin
         $display("ERROR %s (%0d,%0d) v_coef[%0d] %03h expected %03h", label, n, k, i, v_coef[i],
@@ -437,7 +471,11 @@ module tb_brc_era_core;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    $display("era_core: mode %s, %0d jobs, seed %0d", mode, jobs, seed);
+    if (VPOLY_IN) begin
+      $display("era_core: mode %s, %0d jobs, seed %0d, V(x) driven", mode, jobs, seed);
+    end else begin
+      $display("era_core: mode %s, %0d jobs, seed %0d", mode, jobs, seed);
+    end
 
     for (int j = 0; j < jobs; j++) begin
       case (mode)

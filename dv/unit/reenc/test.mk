@@ -10,6 +10,19 @@ era_p48_TOP  := tb_brc_era_core
 era_p48_C    := dv/model/brc_model.c
 era_p48_ARGS := +seed=2 +jobs=30 +mode=p48
 
+# The core takes V(x) from its input, which holds noise until go
+TESTS += era_vpoly
+era_vpoly_TB   := dv/unit/reenc/tb.f
+era_vpoly_TOP  := tb_brc_era_core_vpoly
+era_vpoly_C    := dv/model/brc_model.c
+era_vpoly_ARGS := +seed=6 +jobs=300 +mode=normal
+
+TESTS += era_vpoly_p48
+era_vpoly_p48_TB   := dv/unit/reenc/tb.f
+era_vpoly_p48_TOP  := tb_brc_era_core_vpoly
+era_vpoly_p48_C    := dv/model/brc_model.c
+era_vpoly_p48_ARGS := +seed=7 +jobs=30 +mode=p48
+
 TESTS += era_terms
 era_terms_TB   := dv/unit/reenc/tb.f
 era_terms_TOP  := tb_brc_era_core
