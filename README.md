@@ -224,9 +224,10 @@ where a row says otherwise. Targets are the specification's.
   corrections fold after the search (1,133 at (458, 410) against the stated
   1,135), and one to four cycles above it for n < 8. The specification keeps
   the simpler formula, which errs on the safe side.
-* The erasure core's own testbench runs it only with its built-in locator. The
-  mode in which it takes V(x) from its input runs in the corrector's tests
-  and in every top-level soft test.
+* The erasure core's own testbench runs the mode in which the core takes V(x)
+  from its input (era_vpoly, era_vpoly_p48) with loaded rows only. The way the
+  corrector uses it, with corrections fed as terms, runs in the corrector's
+  tests and in every top-level soft test.
 * The bound from an expiry to the end of a soft job (eight cycles, the word
   final after nine) is proved at 4 slots only. At 64 slots the assertion
   a_expire_end checks it in every simulation, and sched_soft_expire_seven
