@@ -83,6 +83,7 @@ module tb_brc_sched_soft;
     bit            result_seen;
     time_t         result_time;
     time_t         result_ug;
+    time_t         start_time;
   } word_t;
 
   typedef struct {
@@ -697,9 +698,10 @@ module tb_brc_sched_soft;
           entry.due = forced_due;
         end
         dec_queue.push_back(entry);
-        words[word].in_interp = 1'b1;
-        words[word].started   = 1'b1;
-        words[word].in_psel   = 1'b1;
+        words[word].in_interp  = 1'b1;
+        words[word].started    = 1'b1;
+        words[word].in_psel    = 1'b1;
+        words[word].start_time = time_now;
       end
     end
     interp_done_valid <= 1'b0;
@@ -1837,6 +1839,141 @@ module tb_brc_sched_soft;
     end
   endtask
 
+  // At (512, 504) with eta 6 the corrector bound C exceeds the decision bound D, so a corrector
+  // backlog can refuse a waiting job that its own run time would let through. One job starts
+  // alone, a second waits behind it, and a hard word with a short deadline then joins the second
+  // job's stream and sets its Ug. When brc_interp frees up, the second job starts only if
+  // K + C <= Ug - 3, with K = start of the first job + D + C.
+  task automatic test_dispatch_corr();
+    brc_profile_t roomy;
+    brc_profile_t urgent;
+    int           guard;
+    int           own;
+    int           corr;
+    int           run;
+    int           out_beats;
+    int           lag;
+    int           margins   [4];
+    bit           reached   [int];
+    $display("soft_dispatch_corr: waiting jobs at the corrector half of the dispatch test");
+    guard           = 128 + 169;
+    roomy           = make_profile(512, 504, 6, 40000, guard, 0, 1'b1);
+    own             = spec_own(roomy, 0);
+    corr            = spec_corr_time(roomy, 0) + 4;
+    run             = spec_run(roomy, 0);
+    out_beats       = ceil_div(504, 4);
+    lag             = int'(geom_of(roomy).rows) + 1;
+    sel_time        = 60;
+    reenc_time      = 100;
+    check_deadlines = 1'b1;
+    $display("soft_dispatch_corr: D + C %0d, C %0d, S %0d", own, corr, run);
+
+    // Start far below the bound, which also measures the time from a word's take to its end
+    margins = '{-40, -1, 0, 1};
+    foreach (margins[i]) begin
+      int    ahead;
+      int    waiter;
+      int    word;
+      time_t backlog;
+      time_t called;
+      time_t urgency;
+      time_t word_urgency;
+      time_t scheduler_urgency;
+      time_t free_time;
+      int    deadline;
+      int    margin;
+      int    time_margin;
+      bit    expect_start;
+      bit    early;
+
+      // Admit the job ahead and the waiting job, each alone in a fresh stream
+      ingest_word(2 * i, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, ahead);
+      ingest_word(2 * i + 1, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, waiter);
+      while (!words[ahead].started) @(posedge clk);
+      backlog  = words[ahead].start_time + time_t'(own + corr);
+
+      // Add the short-deadline word so that Ug - 3 = K + C - margin
+      called   = time_now;
+      deadline = time_gap(called, backlog) - margins[i] + REACH_LEAD + 2 * out_beats + guard - lag;
+      urgent   = make_profile(512, 504, 6, deadline, guard, 0, 1'b0);
+      ingest_word(2 * i + 1, urgent, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      lag = time_gap(called, words[word].end_stamp);
+      if (!words[waiter].decided || !words[waiter].admitted) begin
+        fail($sformatf("dispatch_corr: word %0d was not admitted ahead of the urgent word", waiter
+             ));
+      end
+
+      // Take Ug of the stream from its two words, none of which has left
+      urgency      = words[waiter].end_stamp + time_t'(int'(roomy.deadline) - out_beats - guard);
+      word_urgency = words[word].end_stamp + time_t'(deadline - 2 * out_beats - guard);
+      if (time_gap(urgency, word_urgency) < 0) begin
+        urgency = word_urgency;
+      end
+      margin = time_gap(urgency - time_t'(REACH_LEAD), backlog);
+      reached[margin] = 1'b1;
+      expect_start = (margin <= 0);
+
+      // Note the scheduler's Ug once the word has joined, for the log only
+      repeat (16) @(posedge clk);
+      scheduler_urgency = u_dut.urgency_g[2*i+1];
+
+      // Wait until brc_interp can take a job, with no expiry while it holds the job ahead
+      early = 1'b0;
+      while (!interp_start_ready) begin
+        early |= words[waiter].released && words[ahead].in_interp;
+        @(posedge clk);
+      end
+      if (early) begin
+        fail($sformatf("dispatch_corr: word %0d expired while brc_interp held the job ahead", waiter
+             ));
+      end
+      free_time   = time_now;
+      time_margin = time_gap(urgency - time_t'(REACH_LEAD), free_time + time_t'(run));
+      $display("soft_dispatch_corr: word %0d, K + C - (Ug - 3) %0d, TIME + S - (Ug - 3) %0d",
+               waiter, margin, time_margin);
+      $display("soft_dispatch_corr: Ug %0d, scheduler's Ug %0d", urgency, scheduler_urgency);
+      if (time_margin > -100) begin
+        fail($sformatf("dispatch_corr: TIME + S is only %0d below Ug - 3", -time_margin));
+      end
+
+      // Check the outcome against the corrector half of the rule
+      while (!words[word].done || !words[ahead].done) @(posedge clk);
+      $display("soft_dispatch_corr: word %0d %s, %s, expected %s", waiter,
+               words[waiter].started ? "started" : "never started",
+               words[waiter].side.reason.name(), expect_start ? "start" : "expiry before start");
+      if (expect_start) begin
+        if (!words[waiter].started || (words[waiter].side.reason != REASON_NONE)) begin
+          fail($sformatf(
+               "dispatch_corr: word %0d with K + C - (Ug - 3) = %0d must start and be corrected",
+               waiter,
+               margin
+               ));
+        end
+      end else if (words[waiter].started || (words[waiter].side.reason != REASON_EXPIRED)) begin
+        fail($sformatf(
+             "dispatch_corr: word %0d with K + C - (Ug - 3) = %0d must expire before it starts",
+             waiter,
+             margin
+             ));
+      end
+      if (words[ahead].side.reason != REASON_NONE) begin
+        fail($sformatf(
+             "dispatch_corr: job ahead, word %0d, ended %s", ahead, words[ahead].side.reason.name()
+             ));
+      end
+    end
+
+    // Require the three cases at the boundary
+    for (int margin = -1; margin <= 1; margin++) begin
+      if (!reached.exists(margin)) begin
+        fail($sformatf(
+             "dispatch_corr: no job met the dispatch test at K + C - (Ug - 3) = %0d", margin));
+      end
+    end
+    sel_time   = 245;
+    reenc_time = 1000;
+  endtask
+
   // -------------------------------------------------------------------------
   // Main
 
@@ -1958,6 +2095,7 @@ module tb_brc_sched_soft;
       "admit_bound": test_admit_bound();
       "close_pair": test_close_pair();
       "reach_edge": test_reach_edge();
+      "dispatch_corr": test_dispatch_corr();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -145,3 +145,9 @@ sched_soft_wrap_TB   := dv/unit/sched/tb_soft.f
 sched_soft_wrap_TOP  := tb_brc_sched_soft
 sched_soft_wrap_C    := dv/model/brc_model.c
 sched_soft_wrap_ARGS := +seed=11 +test=dr20 +count=16 +time_start=16770000
+
+TESTS += sched_soft_dispatch_corr
+sched_soft_dispatch_corr_TB   := dv/unit/sched/tb_soft.f
+sched_soft_dispatch_corr_TOP  := tb_brc_sched_soft
+sched_soft_dispatch_corr_C    := dv/model/brc_model.c
+sched_soft_dispatch_corr_ARGS := +seed=18 +test=dispatch_corr
