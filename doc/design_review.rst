@@ -373,7 +373,9 @@ reviewed in the same way.
        cycles after the verdict.
      - sched_soft_reach_edge (results seven to four cycles before Ug commit,
        three and two expire), sched_soft_admit_bound (SOFT_BUDGET 7,000 at
-       −4, −3, −1 and 0 cycles from Ug − 3)
+       −4, −3, −1 and 0 cycles from Ug − 3), sched_soft_dispatch_corr (a
+       waiting job starts with K + C one cycle below and at Ug − 3, and
+       expires one cycle above)
 
 Register block
 --------------

@@ -131,7 +131,7 @@ where a row says otherwise. Targets are the specification's.
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | (512, 504): 20 admitted, 20 corrected, 35 refused, 0 expired; (498, 482): 19, 19, 36, 0 (each 15, 15, 40, 0 with the earlier corrector charge) | `make test` (top_soft_dr20, top_soft_dr20_b) |
 | Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 70 corrected, 14 soft failed and 27 refused in the sweep, 46 corrected, 5 soft failed and 9 refused with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
 | Expiry of seven pending jobs in one cycle at 64 slots, from the expiry test to the end of the job | ≤ 8 cycles, word final ≤ 9 | the last ends 8 cycles after the expiry | `make test` (sched_soft_expire_seven) |
-| Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair) |
+| Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
 | Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make test` (top_hard_b2b_reduced) |
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
@@ -212,12 +212,10 @@ where a row says otherwise. Targets are the specification's.
 * The admission's start estimate B and waiting charge W describe the jobs as
   they were two cycles before the decision. A job that starts or leaves in
   those two cycles is still charged, so the estimate is conservative there.
-  The boundary of the dispatch rule on the corrector's side (K + C against
-  Ug − 3) has no directed test.
 * a_finish_bound compares each finish with the RTL's own estimate, so it
   cannot show an estimate that is too long. sched_soft_admit_bound checks
   the estimate against the specification's formulas at its boundary. The
-  scheduler's soft unit testbench switches a_finish_bound off in 9 of its 18
+  scheduler's soft unit testbench switches a_finish_bound off in 9 of its 19
   soft tests, because their stand-in soft units run slower than the
   specification's bounds to reach expiry and queue cases.
 * T_corr is two cycles above the corrector's schedule when two banks of
