@@ -1036,24 +1036,20 @@ int brc_model_corr_latency(int n, int k, int rho)
            LAT_COMMIT_EXTRA;
 }
 
-int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int out_parity)
+/* Interpolator occupancy I, from the start of the job to the end of its last iteration */
+int brc_model_interp_occupancy(int n, int k, int eta_job, int rho, int p)
 {
     int par = n - k;
     int points = par - rho;
     int group;
     int root_pace;
     int step;
-    int select;
-    int interp;
-    int corr;
-    int out;
+    int first;
 
     if (!code_legal(n, k) || eta_job < 0 || eta_job > ETA_MAX || rho < 0 || rho > par ||
         p < 1) {
         return -1;
     }
-
-    select = par + ceil_div(n, 8) + ceil_div(n, 4) + LAT_SELECT_EXTRA;
 
     /* First vector from scratch, then one backward-forward step per further index */
     group = (1 << eta_job) / p;
@@ -1062,11 +1058,45 @@ int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int ou
     }
     root_pace = ceil_div(n, LAT_PSEL_LANES);
     step = ceil_div(points + 2, 2) + LAT_INTERP_STAGES;
-    interp = (points + 2) * (points + 2) / 4 + LAT_INTERP_STAGES * points + LAT_INTERP_START +
-             (group - 1) * (root_pace > step ? root_pace : step) + root_pace + LAT_PSEL_DRAIN;
+    first = (points + 2) * (points + 2) / 4 + LAT_INTERP_STAGES * points + LAT_INTERP_START;
+    return first + (group - 1) * (root_pace > step ? root_pace : step);
+}
 
+/* Interpolation bound T_int, with the last root count and the decision */
+int brc_model_interp_latency(int n, int k, int eta_job, int rho, int p)
+{
+    int occupancy = brc_model_interp_occupancy(n, k, eta_job, rho, p);
+
+    if (occupancy < 0) {
+        return -1;
+    }
+    return occupancy + ceil_div(n, LAT_PSEL_LANES) + LAT_PSEL_DRAIN;
+}
+
+/* Output term T_out, the last released beat */
+int brc_model_out_latency(int n, int k, int out_parity)
+{
+    if (!code_legal(n, k)) {
+        return -1;
+    }
+    return ceil_div(out_parity ? n : k, 4) + LAT_OUT_EXTRA;
+}
+
+int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int out_parity)
+{
+    int par = n - k;
+    int select;
+    int interp;
+    int corr;
+    int out;
+
+    interp = brc_model_interp_latency(n, k, eta_job, rho, p);
+    if (interp < 0) {
+        return -1;
+    }
+    select = par + ceil_div(n, 8) + ceil_div(n, 4) + LAT_SELECT_EXTRA;
     corr = brc_model_corr_latency(n, k, rho);
-    out = ceil_div(out_parity ? n : k, 4) + LAT_OUT_EXTRA;
+    out = brc_model_out_latency(n, k, out_parity);
     return select + LAT_REENC + interp + corr + out;
 }
 

@@ -34,6 +34,9 @@ int brc_model_hard_decode(int n, int k, const int *hard, const int *erased, int 
 int brc_model_soft_decode(int n, int k, int eta, int thresh, const int *llr, int *word_out,
                           int *tv_index, int *err_count, int *eta_job);
 int brc_model_soft_latency(int n, int k, int eta_job, int rho, int p);
+int brc_model_interp_occupancy(int n, int k, int eta_job, int rho, int p);
+int brc_model_interp_latency(int n, int k, int eta_job, int rho, int p);
+int brc_model_out_latency(int n, int k, int out_parity);
 int brc_model_corr_latency(int n, int k, int rho);
 int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int out_parity);
 int brc_model_channel(int seed, int kind, int snr_centi_db, int burst_param, int n, int k,

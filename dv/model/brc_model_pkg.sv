@@ -88,6 +88,28 @@ package brc_model_pkg;
     input int rho
   );
 
+  import "DPI-C" function int brc_model_interp_occupancy(
+    input int n,
+    input int k,
+    input int eta_job,
+    input int rho,
+    input int p
+  );
+
+  import "DPI-C" function int brc_model_interp_latency(
+    input int n,
+    input int k,
+    input int eta_job,
+    input int rho,
+    input int p
+  );
+
+  import "DPI-C" function int brc_model_out_latency(
+    input int n,
+    input int k,
+    input int out_parity
+  );
+
   // Channel
   import "DPI-C" function int brc_model_channel(
     input  int seed,

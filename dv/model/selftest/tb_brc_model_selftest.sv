@@ -457,6 +457,27 @@ module tb_brc_model_selftest;
     if (brc_model_soft_latency(458, 410, 10, 0, 0) != -1) fail("latency with P = 0");
   endtask
 
+  // Interpolator and output terms against the soft latency table
+  task automatic check_latency_terms();
+    int occupancy;
+    int t_int;
+    int t_out;
+    occupancy = brc_model_interp_occupancy(458, 410, 10, 0, 8);
+    t_int = brc_model_interp_latency(458, 410, 10, 0, 8);
+    t_out = brc_model_out_latency(458, 410, 0);
+    $display("[selftest] terms at (458,410) eta 10 P 8: I %0d, T_int %0d, T_out %0d", occupancy,
+             t_int, t_out);
+    if (occupancy != 4531) fail("interpolator occupancy at (458,410) differs from 4,531 cycles");
+    if (t_int != 4573) fail("interpolation bound at (458,410) differs from 4,573 cycles");
+    if (t_out != 111) fail("output term at (458,410) differs from 111 cycles");
+    if (brc_model_out_latency(458, 410, 1) != 123) fail("output term with parity");
+    if (brc_model_soft_latency(458, 410, 10, 0, 8) != 245 + 1000 + t_int + 1135 + t_out)
+      fail("soft latency bound is not the sum of its terms");
+    if (brc_model_interp_occupancy(458, 410, 11, 0, 8) != -1) fail("occupancy with eta_job 11");
+    if (brc_model_interp_latency(458, 410, 10, 0, 0) != -1) fail("interpolation bound with P = 0");
+    if (brc_model_out_latency(458, 460, 0) != -1) fail("output term with k above n");
+  endtask
+
   // Corrector bound against the table of the soft latency section
   task automatic check_corr_latency();
     int code_n[4] = '{458, 512, 255, 204};
@@ -498,6 +519,7 @@ module tb_brc_model_selftest;
     check_soft_channel(200, 152, 8, 550, MODEL_CHANNEL_AWGN, 80);
     check_soft_channel(60, 44, 6, 550, MODEL_CHANNEL_AWGN, 200);
     check_latency();
+    check_latency_terms();
     check_corr_latency();
 
     if (failures == 0) begin
