@@ -5,7 +5,7 @@
 
 // Interval between jobs entering the interpolators, I + 25
 function automatic int admit_interval(int n, int k, int eta);
-  return soft_occupancy(n, k, eta_job_of(n, k, eta, 0), 0) + 25;
+  return brc_model_interp_occupancy(n, k, brc_model_eta_job(n, k, eta, 0), 0, P) + 25;
 endfunction
 
 // Estimated start of a job on an idle engine, counted from its admission: R + (n - k) + 1,024
@@ -70,10 +70,10 @@ task automatic admit_bound_run(string name, int n, int k, int eta, int share_per
   int stream;
 
   max_cycles = 600000;
-  eta_job = eta_job_of(n, k, eta, 0);
+  eta_job = brc_model_eta_job(n, k, eta, 0);
   interval = admit_interval(n, k, eta);
-  t_int = soft_t_int(n, k, eta_job, 0);
-  t_corr = soft_t_corr(n, k, 0);
+  t_int = brc_model_interp_latency(n, k, eta_job, 0, P);
+  t_corr = brc_model_corr_latency(n, k, 0);
   front = admit_front(n, k);
   verdict = admit_verdict(n, k);
   word_time = admit_word_time(n, k);

@@ -1,50 +1,13 @@
 // Admission budget and mixed-profile scenarios
 
 // ------------------------------------------------------------------------
-// Admission terms of the specification, for a job of its own code, eta and rho
-
-// One backward-forward iteration, d
-function automatic int spec_step(int n, int k, int rho);
-  return ceil_div(n - k - rho + 2, 2) + 4;
-endfunction
-
-// Interval bound J
-function automatic int spec_interval(int n, int k, int eta, int rho);
-  int points;
-  int group;
-  int step;
-  int pace;
-  points = n - k - rho;
-  group  = (1 << eta_job_of(n, k, eta, rho)) / P;
-  if (group < 1) group = 1;
-  step = spec_step(n, k, rho);
-  pace = ceil_div(n, 18);
-  return points * step + (group - 1) * ((step > pace) ? step : pace) + 25;
-endfunction
-
-// Decision bound D
-function automatic int spec_decision(int n, int k, int eta, int rho);
-  return spec_interval(n, k, eta, rho) - 9 + ceil_div(n, 18);
-endfunction
-
-// Correction and commit C
-function automatic int spec_correction(int n, int k, int rho);
-  return soft_t_corr(n, k, rho) + 4;
-endfunction
-
-// Charge Q of a waiting job
+// Charge Q of a waiting job, for its own code, eta and rho
 function automatic int spec_charge(int n, int k, int eta, int rho);
   int charge;
   charge = spec_interval(n, k, eta, rho);
   if (spec_correction(n, k, rho) + 4 > charge) charge = spec_correction(n, k, rho) + 4;
   if (admit_front(n, k) > charge) charge = admit_front(n, k);
   return charge;
-endfunction
-
-// SOFT_BUDGET from which the admission estimate bounds a job's finish: the job reaches
-// brc_corr within D of its start and leaves it within C
-function automatic int spec_bound_budget(int n, int k, int eta, int rho);
-  return spec_decision(n, k, eta, rho) + spec_correction(n, k, rho);
 endfunction
 
 function automatic int out_beats(brc_word w);
@@ -118,7 +81,7 @@ function automatic brc_word budget_failed_word(int stream, int profile, budget_c
   erasures = (code.erasures_max > 0) ? rng.range(1, code.erasures_max) : 0;
   w = null;
   if (rng.chance(80)) begin
-    eta_job = eta_job_of(code.n, code.k, code.eta, erasures);
+    eta_job = brc_model_eta_job(code.n, code.k, code.eta, erasures);
     index   = (1 << eta_job) - 1 - rng.range(0, (1 << eta_job) / 2 - 1);
     for (int attempt = 0; attempt < 8 && w == null; attempt++) begin
       w = soft_word(stream, profile, index ^ (index >> 1), erasures);

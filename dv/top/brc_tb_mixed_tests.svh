@@ -579,11 +579,11 @@ task automatic test_mixed_reset();
   reg_model_reset();
 
   // In the interpolators, in selection or re-encoding, and in correction or commit
-  t_front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) -
-      soft_t_corr(458, 410, 0) - ceil_div(410, 4) - 8;
+  t_front = soft_t_prep(458, 410, 10);
   mix_reset_round(0, t_front + 1500, READY_ALWAYS, 0, 0);
   mix_reset_round(1, rng.range(100, t_front - 200), READY_STALLS, 300, 100);
-  mix_reset_round(2, t_front + soft_t_int(458, 410, 10, 0) + 300, READY_RANDOM, 85, 0);
+  mix_reset_round(2, t_front + brc_model_interp_latency(458, 410, 10, 0, P) + 300, READY_RANDOM, 85,
+                  0);
 endtask
 
 // ------------------------------------------------------------------------
@@ -981,7 +981,8 @@ function automatic brc_word mix_random_word();
                  rng.range(100, 400));
     stim.predict(w);
   end else if (pick < 76 && SOFT_EN && stim.prof[profile].soft_en) begin
-    limit = 1 << eta_job_of(stim.prof[profile].n, stim.prof[profile].k, stim.prof[profile].eta, 0);
+    limit = 1 << brc_model_eta_job(stim.prof[profile].n, stim.prof[profile].k, stim.prof[profile].eta,
+                                  0);
     w = soft_word_at(stream, profile, rng.range(1, limit - 1));
   end else if (pick < 80) begin
     if (rng.chance(50)) w = early_last_word(stream, profile, rng.range(1, ceil4(stim.prof[profile].n) - 1));

@@ -888,8 +888,7 @@ task automatic test_reg_irq_soft();
 
   max_cycles = 400000;
   guard = soft_guard_min(458);
-  join_at = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) -
-      soft_t_corr(458, 410, 0) + 200;
+  join_at = soft_t_prep(458, 410, 10) + brc_model_out_latency(458, 410, 0) + 200;
   soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
   soft_profile(1, 458, 410, 10, 3000, guard, soft_budget_min(458, 410, 10));
   soft_profile(2, 458, 410, 10, 13000, 9000, soft_budget_min(458, 410, 10));

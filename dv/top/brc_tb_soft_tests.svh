@@ -14,65 +14,55 @@ function automatic int ceil_div(int value, int divisor);
   return (value + divisor - 1) / divisor;
 endfunction
 
-function automatic int eta_job_of(int n, int k, int eta, int rho);
-  int room;
-  room = n - k - rho;
-  if (room < 0) return 0;
-  return (eta < room) ? eta : room;
+// Selection and re-encoding, T_sel + T_reenc: the model's T_soft less its other terms
+function automatic int soft_t_prep(int n, int k, int eta_job);
+  return brc_model_soft_latency_out(n, k, eta_job, 0, P, 0) -
+      brc_model_interp_latency(n, k, eta_job, 0, P) - brc_model_corr_latency(n, k, 0) -
+      brc_model_out_latency(n, k, 0);
 endfunction
 
-// Interpolator occupancy I: the first vector's forward iterations stop at the current degree,
-// then one backward-forward iteration for each further index of the engine's range
-function automatic int soft_occupancy(int n, int k, int eta_job, int rho);
-  int points;
-  int group;
-  int step;
-  int pace;
-  int first;
-  points = n - k - rho;
-  group  = (1 << eta_job) / P;
-  if (group < 1) group = 1;
-  step  = ceil_div(points + 2, 2) + 4;
-  pace  = ceil_div(n, 18);
-  first = (points + 2) * (points + 2) / 4 + 4 * points + 31;
-  return first + (group - 1) * ((step > pace) ? step : pace);
+// ------------------------------------------------------------------------
+// Admission terms, for a job of its own code, eta and rho
+
+// One backward-forward iteration, d
+function automatic int spec_step(int n, int k, int rho);
+  return ceil_div(n - k - rho + 2, 2) + 4;
 endfunction
 
-function automatic int soft_t_int(int n, int k, int eta_job, int rho);
-  return soft_occupancy(n, k, eta_job, rho) + ceil_div(n, 18) + 16;
-endfunction
-
-// Corrector bound T_corr from the reference model
-function automatic int soft_t_corr(int n, int k, int rho);
-  return brc_model_corr_latency(n, k, rho);
-endfunction
-
-function automatic int soft_t_soft(int n, int k, int eta_job, int rho, bit parity);
-  int t_sel;
-  int t_out;
-  t_sel = (n - k) + ceil_div(n, 8) + ceil_div(n, 4) + 24;
-  t_out = ceil_div(parity ? n : k, 4) + 8;
-  return t_sel + 1000 + soft_t_int(n, k, eta_job, rho) + soft_t_corr(n, k, rho) + t_out;
-endfunction
-
-// Decision bound D of the admission test, from the start in brc_interp
-function automatic int soft_decision_bound(int n, int k, int eta_job, int rho);
+// Interval bound J
+function automatic int spec_interval(int n, int k, int eta, int rho);
   int points;
   int group;
   int step;
   int pace;
   points = n - k - rho;
-  group  = (1 << eta_job) / P;
+  group  = (1 << brc_model_eta_job(n, k, eta, rho)) / P;
   if (group < 1) group = 1;
-  step = ceil_div(points + 2, 2) + 4;
+  step = spec_step(n, k, rho);
   pace = ceil_div(n, 18);
-  return points * step + (group - 1) * ((step > pace) ? step : pace) + 25 - 9 + pace;
+  return points * step + (group - 1) * ((step > pace) ? step : pace) + 25;
+endfunction
+
+// Decision bound D, from the start in brc_interp
+function automatic int spec_decision(int n, int k, int eta, int rho);
+  return spec_interval(n, k, eta, rho) - 9 + ceil_div(n, 18);
+endfunction
+
+// Correction and commit C
+function automatic int spec_correction(int n, int k, int rho);
+  return brc_model_corr_latency(n, k, rho) + 4;
+endfunction
+
+// SOFT_BUDGET from which the admission estimate bounds a job's finish: the job reaches
+// brc_corr within D of its start and leaves it within C
+function automatic int spec_bound_budget(int n, int k, int eta, int rho);
+  return spec_decision(n, k, eta, rho) + spec_correction(n, k, rho);
 endfunction
 
 // SOFT_BUDGET at the job's own bound D + C, and the advised EXPIRE_GUARD. A smaller SOFT_BUDGET
 // is charged as D + C.
 function automatic int soft_budget_min(int n, int k, int eta);
-  return soft_decision_bound(n, k, eta_job_of(n, k, eta, 0), 0) + soft_t_corr(n, k, 0) + 4;
+  return spec_bound_budget(n, k, eta, 0);
 endfunction
 
 function automatic int soft_guard_min(int n);
@@ -126,7 +116,7 @@ function automatic brc_word soft_word(int stream, int profile, int fix_mask, int
 
   w = stim.new_word(stream, profile);
   parity = w.n - w.k;
-  eta_job = eta_job_of(w.n, w.k, w.prof.eta, erasures);
+  eta_job = brc_model_eta_job(w.n, w.k, w.prof.eta, erasures);
   radius = (parity - erasures) / 2;
 
   // Strong LLRs everywhere
@@ -269,7 +259,7 @@ task automatic test_soft_latency();
 
   worst = 0;
   foreach (words[i]) begin
-    bound = soft_t_soft(words[i].n, words[i].k, words[i].soft_eta_job, 0, 0);
+    bound = brc_model_soft_latency_out(words[i].n, words[i].k, words[i].soft_eta_job, 0, P, 0);
     $display("soft latency: %0d cycles, (%0d,%0d) index %0d, specification bound %0d",
              words[i].latency, words[i].n, words[i].k, words[i].soft_tv, bound);
     if (words[i].t_last_out < 0 || !words[i].exp_soft) continue;
@@ -302,7 +292,7 @@ task automatic test_soft_interval();
 
   max_cycles = 400000;
   jobs = 11;
-  interval_spec = soft_occupancy(458, 410, 10, 0) + 25;
+  interval_spec = brc_model_interp_occupancy(458, 410, 10, 0, P) + 25;
   soft_profile(0, 458, 410, 10, 60000, soft_guard_min(458), soft_budget_min(458, 410, 10));
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
@@ -375,7 +365,8 @@ task automatic test_deadline5_soft();
   // The deadline lets a failed word wait for one job ahead of it
   guard = soft_guard_min(458);
   budget = soft_budget_min(458, 410, 10);
-  deadline = soft_t_soft(458, 410, 10, 0, 0) + guard + soft_occupancy(458, 410, 10, 0) + 25;
+  deadline = brc_model_soft_latency_out(458, 410, 10, 0, P, 0) + guard +
+      brc_model_interp_occupancy(458, 410, 10, 0, P) + 25;
   soft_profile(0, 458, 410, 10, deadline, guard, budget);
 
   failed = 0;
@@ -541,7 +532,7 @@ task automatic test_soft_erasures();
   rho_soft = '{30, 39, 40, 42, 44, 45, 46};
   foreach (rho_soft[i]) begin
     int eta_job;
-    eta_job = eta_job_of(458, 410, 10, rho_soft[i]);
+    eta_job = brc_model_eta_job(458, 410, 10, rho_soft[i]);
     w = soft_word_at(i, 0, (1 << eta_job) - 1 - rng.range(0, (1 << eta_job) / 2), rho_soft[i]);
     words.push_back(w);
   end
@@ -575,13 +566,16 @@ task automatic expire_iter_run(string what, int stream, int follower_profile, in
   brc_word follower;
   brc_word waiting;
   int front;
+  int t_int;
+  int t_out;
   int start_bound;
   int gap;
   longint urgency;
 
-  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
-  start_bound = soft_t_int(458, 410, 10, 0) + soft_t_corr(458, 410, 0) + ceil_div(410, 4) + 8 + 25 +
-      8;
+  t_int = brc_model_interp_latency(458, 410, 10, 0, P);
+  t_out = brc_model_out_latency(458, 410, 0);
+  front = soft_t_prep(458, 410, 10) + t_out;
+  start_bound = t_int + brc_model_corr_latency(458, 410, 0) + t_out + 25 + 8;
 
   held = soft_word_at(stream, 0, 1023);
   held.soft_need = SOFT_EXPIRE;
@@ -606,7 +600,7 @@ task automatic expire_iter_run(string what, int stream, int follower_profile, in
   $display(
       "soft_expire_iter: urgency at +%0d, job left %0d cycles after its input, next job %0d cycles later (bound %0d)",
       urgency - held.t_last_in, held.latency, gap, start_bound);
-  if (held.latency < front || held.latency > front + soft_t_int(458, 410, 10, 0))
+  if (held.latency < front || held.latency > front + t_int)
     sb.fail($sformatf(
             "%s: expired after %0d cycles, not during interpolation", held.describe(), held.latency
             ));
@@ -630,7 +624,7 @@ task automatic test_soft_expire_iter();
   int front;
 
   max_cycles = 400000;
-  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
+  front = soft_t_prep(458, 410, 10) + brc_model_out_latency(458, 410, 0);
   soft_profile(0, 458, 410, 10, 40000, soft_guard_min(458), soft_budget_min(458, 410, 10));
   soft_profile(1, 458, 410, 10, 1500, soft_guard_min(458), soft_budget_min(458, 410, 10));
   soft_profile(2, 458, 410, 10, 3000, soft_guard_min(458), soft_budget_min(458, 410, 10));
@@ -665,7 +659,7 @@ task automatic test_soft_expire_sweep();
 
   max_cycles = 800000;
   guard = soft_guard_min(458);
-  front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(458, 410, 0);
+  front = soft_t_prep(458, 410, 10) + brc_model_out_latency(458, 410, 0);
   soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
@@ -919,12 +913,11 @@ task automatic test_soft_reset_mid();
   int t_front;
 
   max_cycles = 400000;
-  t_front = soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) -
-      soft_t_corr(458, 410, 0) - ceil_div(410, 4) - 8;
+  t_front = soft_t_prep(458, 410, 10);
 
   // In the interpolators, then in correction or commit
   soft_reset_at(t_front + 1500);
-  soft_reset_at(t_front + soft_t_int(458, 410, 10, 0) + 300);
+  soft_reset_at(t_front + brc_model_interp_latency(458, 410, 10, 0, P) + 300);
   soft_reset_at(rng.range(50, 400));
 
   // Soft traffic again on the reset profile
@@ -960,8 +953,7 @@ task automatic test_soft_integrity();
     begin
       // Force from the end of selection and re-encoding until the word starts to leave
       while (w.t_last_in < 0) @(posedge clk);
-      wait_cycles(soft_t_soft(458, 410, 10, 0, 0) - soft_t_int(458, 410, 10, 0) - soft_t_corr(
-                  458, 410, 0) - ceil_div(410, 4) - 8);
+      wait_cycles(soft_t_prep(458, 410, 10));
       force `BRC_TB_COMMIT_RDATA = '1;
       while (!(out_if.tvalid === 1'b1) && tb_cycle < w.t_last_in + 20000) @(posedge clk);
       release `BRC_TB_COMMIT_RDATA;
