@@ -180,15 +180,16 @@ where a row says otherwise. Targets are the specification's.
   because every ASAP7 flip-flop stores the complement of its input, and the
   synthesized against the routed netlist with the rule on (tools/README.rst
   gives the reason).
-* `.ci/run` on a clean clone of this tree passed in 956 s on an idle 8-core
-  machine, with 6,522 s of processor time (lint 40 s, test 685 s with 216
-  tests, the proofs beside them 198 s, sim-alt-ci 32 s, mutants-ci 172 s).
-  The 2-core time was measured on the tree before the corrector and admission
-  changes: pinned to 2 cores, with the other six busy, it passed in 3,370 s
-  (56 minutes) with 6,530 s of processor time (test 2,270 s, formal 222 s,
-  sim-alt-ci 91 s, mutants-ci 711 s). On 8 cores that tree took 6,355 s of
-  processor time, 3% less than this one, so a 2-core machine needs about
-  an hour, well inside the 120-minute limit.
+* CI time was measured on a clean clone of this tree before its last test
+  changes (era_vpoly, era_vpoly_p48 and sched_soft_dispatch_corr added, each
+  a few seconds, and the top-level testbench's latency terms taken from the
+  model). On an idle 8-core machine `.ci/run` passed in 956 s with 6,522 s of
+  processor time (lint 40 s, test 685 s with 216 tests, the proofs beside
+  them 198 s, sim-alt-ci 32 s, mutants-ci 172 s). Pinned
+  to 2 cores, with the other six busy, the tree before the corrector and
+  admission changes passed in 3,370 s (56 minutes) with 6,530 s of processor
+  time (test 2,270 s, formal 222 s, sim-alt-ci 91 s, mutants-ci 711 s), well
+  inside the 120-minute limit.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
