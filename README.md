@@ -185,11 +185,12 @@ where a row says otherwise. Targets are the specification's.
   a few seconds, and the top-level testbench's latency terms taken from the
   model). On an idle 8-core machine `.ci/run` passed in 956 s with 6,522 s of
   processor time (lint 40 s, test 685 s with 216 tests, the proofs beside
-  them 198 s, sim-alt-ci 32 s, mutants-ci 172 s). Pinned
-  to 2 cores, with the other six busy, the tree before the corrector and
-  admission changes passed in 3,370 s (56 minutes) with 6,530 s of processor
-  time (test 2,270 s, formal 222 s, sim-alt-ci 91 s, mutants-ci 711 s), well
-  inside the 120-minute limit.
+  them 198 s, sim-alt-ci 32 s, mutants-ci 172 s). Pinned to 2 cores, with
+  the other six running a second CI, it passed in 3,195 s (53 minutes) with
+  6,190 s of processor time (test 2,103 s, formal 277 s, sim-alt-ci 92 s,
+  mutants-ci 648 s), well inside the 120-minute limit. The second CI was this
+  tree itself, pinned to those six cores: 1,164 s with 6,310 s of processor
+  time and 219 tests.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
