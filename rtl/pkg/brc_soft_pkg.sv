@@ -22,6 +22,9 @@ package brc_soft_pkg;
   // Cycles from a soft candidate to its admission decision
   localparam int ADMIT_STAGES = 5;
 
+  // Cycles before Ug at which a job expires, which admission and expiry both use
+  localparam int REACH_LEAD = 3;
+
   // Job times that the scheduler keeps for its admission estimate
   localparam int JOB_SPAN_W = 16;
   typedef logic [JOB_SPAN_W-1:0] job_span_t;

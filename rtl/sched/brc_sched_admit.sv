@@ -71,9 +71,6 @@ module brc_sched_admit
   // The second stage reads TIME three cycles before the decision, whose TIME the estimates use
   localparam int DECIDE_AHEAD = 3;
 
-  // The reach expiry fires when TIME reaches Ug - 3, so a job must finish by then
-  localparam int REACH_LEAD = 3;
-
   // Reciprocal of 18 for the root counter's pace, exact for n up to N_MAX
   localparam int RECIP18 = 3641;
   localparam int RECIP18_SHIFT = 16;

@@ -42,10 +42,8 @@ module brc_sched_expiry
   localparam int ENTRIES = REC_ENTRIES;
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
 
-  // A job expires when TIME reaches Ug - 3, and the tests register their result a cycle after
-  // they read the clock
-  localparam time_t REACH_LEAD = time_t'(3);
-  localparam time_t LEAD = REACH_LEAD + time_t'(1);
+  // The tests register their result a cycle after they read the clock
+  localparam time_t LEAD = time_t'(REACH_LEAD + 1);
 
   typedef logic [ENTRIES-1:0] mask_t;
 
@@ -68,7 +66,7 @@ module brc_sched_expiry
   time_t       corr_lead;
 
   assign time_lead = time_i + LEAD;
-  assign corr_lead = corr_free_i + REACH_LEAD;
+  assign corr_lead = corr_free_i + time_t'(REACH_LEAD);
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin

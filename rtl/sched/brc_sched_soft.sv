@@ -749,7 +749,8 @@ module brc_sched_soft
   `BRC_ASSERT(a_one_match, popcount(match_dec) <= COUNT_W'(1), clk_i, rst_ni)
 
   // Each start and each admission leaves its job in the new state a cycle later, and a job in
-  // COMMIT never ends as expired
+  // COMMIT never ends as expired. The starts are registered here rather than checked with |=> and
+  // $past, because the proof flow reads no next-cycle implication in these assertions.
   mask_t        reenc_go_q;
   mask_t        interp_go_q;
   mask_t        corr_go_q;
