@@ -1698,7 +1698,6 @@ module tb_brc_sched_soft;
     int           word;
     int           prep_run;
     int           offset;
-    int           margins  [4];
     $display("soft_admit_bound: lone jobs at (458, 410), SOFT_BUDGET 0, decided against Ug - 3");
     profile  = make_profile(458, 410, 10, 60000, 284, 0, 1'b1);
     prep_run = spec_prep(profile) + spec_run(profile, 0);
@@ -1712,31 +1711,24 @@ module tb_brc_sched_soft;
     $display("soft_admit_bound: Ug - TIME at the decision is DEADLINE %0d", offset);
 
     // Ask for a margin, then check the decision against the margin that the word had
-    margins = '{-20, 10, 50, 90};
-    foreach (margins[i]) begin
-      int margin;
-      profile.deadline = DEADLINE_W'(prep_run + margins[i] + REACH_LEAD - offset);
-      ingest_word(1 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
-      while (!words[word].done) @(posedge clk);
-      margin = admit_margin(word, prep_run);
-      $display("soft_admit_bound: Ug - 3 - E %0d, admitted %0d, estimate - TIME %0d", margin,
-               words[word].admitted, time_gap(words[word].decide_time, words[word].decide_estimate
-               ));
-      if (words[word].admitted != (margin >= 0)) begin
-        fail($sformatf(
-             "word %0d admitted %0d with Ug - 3 - E = %0d", word, words[word].admitted, margin));
-      end
-    end
+    admit_at_margins(profile, prep_run, offset, 1, '{-20, 10, 50, 90});
 
     // Repeat at the boundary with SOFT_BUDGET 7,000, above D + C, so that S is the budget
     profile.soft_budget = BUDGET_W'(7000);
     prep_run = spec_prep(profile) + spec_run(profile, 0);
     $display("soft_admit_bound: SOFT_BUDGET 7,000, E_prep - TIME %0d", prep_run);
-    margins = '{-4, -3, -1, 0};
+    admit_at_margins(profile, prep_run, offset, 5, '{-4, -3, -1, 0});
+  endtask
+
+  // Lone words on streams from first on, each with DEADLINE set for its margin against Ug - 3,
+  // and each admitted exactly when the margin it had at its decision is not negative
+  task automatic admit_at_margins(brc_profile_t profile, int prep_run, int offset, int first,
+                                  int margins[4]);
     foreach (margins[i]) begin
+      int word;
       int margin;
       profile.deadline = DEADLINE_W'(prep_run + margins[i] + REACH_LEAD - offset);
-      ingest_word(5 + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      ingest_word(first + i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word);
       while (!words[word].done) @(posedge clk);
       margin = admit_margin(word, prep_run);
       $display("soft_admit_bound: Ug - 3 - E %0d, admitted %0d, estimate - TIME %0d", margin,
