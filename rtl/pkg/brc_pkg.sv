@@ -23,6 +23,12 @@ package brc_pkg;
   localparam int ERASCNT_W = 10;
   localparam int TV_W = 10;
 
+  // Output reliability
+  localparam int REL_W = 4;
+  localparam int REL_CLASSES = 4;
+  localparam int REL_CLASS_W = 2;
+  localparam int MARGIN_W = 6;
+
   // Streams, profiles and jobs
   localparam int STREAMS = 32;
   localparam int STREAM_W = 5;
@@ -94,6 +100,17 @@ package brc_pkg;
     JOB_FINAL  = 4'd8
   } brc_job_state_e;
 
+  typedef logic [REL_W-1:0] rel_t;
+
+  // Reliability table of a profile
+  typedef struct packed {
+    rel_t [REL_CLASSES-1:0] keep;
+    rel_t [REL_CLASSES-1:0] fix;
+    rel_t                   soft_keep;
+    rel_t                   soft_fix;
+    rel_t                   unc_cap;
+  } brc_rel_table_t;
+
   // Profile as programmed
   typedef struct packed {
     logic                  enable;
@@ -107,6 +124,7 @@ package brc_pkg;
     logic [DEADLINE_W-1:0] deadline;
     logic [GUARD_W-1:0]    expire_guard;
     logic [BUDGET_W-1:0]   soft_budget;
+    brc_rel_table_t        rel;
   } brc_profile_t;
 
   // Word geometry derived from n and k
@@ -158,6 +176,7 @@ package brc_pkg;
     logic                 eop;
     logic [LANES-1:0]     force_erase;
     logic [LANES-1:0]     erased;
+    rel_t [LANES-1:0]     reliability;
     sym_t [LANES-1:0]     hard;
     sym_llr_t [LANES-1:0] llr;
   } brc_beat_t;
@@ -168,8 +187,9 @@ package brc_pkg;
     logic profile_err;
   } brc_word_err_t;
 
-  // Store row: four symbols and their erasure flags
+  // Store row: four symbols, their erasure flags and their output reliabilities
   typedef struct packed {
+    rel_t [LANES-1:0] rel;
     logic [LANES-1:0] erased;
     sym_t [LANES-1:0] sym;
   } brc_store_row_t;
@@ -191,6 +211,7 @@ package brc_pkg;
     brc_reason_e          reason;
     logic [ERRCNT_W-1:0]  err_count;
     logic [ERASCNT_W-1:0] erasures;
+    logic [MARGIN_W-1:0]  margin;
   } brc_verdict_t;
 
   // Pass-2 fan-out beat for the soft path and combining
@@ -205,6 +226,7 @@ package brc_pkg;
 
   // Per-word output sideband
   typedef struct packed {
+    logic [MARGIN_W-1:0] margin;
     logic [ERRCNT_W-1:0] err_count;
     brc_path_t           path;
     brc_reason_e         reason;
@@ -215,6 +237,7 @@ package brc_pkg;
 
   // Output tuser
   typedef struct packed {
+    rel_t [LANES-1:0] lane_rel;
     brc_out_side_t    side;
     logic [LANES-1:0] lane_valid;
     logic [LANES-1:0] lane_erased;
@@ -232,6 +255,7 @@ package brc_pkg;
 
   // Completion record
   typedef struct packed {
+    logic [MARGIN_W-1:0]  margin;
     logic [LATENCY_W-1:0] latency;
     logic                 retained;
     logic [RETAIN_W-1:0]  retain_slot;
@@ -266,6 +290,15 @@ package brc_pkg;
   localparam int IRQ_APPLIED = 7;
   localparam int IRQ_W = 8;
 
+  // Reset table: every decoded symbol ranks above every uncorrectable one
+  localparam brc_rel_table_t REL_TABLE_RESET = '{
+      keep: '{REL_W'(15), REL_W'(14), REL_W'(13), REL_W'(12)},
+      fix: '{REL_W'(11), REL_W'(10), REL_W'(9), REL_W'(8)},
+      soft_keep: REL_W'(11),
+      soft_fix: REL_W'(8),
+      unc_cap: REL_W'(7)
+  };
+
   // Reset profile 0: (458, 410), eta 10
   localparam brc_profile_t PROFILE_RESET0 = '{
       enable: 1'b1,
@@ -278,7 +311,8 @@ package brc_pkg;
       erase_thresh: LLR_MAG_W'(2),
       deadline: DEADLINE_W'(12000),
       expire_guard: GUARD_W'(600),
-      soft_budget: BUDGET_W'(7000)
+      soft_budget: BUDGET_W'(7000),
+      rel: REL_TABLE_RESET
   };
 
   localparam brc_profile_t PROFILE_RESET_OFF = '{
@@ -292,7 +326,8 @@ package brc_pkg;
       erase_thresh: LLR_MAG_W'(2),
       deadline: DEADLINE_W'(12000),
       expire_guard: GUARD_W'(600),
-      soft_budget: BUDGET_W'(7000)
+      soft_budget: BUDGET_W'(7000),
+      rel: REL_TABLE_RESET
   };
 
   // Wrap-safe time order: a comes before b
@@ -309,6 +344,18 @@ package brc_pkg;
 
   function automatic time_t time_max(input time_t a, input time_t b);
     return earlier(a, b) ? b : a;
+  endfunction
+
+  // Class of a hard-path word's margin, capped at the last table entry
+  function automatic logic [REL_CLASS_W-1:0] rel_class(input logic [MARGIN_W-1:0] margin);
+    logic [MARGIN_W-1:0] half;
+    half = margin >> 1;
+    return (half >= MARGIN_W'(REL_CLASSES - 1)) ? REL_CLASS_W'(REL_CLASSES - 1) : REL_CLASS_W'(half);
+  endfunction
+
+  // Channel reliability of a symbol of an uncorrectable word
+  function automatic rel_t rel_capped(input logic [LLR_MAG_W-1:0] reliability, input rel_t cap);
+    return (rel_t'(reliability) < cap) ? rel_t'(reliability) : cap;
   endfunction
 
   // Geometry of a profile

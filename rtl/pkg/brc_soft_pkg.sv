@@ -41,6 +41,8 @@ package brc_soft_pkg;
     logic [PAR_W-1:0] rho;
     logic [PTS_W-1:0] points;
     logic [ETA_W-1:0] eta_job;
+    rel_t             rel_keep;
+    rel_t             rel_fix;
   } brc_soft_job_t;
 
   // Admission decision for a word that failed the hard verdict; info.job names the word
