@@ -47,7 +47,7 @@ Port                   Dir  Width  Description
 ``m_dec_tvalid_o``     out  1      Decoder output, AXI4-Stream
 ``m_dec_tready_i``     in   1
 ``m_dec_tdata_o``      out  40     Four 10-bit symbols
-``m_dec_tuser_o``      out  43     ``brc_dec_out_tuser_t``
+``m_dec_tuser_o``      out  65     ``brc_dec_out_tuser_t``
 ``m_dec_tlast_o``      out  1      Last beat of a word
 ``s_enc_tvalid_i``     in   1      Encoder input, AXI4-Stream
 ``s_enc_tready_o``     out  1
@@ -221,6 +221,10 @@ Bits     Field           Meaning
 34       path.soft_dec   The word was admitted to the soft path
 35       path.combined   The word's LLRs were combined with a retained slot
 42:36    err_count       Symbols changed, zero unless corrected
+48:43    margin          M of a word that passed the hard verdict, otherwise
+                         zero (see `Output reliability`_)
+64:49    lane_rel        Reliability of lane l in bits 49+4l+3 : 49+4l, this
+                         beat
 =======  ==============  ====================================================
 
 The erasure flags on the output depend on the outcome:
@@ -233,6 +237,65 @@ Uncorrectable, reason profile or integrity        All set
 Uncorrectable, reason length                      Received flags, and set for missing symbols
 Uncorrectable, other reasons                      Received flags
 ================================================  =====================================
+
+Output reliability
+~~~~~~~~~~~~~~~~~~
+
+Every output symbol carries a 4-bit reliability in ``lane_rel`` so that the
+outer code can rank the symbols of a word, for example to choose erasures. A
+larger value means a more trustworthy symbol. The value depends on the
+symbol's channel reliability r_i, on whether the decoder changed the symbol and
+on how the word was decoded, through a table of the word's profile.
+
+r_i is the symbol's reliability as defined under `Symbol metrics and erasures`_, taken
+after combining in a combined word. A symbol is changed when its output value
+differs from its hard decision. An erased symbol whose decoded value equals its
+hard decision is unchanged, as for ``err_count``.
+
+For a word that passes the hard verdict, e is the number of corrected
+positions outside the erasures (deg Λ − ρ), and
+
+* M = (n − k − ρ) − 2e, the margin that errors-and-erasures decoding left
+  unused, from 0 to 48,
+* c = min(⌊M/2⌋, 3), the further symbol errors that the word could have
+  absorbed, capped at three.
+
+A word that passes the hard verdict with ρ = n − k and e = 0 is unchecked,
+because every received word decodes in that case. Its outcome stays clean or
+corrected, but its lanes take the uncorrectable rule.
+
+================================================  ===========  ===================
+Word                                              Symbol       lane_rel
+================================================  ===========  ===================
+Clean or corrected on the hard path, not          Unchanged    REL_KEEP[c]
+unchecked
+Clean or corrected on the hard path, not          Changed      REL_FIX[c]
+unchecked
+Corrected on the soft path                        Unchanged    REL_SOFT_KEEP
+Corrected on the soft path                        Changed      REL_SOFT_FIX
+Uncorrectable with any reason, or unchecked       Any          min(r_i, UNC_CAP)
+Any                                               Lane erased  0
+                                                  on the
+                                                  output, or
+                                                  not valid
+================================================  ===========  ===================
+
+The last row takes precedence over the others. A word with reason soft failed,
+expired or not admitted therefore shows min(r_i, UNC_CAP) on each lane whose
+received erasure flag is clear, and a word with reason profile or integrity
+shows 0 on every lane.
+
+The ``margin`` field of the sideband and of the completion record is M for a
+word that passed the hard verdict, including an unchecked word (M = 0), and
+zero for every other word. A soft result always lies at the full radius of its
+chosen test vector, so its margin carries no information and its lanes use
+the soft entries of the table instead.
+
+The table is part of the profile (REL_KEEP, REL_FIX, REL_SOFT_KEEP,
+REL_SOFT_FIX and UNC_CAP, see `Register map`_). A word uses the table of its
+snapshot, also when the profile is rewritten and applied while the word is in
+the block. The reset table ranks every symbol of a decoded word above every
+symbol of an uncorrectable one.
 
 Outcomes, reasons and paths
 ---------------------------
@@ -721,7 +784,7 @@ data-only mode, after pass 2 has written the last parity row of the word if
 that comes later. If the FIFO is full at the start of the cycle, the record is
 dropped, REC_STATUS counts the loss and IRQ_REC_DROP is set. The datapath never waits for the FIFO.
 
-The record is ``brc_record_t``, 74 bits, packed LSB first across REC_DATA0,
+The record is ``brc_record_t``, 80 bits, packed LSB first across REC_DATA0,
 REC_DATA1 and REC_DATA2:
 
 ==========  =============  ===================================================
@@ -741,9 +804,11 @@ Bits        Field          Meaning
                            the soft path corrected the word and freed the slot
 73:58       latency        Cycles from the last input beat, as for D, to the
                            slot free, saturating at 65,535
+79:74       margin         M as on the output sideband, zero unless the word
+                           passed the hard verdict
 ==========  =============  ===================================================
 
-Record bit 32·w + b is bit b of REC_DATAw. Bits 31:10 of REC_DATA2 read 0.
+Record bit 32·w + b is bit b of REC_DATAw. Bits 31:16 of REC_DATA2 read 0.
 
 Combining
 ---------
@@ -852,7 +917,7 @@ Register map
 ===============  =============  ======  ======================================
 Offset           Name           Access  Reset
 ===============  =============  ======  ======================================
-0x000            ID             RO      0x4252_0100
+0x000            ID             RO      0x4252_0101
 0x004            BUILD          RO      See fields
 0x008            CTRL           RW      0
 0x00C            STATUS         RO      0
@@ -870,6 +935,7 @@ Offset           Name           Access  Reset
 0x10C + 0x20·p   PROF_GUARD     RW
 0x110 + 0x20·p   PROF_BUDGET    RW
 0x114 + 0x20·p   PROF_FLAGS     RW
+0x118 + 0x20·p   PROF_REL       RW
 0x180 + 0x20·p   ACT_CODE …     RO      Profile p active, same layout
 0x200 + 4·i      CNT_i          RO/C    0
 0x300 + 0x10·s   SLOT_STATE     RO      0 (``COMBINE_EN`` builds only)
@@ -878,54 +944,59 @@ Offset           Name           Access  Reset
 0x30C + 0x10·s   SLOT_FREE      WO      n/a
 ===============  =============  ======  ======================================
 
-p runs from 0 to 3, s from 0 to 3 and i from 0 to 11. Offsets +0x18 and
-+0x1C of each profile block are unmapped, as is 0x01C. The slot block is
+p runs from 0 to 3, s from 0 to 3 and i from 0 to 11. Offset +0x1C of each
+profile block is unmapped, as is 0x01C. The slot block is
 unmapped when ``COMBINE_EN`` = 0.
 
 Fields
 ~~~~~~
 
-===============  ======  =================================================================
-Register         Bits    Field
-===============  ======  =================================================================
-ID               31:16   Block code 0x4252
-ID               15:8    Major release, 1
-ID               7:0     Minor release, 0
-BUILD            3:0     P
-BUILD            10:4    OBUF_SLOTS
-BUILD            16      SOFT_EN
-BUILD            17      COMBINE_EN
-CTRL             0       APPLY. Write 1 to request it. Reads 1 while pending
-STATUS           0       APPLY pending
-STATUS           1       The last APPLY refused a profile
-IRQ_STATUS       7:0     Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
-IRQ_ENABLE       7:0     Enable per source
-TIME             23:0    Free-running cycle count that wraps, the time base of D
-REC_STATUS       7:0     Records in the FIFO, 0 to 16
-REC_STATUS       31:16   Records dropped since reset, saturating at 65,535
-REC_DATA0..2     31:0    Head record, zero when the FIFO is empty
-REC_POP          any     Any write pops the head, with no effect when empty
-PROF_CODE        9:0     n
-PROF_CODE        25:16   k
-PROF_SOFT        3:0     η
-PROF_SOFT        11:8    Erase threshold
-PROF_DEADLINE    19:0    DEADLINE
-PROF_GUARD       15:0    EXPIRE_GUARD
-PROF_BUDGET      15:0    SOFT_BUDGET
-PROF_FLAGS       0       ENABLE
-PROF_FLAGS       1       SOFT_EN
-PROF_FLAGS       2       RETAIN
-PROF_FLAGS       3       OUT_PARITY
-CNT_i            31:0    Count, saturating at 2^32 − 1. Any write clears it
-SLOT_STATE       1:0     State: FREE, BUSY, PENDING, ARMED
-SLOT_STATE       3:2     Profile of the retained word
-SLOT_STATE       8:4     Stream (retained word, or armed stream)
-SLOT_STATE       31      REFUSED, set when the last command was refused
-SLOT_TAG         15:0    Tag (retained word, or armed tag)
-SLOT_ARM         15:0    Tag to arm with
-SLOT_ARM         20:16   Stream to arm with. The write arms the slot
-SLOT_FREE        any     Any write frees the slot
-===============  ======  =================================================================
+===============  ============  =================================================================
+Register         Bits          Field
+===============  ============  =================================================================
+ID               31:16         Block code 0x4252
+ID               15:8          Major release, 1
+ID               7:0           Minor release, 1
+BUILD            3:0           P
+BUILD            10:4          OBUF_SLOTS
+BUILD            16            SOFT_EN
+BUILD            17            COMBINE_EN
+CTRL             0             APPLY. Write 1 to request it. Reads 1 while pending
+STATUS           0             APPLY pending
+STATUS           1             The last APPLY refused a profile
+IRQ_STATUS       7:0           Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
+IRQ_ENABLE       7:0           Enable per source
+TIME             23:0          Free-running cycle count that wraps, the time base of D
+REC_STATUS       7:0           Records in the FIFO, 0 to 16
+REC_STATUS       31:16         Records dropped since reset, saturating at 65,535
+REC_DATA0..2     31:0          Head record, zero when the FIFO is empty
+REC_POP          any           Any write pops the head, with no effect when empty
+PROF_CODE        9:0           n
+PROF_CODE        25:16         k
+PROF_SOFT        3:0           η
+PROF_SOFT        11:8          Erase threshold
+PROF_SOFT        15:12         REL_SOFT_KEEP
+PROF_SOFT        19:16         REL_SOFT_FIX
+PROF_SOFT        23:20         UNC_CAP
+PROF_DEADLINE    19:0          DEADLINE
+PROF_GUARD       15:0          EXPIRE_GUARD
+PROF_BUDGET      15:0          SOFT_BUDGET
+PROF_FLAGS       0             ENABLE
+PROF_FLAGS       1             SOFT_EN
+PROF_FLAGS       2             RETAIN
+PROF_FLAGS       3             OUT_PARITY
+PROF_REL         4c+3:4c       REL_KEEP[c], c = 0 … 3
+PROF_REL         4c+19:4c+16   REL_FIX[c], c = 0 … 3
+CNT_i            31:0          Count, saturating at 2^32 − 1. Any write clears it
+SLOT_STATE       1:0           State: FREE, BUSY, PENDING, ARMED
+SLOT_STATE       3:2           Profile of the retained word
+SLOT_STATE       8:4           Stream (retained word, or armed stream)
+SLOT_STATE       31            REFUSED, set when the last command was refused
+SLOT_TAG         15:0          Tag (retained word, or armed tag)
+SLOT_ARM         15:0          Tag to arm with
+SLOT_ARM         20:16         Stream to arm with. The write arms the slot
+SLOT_FREE        any           Any write frees the slot
+===============  ============  =================================================================
 
 With the default parameters BUILD reads 0x0003_0408.
 
@@ -939,15 +1010,18 @@ Profile 0 resets to ``PROFILE_RESET0`` and profiles 1 to 3 to
 Register        Profile 0     Profiles 1-3
 ==============  ============  ============
 PROF_CODE       0x019A_01CA   0x019A_01CA
-PROF_SOFT       0x0000_020A   0x0000_020A
+PROF_SOFT       0x0078_B20A   0x0078_B20A
 PROF_DEADLINE   0x0000_2EE0   0x0000_2EE0
 PROF_GUARD      0x0000_0258   0x0000_0258
 PROF_BUDGET     0x0000_1B58   0x0000_1B58
 PROF_FLAGS      0x0000_0003   0x0000_0000
+PROF_REL        0xBA98_FEDC   0xBA98_FEDC
 ==============  ============  ============
 
 That is (458, 410), η = 10, threshold 2, DEADLINE 12,000, EXPIRE_GUARD 600 and
-SOFT_BUDGET 7,000, with profile 0 enabled for soft decoding. In a build without
+SOFT_BUDGET 7,000, with profile 0 enabled for soft decoding. The reliability
+table resets to REL_KEEP 12, 13, 14 and 15 for c = 0 to 3, REL_FIX 8, 9, 10
+and 11, REL_SOFT_KEEP 11, REL_SOFT_FIX 8 and UNC_CAP 7. In a build without
 the soft path, the active SOFT_EN bit reads 0, and without combining the
 active RETAIN bit reads 0. The shadow bits keep what was written.
 
