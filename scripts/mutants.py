@@ -268,6 +268,29 @@ def candidate_lines(unit):
     return control, datapath
 
 
+def changed_lines(revision, units):
+    # Lines of the working tree that differ from the revision, as file and line entries
+    result = subprocess.run(
+        ["git", "diff", "-U0", revision, "--"] + [f"rtl/{unit}" for unit in units],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+    )
+    if result.returncode != 0:
+        sys.exit(f"mutants: git diff against {revision} failed: {result.stderr.strip()}")
+    changed = set()
+    file_name = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            file_name = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and file_name:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            changed.update(f"{file_name}\t{number}" for number in range(first, first + count))
+    return changed
+
+
 def shuf(entries, count):
     if count <= 0 or not entries:
         return []
@@ -306,6 +329,11 @@ def draw(args):
         unit_control, unit_datapath = candidate_lines(unit)
         control += [entry for entry in unit_control if tuple(entry.split("\t")) not in taken]
         datapath += [entry for entry in unit_datapath if tuple(entry.split("\t")) not in taken]
+    if args.since:
+        changed = changed_lines(args.since, units)
+        control = [entry for entry in control if entry in changed]
+        datapath = [entry for entry in datapath if entry in changed]
+        print(f"mutants: drawing only from lines added or changed since {args.since}")
     print(f"mutants: {len(control)} control and {len(datapath)} datapath lines in {', '.join(units)}")
 
     control_count = math.ceil(args.draw / 2)
@@ -573,6 +601,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--draw", type=int, help="append this many new rows")
     parser.add_argument("--units", default="", help="units (folders of rtl/) to draw from, comma separated")
+    parser.add_argument("--since", help="draw only from lines added or changed since this git revision")
     parser.add_argument("--run", action="store_true", help="apply and run the rows")
     parser.add_argument("--units-file", help="run only rows of the units listed in this file")
     parser.add_argument("--ids", help="run only these row ids, comma separated")
