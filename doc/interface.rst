@@ -867,6 +867,105 @@ FREE slot is accepted and has no effect. While a slot is FREE, the profile,
 stream and tag fields of SLOT_STATE and SLOT_TAG read 0. While it is ARMED they
 show the armed stream and tag, and otherwise the retained word's.
 
+Threshold adaptation
+--------------------
+
+Each profile can let the block adjust its erasure threshold from the hard
+verdicts of its own words. A controller per profile, enabled by the profile's
+ADAPT_EN, holds the threshold for a number of windows, then probes one step up
+or down and keeps the step only when the failures fell clearly. The
+controller's threshold is the profile's active threshold, the value that ACT_SOFT
+bits 11:8 read and that the snapshot of every new word takes.
+
+Events
+~~~~~~
+
+The controller of profile p sees one event for each word whose snapshot is
+profile p, in the cycle of the word's hard verdict. The verdict of a word is
+taken V cycles after the cycle in which the port accepts the word's last beat,
+with V = L + VERDICT_OFFSET and L as given under `Hard decoder timing`_. Verdicts come in
+input order, at most one a cycle.
+
+The event counts when ADAPT_EN is set in the active profile and the word's
+snapshot threshold equals the controller's threshold in that cycle. Words
+decoded with an older threshold, such as words still in the block when a step
+or an APPLY lands, are therefore not counted. A counted word is a failure
+when its hard verdict fails with reason none or erasures, that is when ρ >
+n − k or errors-and-erasures decoding fails. A word with reason length or
+profile counts in the window but never as a failure. Soft-path outcomes are
+not used.
+
+Controller
+~~~~~~~~~~
+
+The controller of a profile holds the following state. A restart sets it to
+the values in the last column.
+
+============  =============================================================  ===========================
+State         Meaning                                                        After a restart
+============  =============================================================  ===========================
+τ             Threshold                                                      Shadow threshold
+DIR           Direction of the next probe, up or down                        Up, or down when τ = TAU_MAX
+COUNT         Words counted in the current window                            0
+FAILS         Failures among them                                            0
+LAST          Failures of the last completed window                          0
+HELD          Failures of the last held window                               0
+WINDOWS       Held windows since the last probe or restart                   0
+PROBING       The current window judges a probe step                         0
+BOUND_SEEN    The bound interrupt has been raised since the restart          0
+============  =============================================================  ===========================
+
+A counted event adds one to COUNT and, for a failure, one to FAILS. When COUNT
+reaches 2^WIN the window ends with F = FAILS, LAST becomes F, and COUNT and
+FAILS return to 0. The window's end then acts as follows, in this order.
+
+1. If PROBING is set, the window judged the last step. When F + HYST < HELD
+   the step is kept and HELD becomes F. Otherwise τ steps back by one and DIR
+   reverses. In both cases PROBING and WINDOWS return to 0.
+2. Otherwise the window is a held window. HELD becomes F and WINDOWS counts
+   up. When WINDOWS reaches 2^PROBE it returns to 0, and if F > 0 the
+   controller probes: when τ already equals the bound in direction DIR
+   (TAU_MAX for up, TAU_MIN for down) DIR reverses and τ stays, and otherwise
+   τ moves one step in direction DIR and PROBING is set. A held window with no
+   failure never probes.
+
+The bound interrupt (IRQ_STATUS bit 8) is set when τ arrives at TAU_MIN or
+TAU_MAX by a step, or DIR reverses at a bound, and BOUND_SEEN is clear.
+BOUND_SEEN is then set, so a controller that stays near a bound raises the
+interrupt once until its next restart.
+
+A window that ends in the cycle of the verdict t_v changes τ at the end of
+that cycle. The next event compares with the new τ, and a word whose first
+beat is accepted in cycle t_v + STEP_OFFSET or later takes the new τ into its
+snapshot. A word accepted earlier keeps the threshold it took.
+
+The controller of each profile reports its state in ADAPT_STATUS and
+ADAPT_FAILS. These are separate from the outcome counters, which count every
+final word whatever the threshold.
+
+APPLY and restarts
+~~~~~~~~~~~~~~~~~~
+
+A write to PROF_SOFT or PROF_ADAPT of a profile marks the profile. An APPLY
+copies every field of every shadow profile to the active set as before, except
+the erase threshold of an unmarked profile, which keeps the controller's
+value. For each marked profile the APPLY copies the shadow threshold and
+restarts the controller. The APPLY then clears every mark. A write in the very
+cycle in which an APPLY takes effect marks the profile for the next APPLY.
+
+A profile is refused at APPLY when it breaks the profile limits, when TAU_MIN
+> TAU_MAX or WIN > 10, or when ADAPT_EN is set and the threshold that the
+APPLY would make active lies outside [TAU_MIN, TAU_MAX]. A refused profile
+keeps its active fields, threshold and controller state, and its ENABLE is
+cleared, as under `Profiles and APPLY`_. Its mark is cleared.
+
+When a window ends in the cycle in which an APPLY takes effect, the APPLY wins
+for a marked profile (the step is discarded and the controller restarts). For
+an unmarked profile the step is taken.
+
+A reset restarts every controller with ADAPT_EN clear in every profile, so a
+threshold adapts only after firmware enables it.
+
 Encoder
 -------
 
@@ -917,7 +1016,7 @@ Register map
 ===============  =============  ======  ======================================
 Offset           Name           Access  Reset
 ===============  =============  ======  ======================================
-0x000            ID             RO      0x4252_0101
+0x000            ID             RO      0x4252_0102
 0x004            BUILD          RO      See fields
 0x008            CTRL           RW      0
 0x00C            STATUS         RO      0
@@ -929,6 +1028,8 @@ Offset           Name           Access  Reset
 0x028            REC_DATA1      RO      0
 0x02C            REC_DATA2      RO      0
 0x030            REC_POP        WO      n/a
+0x040 + 0x8·p    ADAPT_STATUS   RO      See fields
+0x044 + 0x8·p    ADAPT_FAILS    RO      0
 0x100 + 0x20·p   PROF_CODE      RW      Profile p shadow, see below
 0x104 + 0x20·p   PROF_SOFT      RW
 0x108 + 0x20·p   PROF_DEADLINE  RW
@@ -936,6 +1037,7 @@ Offset           Name           Access  Reset
 0x110 + 0x20·p   PROF_BUDGET    RW
 0x114 + 0x20·p   PROF_FLAGS     RW
 0x118 + 0x20·p   PROF_REL       RW
+0x11C + 0x20·p   PROF_ADAPT     RW
 0x180 + 0x20·p   ACT_CODE …     RO      Profile p active, same layout
 0x200 + 4·i      CNT_i          RO/C    0
 0x300 + 0x10·s   SLOT_STATE     RO      0 (``COMBINE_EN`` builds only)
@@ -944,8 +1046,7 @@ Offset           Name           Access  Reset
 0x30C + 0x10·s   SLOT_FREE      WO      n/a
 ===============  =============  ======  ======================================
 
-p runs from 0 to 3, s from 0 to 3 and i from 0 to 11. Offset +0x1C of each
-profile block is unmapped, as is 0x01C. The slot block is
+p runs from 0 to 3, s from 0 to 3 and i from 0 to 11. 0x01C is unmapped. The slot block is
 unmapped when ``COMBINE_EN`` = 0.
 
 Fields
@@ -956,7 +1057,7 @@ Register         Bits          Field
 ===============  ============  =================================================================
 ID               31:16         Block code 0x4252
 ID               15:8          Major release, 1
-ID               7:0           Minor release, 1
+ID               7:0           Minor release, 2
 BUILD            3:0           P
 BUILD            10:4          OBUF_SLOTS
 BUILD            16            SOFT_EN
@@ -964,13 +1065,21 @@ BUILD            17            COMBINE_EN
 CTRL             0             APPLY. Write 1 to request it. Reads 1 while pending
 STATUS           0             APPLY pending
 STATUS           1             The last APPLY refused a profile
-IRQ_STATUS       7:0           Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
-IRQ_ENABLE       7:0           Enable per source
+IRQ_STATUS       8:0           Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
+IRQ_ENABLE       8:0           Enable per source
 TIME             23:0          Free-running cycle count that wraps, the time base of D
 REC_STATUS       7:0           Records in the FIFO, 0 to 16
 REC_STATUS       31:16         Records dropped since reset, saturating at 65,535
 REC_DATA0..2     31:0          Head record, zero when the FIFO is empty
 REC_POP          any           Any write pops the head, with no effect when empty
+ADAPT_STATUS     3:0           τ, the controller's threshold (equal to ACT_SOFT 11:8)
+ADAPT_STATUS     4             DIR, 1 for up
+ADAPT_STATUS     5             τ equals TAU_MIN or TAU_MAX
+ADAPT_STATUS     6             PROBING
+ADAPT_STATUS     7             BOUND_SEEN
+ADAPT_STATUS     26:16         COUNT, words counted in the current window
+ADAPT_FAILS      10:0          FAILS, failures in the current window
+ADAPT_FAILS      26:16         LAST, failures of the last completed window
 PROF_CODE        9:0           n
 PROF_CODE        25:16         k
 PROF_SOFT        3:0           η
@@ -987,6 +1096,12 @@ PROF_FLAGS       2             RETAIN
 PROF_FLAGS       3             OUT_PARITY
 PROF_REL         4c+3:4c       REL_KEEP[c], c = 0 … 3
 PROF_REL         4c+19:4c+16   REL_FIX[c], c = 0 … 3
+PROF_ADAPT       0             ADAPT_EN
+PROF_ADAPT       7:4           WIN, a window is 2^WIN counted words (0 to 10)
+PROF_ADAPT       10:8          PROBE, a probe every 2^PROBE held windows
+PROF_ADAPT       19:16         TAU_MIN
+PROF_ADAPT       23:20         TAU_MAX
+PROF_ADAPT       31:24         HYST
 CNT_i            31:0          Count, saturating at 2^32 − 1. Any write clears it
 SLOT_STATE       1:0           State: FREE, BUSY, PENDING, ARMED
 SLOT_STATE       3:2           Profile of the retained word
@@ -1016,12 +1131,16 @@ PROF_GUARD      0x0000_0258   0x0000_0258
 PROF_BUDGET     0x0000_1B58   0x0000_1B58
 PROF_FLAGS      0x0000_0003   0x0000_0000
 PROF_REL        0xBA98_FEDC   0xBA98_FEDC
+PROF_ADAPT      0x02F0_0260   0x02F0_0260
 ==============  ============  ============
 
 That is (458, 410), η = 10, threshold 2, DEADLINE 12,000, EXPIRE_GUARD 600 and
 SOFT_BUDGET 7,000, with profile 0 enabled for soft decoding. The reliability
 table resets to REL_KEEP 12, 13, 14 and 15 for c = 0 to 3, REL_FIX 8, 9, 10
-and 11, REL_SOFT_KEEP 11, REL_SOFT_FIX 8 and UNC_CAP 7. In a build without
+and 11, REL_SOFT_KEEP 11, REL_SOFT_FIX 8 and UNC_CAP 7. Adaptation resets to ADAPT_EN
+clear, WIN 6, PROBE 2, TAU_MIN 0, TAU_MAX 15 and HYST 2. ADAPT_STATUS of a
+profile resets to its threshold with DIR up, which reads 0x0000_0012 for the
+reset threshold 2. In a build without
 the soft path, the active SOFT_EN bit reads 0, and without combining the
 active RETAIN bit reads 0. The shadow bits keep what was written.
 
@@ -1031,7 +1150,8 @@ Profiles and APPLY
 You program a profile by writing its shadow registers and then writing CTRL
 with bit 0 set. The APPLY stays pending until the first cycle in which the
 decoder input and the encoder input are both between words, and in that cycle
-all four shadows are copied to the active set. An input is between words when
+all four shadows are copied to the active set, with the exception for the
+erase threshold given under `APPLY and restarts`_. An input is between words when
 the last beat it accepted had tlast, or when it has accepted no beat since
 reset. Beats waiting inside the block do not count, because each word carries
 its snapshot.
@@ -1092,6 +1212,8 @@ Bit  Source             Set when
 5    UNCORRECTABLE      A word is final as uncorrectable, any reason
 6    EXPIRED            A word is final with reason expired
 7    APPLIED            An APPLY takes effect
+8    ADAPT_BOUND        A threshold controller arrives at a bound for the first time
+                        since its restart (see `Threshold adaptation`_)
 ===  =================  ===========================================================
 
 ``irq_o`` is high when (IRQ_STATUS AND IRQ_ENABLE) is nonzero, with bit 0 taken
@@ -1162,6 +1284,11 @@ Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT
 Two released streams with equal urgency          Lowest stream first
 Two ready jobs when brc_interp frees             Oldest that can still finish
 Words of different streams on the output         Order free
+Window end of a marked profile and APPLY          The APPLY wins, the step is discarded and the
+                                                 controller restarts
+Window end of an unmarked profile and APPLY       The step is taken, and the other fields are copied
+Write to PROF_SOFT or PROF_ADAPT and APPLY        The profile is marked for the next APPLY, and this
+taking effect                                    APPLY sees the earlier marks
 ===============================================  ====================================================
 
 Points settled here
