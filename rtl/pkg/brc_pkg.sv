@@ -29,6 +29,13 @@ package brc_pkg;
   localparam int REL_CLASS_W = 2;
   localparam int MARGIN_W = 6;
 
+  // Threshold adaptation
+  localparam int WIN_W = 4;
+  localparam int WIN_MAX = 10;
+  localparam int PROBE_W = 3;
+  localparam int HYST_W = 8;
+  localparam int ADAPT_CNT_W = WIN_MAX + 1;
+
   // Streams, profiles and jobs
   localparam int STREAMS = 32;
   localparam int STREAM_W = 5;
@@ -111,6 +118,35 @@ package brc_pkg;
     rel_t                   unc_cap;
   } brc_rel_table_t;
 
+  // Threshold adaptation of a profile
+  typedef struct packed {
+    logic                 adapt_en;
+    logic [WIN_W-1:0]     win;
+    logic [PROBE_W-1:0]   probe;
+    logic [HYST_W-1:0]    hyst;
+    logic [LLR_MAG_W-1:0] tau_min;
+    logic [LLR_MAG_W-1:0] tau_max;
+  } brc_adapt_cfg_t;
+
+  // Hard verdict as the threshold controllers see it
+  typedef struct packed {
+    logic [PROF_W-1:0]    profile;
+    logic [LLR_MAG_W-1:0] thresh;
+    logic                 fail;
+  } brc_adapt_evt_t;
+
+  // Controller state reported per profile
+  typedef struct packed {
+    logic [ADAPT_CNT_W-1:0] last;
+    logic [ADAPT_CNT_W-1:0] fails;
+    logic [ADAPT_CNT_W-1:0] count;
+    logic                   bound_seen;
+    logic                   probing;
+    logic                   at_bound;
+    logic                   dir_up;
+    logic [LLR_MAG_W-1:0]   tau;
+  } brc_adapt_status_t;
+
   // Profile as programmed
   typedef struct packed {
     logic                  enable;
@@ -125,6 +161,7 @@ package brc_pkg;
     logic [GUARD_W-1:0]    expire_guard;
     logic [BUDGET_W-1:0]   soft_budget;
     brc_rel_table_t        rel;
+    brc_adapt_cfg_t        adapt;
   } brc_profile_t;
 
   // Word geometry derived from n and k
@@ -288,7 +325,8 @@ package brc_pkg;
   localparam int IRQ_UNCORRECTABLE = 5;
   localparam int IRQ_EXPIRED = 6;
   localparam int IRQ_APPLIED = 7;
-  localparam int IRQ_W = 8;
+  localparam int IRQ_ADAPT_BOUND = 8;
+  localparam int IRQ_W = 9;
 
   // Reset table: every decoded symbol ranks above every uncorrectable one
   localparam brc_rel_table_t REL_TABLE_RESET = '{
@@ -297,6 +335,16 @@ package brc_pkg;
       soft_keep: REL_W'(11),
       soft_fix: REL_W'(8),
       unc_cap: REL_W'(7)
+  };
+
+  // Reset adaptation: off, with a legal range around any threshold
+  localparam brc_adapt_cfg_t ADAPT_RESET = '{
+      adapt_en: 1'b0,
+      win: WIN_W'(6),
+      probe: PROBE_W'(2),
+      hyst: HYST_W'(2),
+      tau_min: LLR_MAG_W'(0),
+      tau_max: LLR_MAG_W'(15)
   };
 
   // Reset profile 0: (458, 410), eta 10
@@ -312,7 +360,8 @@ package brc_pkg;
       deadline: DEADLINE_W'(12000),
       expire_guard: GUARD_W'(600),
       soft_budget: BUDGET_W'(7000),
-      rel: REL_TABLE_RESET
+      rel: REL_TABLE_RESET,
+      adapt: ADAPT_RESET
   };
 
   localparam brc_profile_t PROFILE_RESET_OFF = '{
@@ -327,7 +376,8 @@ package brc_pkg;
       deadline: DEADLINE_W'(12000),
       expire_guard: GUARD_W'(600),
       soft_budget: BUDGET_W'(7000),
-      rel: REL_TABLE_RESET
+      rel: REL_TABLE_RESET,
+      adapt: ADAPT_RESET
   };
 
   // Wrap-safe time order: a comes before b
@@ -377,7 +427,10 @@ package brc_pkg;
     par = p.n - p.k;
     return (p.n <= N_W'(N_MAX)) && (p.k < p.n) && (par >= N_W'(2)) && (par <= N_W'(PAR_MAX))
         && (p.k >= par) && (p.eta >= ETA_W'(1)) && (p.eta <= ETA_W'(ETA_MAX))
-        && ({6'd0, p.eta} <= par);
+        && ({6'd0, p.eta} <= par) && (p.adapt.win <= WIN_W'(WIN_MAX))
+        && (p.adapt.tau_min <= p.adapt.tau_max)
+        && (!p.adapt.adapt_en
+            || ((p.erase_thresh >= p.adapt.tau_min) && (p.erase_thresh <= p.adapt.tau_max)));
   endfunction
 
 endpackage : brc_pkg
