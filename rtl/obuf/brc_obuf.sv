@@ -65,8 +65,9 @@ module brc_obuf
     brc_out_side_t     side;
   } entry_t;
 
-  // One symbol with its erasure flag
+  // One symbol with its erasure flag and reliability
   typedef struct packed {
+    rel_t rel;
     logic erased;
     sym_t sym;
   } lane_t;
@@ -394,8 +395,10 @@ module brc_obuf
     for (int lane = 0; lane < LANES; lane++) begin
       window[lane].sym          = carry_q.sym[lane];
       window[lane].erased       = carry_q.erased[lane];
+      window[lane].rel          = carry_q.rel[lane];
       window[LANES+lane].sym    = s2_row_q.sym[lane];
       window[LANES+lane].erased = s2_row_q.erased[lane];
+      window[LANES+lane].rel    = s2_row_q.rel[lane];
     end
   end
 
@@ -409,7 +412,7 @@ module brc_obuf
   // Erase all lanes on an integrity fault
   assign integrity = s2_q.side.reason == REASON_INTEGRITY;
 
-  // Mask the tail of the last beat
+  // Mask the tail of the last beat, and the reliability of every lane erased on the output
   always_comb begin
     packed_beat                 = '0;
     packed_beat.slot            = s2_q.slot;
@@ -420,6 +423,9 @@ module brc_obuf
       if (packed_beat.user.lane_valid[lane]) begin
         packed_beat.data[lane]             = window[lane_source[lane]].sym;
         packed_beat.user.lane_erased[lane] = window[lane_source[lane]].erased || integrity;
+        if (!packed_beat.user.lane_erased[lane]) begin
+          packed_beat.user.lane_rel[lane] = window[lane_source[lane]].rel;
+        end
       end
     end
   end
@@ -570,6 +576,46 @@ module brc_obuf
 
   `BRC_ASSERT(a_read_written, issue_read |-> written_q[rd_index][rd_row_q], clk_i, rst_ni)
   `BRC_ASSERT(a_lead_written, lead_read |-> written_q[rel_index][0], clk_i, rst_ni)
+
+  // Hold the sideband of the word on the port to check it over the word's beats
+  logic          in_word_q;
+  brc_out_side_t word_side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_word_q   <= 1'b0;
+      word_side_q <= '0;
+    end else if (pop) begin
+      in_word_q   <= !head.last;
+      word_side_q <= head.user.side;
+    end
+  end
+
+  `BRC_ASSERT(a_side_per_word, m_tvalid_o && in_word_q |-> head.user.side == word_side_q, clk_i,
+              rst_ni)
 `endif
+
+  // Check lane reliabilities
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rel_check
+    `BRC_ASSERT(a_rel_masked,
+                m_tvalid_o && (!head.user.lane_valid[lane] || head.user.lane_erased[lane])
+                |-> head.user.lane_rel[lane] == '0,
+                clk_i, rst_ni)
+    `BRC_COVER(c_rel_kept,
+               m_tvalid_o && head.user.lane_valid[lane] && !head.user.lane_erased[lane]
+               && head.user.lane_rel[lane] != '0,
+               clk_i, rst_ni)
+    `BRC_COVER(c_rel_erased,
+               m_tvalid_o && head.user.lane_valid[lane] && head.user.lane_erased[lane], clk_i,
+               rst_ni)
+    `BRC_COVER(c_rel_carry,
+               push && s2_q.fill != '0 && lane_source[lane] < WINDOW_W'(LANES)
+               && packed_beat.user.lane_rel[lane] != '0,
+               clk_i, rst_ni)
+    `BRC_COVER(c_rel_integrity,
+               push && integrity && packed_beat.user.lane_valid[lane]
+               && window[lane_source[lane]].rel != '0,
+               clk_i, rst_ni)
+  end
 
 endmodule : brc_obuf

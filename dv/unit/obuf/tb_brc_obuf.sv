@@ -12,6 +12,7 @@ module tb_brc_obuf;
   localparam int DRAIN_PRIME_CYCLES = 8;
   localparam int DRAIN_STALL_LIMIT = 1000;
   localparam int BEHIND_ROUNDS = 24;
+  localparam int REL_ROUNDS = 2;
 
   // Code shapes, covering every fill value, every parity length modulo four and a one-row word
   localparam int SHAPES = 15;
@@ -108,6 +109,17 @@ module tb_brc_obuf;
   // Shapes and output modes of the next words, random when empty
   int                                  plan_shape           [    $];
   bit                                  plan_parity          [    $];
+  brc_reason_e                         plan_reason          [    $];
+
+  // Stored reliabilities follow the position and are never zero
+  bit                                  rel_pattern;
+
+  // Lanes seen on the port, by how their reliability was formed
+  int unsigned                         rel_passed;
+  int unsigned                         rel_from_carry;
+  int unsigned                         rel_masked_erased;
+  int unsigned                         rel_masked_integrity;
+  int unsigned                         rel_invalid;
 
   // Slots and words
   bit                                  slot_busy            [SLOTS];
@@ -222,8 +234,14 @@ module tb_brc_obuf;
       word.out_parity = 1'($urandom_range(2) == 0);
     end
     word.side = brc_out_side_t'($bits(brc_out_side_t)'({$urandom, $urandom}));
+    if (plan_reason.size() > 0) word.side.reason = plan_reason.pop_front();
     for (int r = 0; r < int'(word.geom.rows); r++) begin
       word.row[r] = brc_store_row_t'(STORE_ROW_W'({$urandom, $urandom}));
+      if (rel_pattern) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          word.row[r].rel[lane] = REL_W'(1 + (r * LANES + lane + int'(word.id)) % 15);
+        end
+      end
     end
     word.cut_through = 1'b0;
     slot_busy[word.slot] = 1'b1;
@@ -318,6 +336,7 @@ module tb_brc_obuf;
     user.side = word.side;
     user.lane_valid = '0;
     user.lane_erased = '0;
+    user.lane_rel = '0;
     last = index == beats - 1;
     for (int lane = 0; lane < LANES; lane++) begin
       int symbol;
@@ -329,6 +348,33 @@ module tb_brc_obuf;
         user.lane_erased[lane]  = word.row[position/LANES].erased[position%LANES]
                                 || word.side.reason == REASON_INTEGRITY;
         data[lane*SYM_W+:SYM_W] = word.row[position/LANES].sym[position%LANES];
+        if (!user.lane_erased[lane]) begin
+          user.lane_rel[lane] = word.row[position/LANES].rel[position%LANES];
+        end
+      end
+    end
+  endfunction
+
+  // Sort the lanes of a checked beat by how their reliability was formed
+  function automatic void count_rel(input word_t word, input brc_dec_out_tuser_t user);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int position;
+      brc_store_row_t row;
+      if (!user.lane_valid[lane]) begin
+        rel_invalid++;
+        continue;
+      end
+      position = int'(out_beat) * LANES + lane + int'(word.geom.fill);
+      row = word.row[position/LANES];
+      if (row.rel[position%LANES] == '0) begin
+        continue;
+      end else if (word.side.reason == REASON_INTEGRITY && !row.erased[position%LANES]) begin
+        rel_masked_integrity++;
+      end else if (row.erased[position%LANES]) begin
+        rel_masked_erased++;
+      end else begin
+        rel_passed++;
+        if (word.geom.fill != '0 && lane + int'(word.geom.fill) < LANES) rel_from_carry++;
       end
     end
   endfunction
@@ -406,6 +452,7 @@ module tb_brc_obuf;
       $display("      expected %h %h %b", data, user, last);
       errors++;
     end
+    count_rel(word, user);
     if (measure && out_beat == 0) begin
       if (last_beat_cycle >= 0 && int'(cycle) - last_beat_cycle - 1 > int'(max_word_gap)) begin
         max_word_gap = cycle - last_beat_cycle - 1;
@@ -748,10 +795,44 @@ module tb_brc_obuf;
     end
   endtask
 
+  // Words of every shape in both output modes, each with a clean, an integrity and a failed
+  // reason, under backpressure and cut-through
+  task automatic run_rel();
+    brc_reason_e reasons[3] = '{REASON_NONE, REASON_INTEGRITY, REASON_SOFT_FAILED};
+    $display("tb_brc_obuf: lane reliabilities of every shape and reason");
+    rel_pattern    = 1'b1;
+    ready_pct      = 70;
+    release_pct    = 60;
+    write_gap_pct  = 10;
+    word_gap_pct   = 20;
+    cut_through_ok = 1'b1;
+    for (int round = 0; round < REL_ROUNDS; round++) begin
+      for (int shape = 0; shape < SHAPES; shape++) begin
+        for (int mode = 0; mode < 2; mode++) begin
+          foreach (reasons[r]) begin
+            plan_shape.push_back(shape);
+            plan_parity.push_back(1'(mode));
+            plan_reason.push_back(reasons[r]);
+          end
+        end
+      end
+    end
+    run_words(plan_shape.size());
+    rel_pattern = 1'b0;
+    if (rel_passed == 0 || rel_from_carry == 0 || rel_masked_erased == 0
+        || rel_masked_integrity == 0 || rel_invalid == 0) begin
+      $display("ERROR a kind of lane reliability was never seen on the port");
+      errors++;
+    end
+  endtask
+
   // Report the run and stop
   task automatic finish_run();
     $display("tb_brc_obuf: %0d words made, %0d output, %0d cut through, %0d beats", words_made,
              words_done, cut_through_words, beats_checked);
+    $display(
+        "tb_brc_obuf: lane reliabilities %0d passed (%0d from the carry row), %0d erased, %0d integrity, %0d invalid",
+        rel_passed, rel_from_carry, rel_masked_erased, rel_masked_integrity, rel_invalid);
     if (errors == 0 && words_done > 0) begin
       $display("PASS");
     end else begin
@@ -783,6 +864,12 @@ module tb_brc_obuf;
     behind_written_cycle = NONE;
     behind_writer_out = 1'b0;
     behind_hits = 0;
+    rel_pattern = 1'b0;
+    rel_passed = 0;
+    rel_from_carry = 0;
+    rel_masked_erased = 0;
+    rel_masked_integrity = 0;
+    rel_invalid = 0;
     measure = 1'b0;
     max_tail = 0;
     max_start = 0;
@@ -804,6 +891,8 @@ module tb_brc_obuf;
       run_drain();
     end else if ($test$plusargs("behind")) begin
       run_behind();
+    end else if ($test$plusargs("rel")) begin
+      run_rel();
     end else begin
       run_phases();
     end

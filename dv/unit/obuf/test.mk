@@ -17,3 +17,8 @@ TESTS += obuf_behind
 obuf_behind_TB   := dv/unit/obuf/tb.f
 obuf_behind_TOP  := tb_brc_obuf
 obuf_behind_ARGS := +seed=4 +behind
+
+TESTS += obuf_rel
+obuf_rel_TB   := dv/unit/obuf/tb.f
+obuf_rel_TOP  := tb_brc_obuf
+obuf_rel_ARGS := +seed=5 +rel
