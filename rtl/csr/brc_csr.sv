@@ -48,7 +48,7 @@ module brc_csr
   localparam int COUNTER_IDX_W = $clog2(COUNTERS);
 
   // Block code, major and minor release
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd0};
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd1};
 
   // Word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(12'h000 >> 2);
@@ -75,6 +75,7 @@ module brc_csr
   localparam logic [PROF_REG_W-1:0] PREG_GUARD = 3'd3;
   localparam logic [PROF_REG_W-1:0] PREG_BUDGET = 3'd4;
   localparam logic [PROF_REG_W-1:0] PREG_FLAGS = 3'd5;
+  localparam logic [PROF_REG_W-1:0] PREG_REL = 3'd6;
 
   // Slot block decode: 0x300 + 0x10 * s
   localparam int SLOT_BLOCK_W = 6;
@@ -96,6 +97,10 @@ module brc_csr
   // Field positions
   localparam int CODE_K_LSB = 16;
   localparam int SOFT_THRESH_LSB = 8;
+  localparam int SOFT_KEEP_LSB = 12;
+  localparam int SOFT_FIX_LSB = 16;
+  localparam int SOFT_CAP_LSB = 20;
+  localparam int REL_FIX_LSB = 16;
   localparam int FLAG_ENABLE = 0;
   localparam int FLAG_SOFT_EN = 1;
   localparam int FLAG_RETAIN = 2;
@@ -157,6 +162,9 @@ module brc_csr
       PREG_SOFT: begin
         value[ETA_W-1:0] = profile.eta;
         value[SOFT_THRESH_LSB+:LLR_MAG_W] = profile.erase_thresh;
+        value[SOFT_KEEP_LSB+:REL_W] = profile.rel.soft_keep;
+        value[SOFT_FIX_LSB+:REL_W] = profile.rel.soft_fix;
+        value[SOFT_CAP_LSB+:REL_W] = profile.rel.unc_cap;
       end
       PREG_DEADLINE: value[DEADLINE_W-1:0] = profile.deadline;
       PREG_GUARD: value[GUARD_W-1:0] = profile.expire_guard;
@@ -166,6 +174,12 @@ module brc_csr
         value[FLAG_SOFT_EN] = profile.soft_en;
         value[FLAG_RETAIN] = profile.retain;
         value[FLAG_OUT_PARITY] = profile.out_parity;
+      end
+      PREG_REL: begin
+        for (int c = 0; c < REL_CLASSES; c++) begin
+          value[c*REL_W+:REL_W] = profile.rel.keep[c];
+          value[REL_FIX_LSB+c*REL_W+:REL_W] = profile.rel.fix[c];
+        end
       end
       default: value = '0;
     endcase
@@ -186,6 +200,9 @@ module brc_csr
       PREG_SOFT: begin
         updated.eta = data[ETA_W-1:0];
         updated.erase_thresh = data[SOFT_THRESH_LSB+:LLR_MAG_W];
+        updated.rel.soft_keep = data[SOFT_KEEP_LSB+:REL_W];
+        updated.rel.soft_fix = data[SOFT_FIX_LSB+:REL_W];
+        updated.rel.unc_cap = data[SOFT_CAP_LSB+:REL_W];
       end
       PREG_DEADLINE: updated.deadline = data[DEADLINE_W-1:0];
       PREG_GUARD: updated.expire_guard = data[GUARD_W-1:0];
@@ -195,6 +212,12 @@ module brc_csr
         updated.soft_en = data[FLAG_SOFT_EN];
         updated.retain = data[FLAG_RETAIN];
         updated.out_parity = data[FLAG_OUT_PARITY];
+      end
+      PREG_REL: begin
+        for (int c = 0; c < REL_CLASSES; c++) begin
+          updated.rel.keep[c] = data[c*REL_W+:REL_W];
+          updated.rel.fix[c]  = data[REL_FIX_LSB+c*REL_W+:REL_W];
+        end
       end
       default: updated = profile;
     endcase
@@ -263,7 +286,7 @@ module brc_csr
   assign access = psel_i && penable_i && ready_q;
   assign word_addr = paddr_i[APB_ADDR_W-1:BYTE_SEL_W];
   assign prof_addr = prof_addr_t'(paddr_i);
-  assign addr_is_prof = (prof_addr.block == PROF_BLOCK) && (prof_addr.index <= PREG_FLAGS);
+  assign addr_is_prof = (prof_addr.block == PROF_BLOCK) && (prof_addr.index <= PREG_REL);
   assign addr_is_active = prof_addr.active;
   assign addr_prof = prof_addr.profile;
   assign addr_preg = prof_addr.index;
@@ -564,8 +587,7 @@ module brc_csr
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, slot_addr.byte_sel,
-                           pwdata_i[APB_DATA_W-1:CODE_K_LSB+N_W]};
+  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, slot_addr.byte_sel};
 
   // APB protocol
   `BRC_ASSERT(a_apb_enable_in_select, penable_i |-> psel_i, clk_i, rst_ni)
@@ -595,7 +617,22 @@ module brc_csr
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile_check
     `BRC_ASSERT(a_active_legal, profile_legal(active_q[p]), clk_i, rst_ni)
+
+    // Reliability tables move only with APPLY, and only from a legal shadow
+    `BRC_ASSERT(a_rel_applied,
+                apply_fire && !refused[p] |=> active_q[p].rel == $past(shadow_q[p].rel), clk_i,
+                rst_ni)
+    `BRC_ASSERT(a_rel_held, !apply_fire || refused[p] |=> $stable(active_q[p].rel), clk_i, rst_ni)
+    `BRC_ASSERT_KNOWN(a_rel_known, profiles_o[p].rel, clk_i, rst_ni)
+    `BRC_COVER(c_rel_applied, apply_fire && !refused[p] && shadow_q[p].rel != active_q[p].rel,
+               clk_i, rst_ni)
   end
+
+  // Record words
+  if (RECORD_W > REC_PAD_W) begin : g_bad_record
+    $error("The completion record does not fit in REC_DATA0 to REC_DATA2");
+  end
+  `BRC_COVER(c_rec_margin, rec_push && record_i.margin != '0, clk_i, rst_ni)
 
   `BRC_ASSERT(a_slot_cmd_write, slot_cmd_o.valid |-> wr_en && COMBINE_EN, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_mismatch_known, combine_mismatch_i, clk_i, rst_ni)

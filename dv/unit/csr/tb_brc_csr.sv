@@ -18,6 +18,7 @@ module tb_brc_csr #(
   localparam int RESET_WAITS = 2;
   localparam int WAIT_LIMIT = 16;
   localparam int ILLEGAL_SHAPES = 4;
+  localparam int REL_ROUNDS = 20;
 
   // Register offsets
   localparam logic [11:0] ID = 12'h000;
@@ -49,26 +50,30 @@ module tb_brc_csr #(
   localparam int PREG_GUARD = 3;
   localparam int PREG_BUDGET = 4;
   localparam int PREG_FLAGS = 5;
-  localparam int PREGS = 6;
+  localparam int PREG_REL = 6;
+  localparam int PREGS = 7;
+  localparam int PREG_UNMAPPED = 7;
 
   // Expected reset values
-  localparam logic [31:0] ID_VALUE = 32'h4252_0100;
+  localparam logic [31:0] ID_VALUE = 32'h4252_0101;
   localparam logic [31:0] BUILD_VALUE = 32'h0001_0408 | (32'(COMBINE_EN) << 17);
   localparam logic [31:0] PROF_RESET[PREGS] = '{
       32'h019A_01CA,
-      32'h0000_020A,
+      32'h0078_B20A,
       32'h0000_2EE0,
       32'h0000_0258,
       32'h0000_1B58,
-      32'h0000_0000
+      32'h0000_0000,
+      32'hBA98_FEDC
   };
   localparam logic [31:0] PROF_MASK[PREGS] = '{
       32'h03FF_03FF,
-      32'h0000_0F0F,
+      32'h00FF_FF0F,
       32'h000F_FFFF,
       32'h0000_FFFF,
       32'h0000_FFFF,
-      32'h0000_000F
+      32'h0000_000F,
+      32'hFFFF_FFFF
   };
   localparam logic [31:0] FLAGS_RESET0 = 32'h0000_0003;
 
@@ -300,6 +305,7 @@ module tb_brc_csr #(
     rec.retain_slot   = 2'(index);
     rec.retained      = index[2];
     rec.latency       = 16'(16'hF00D + index * 1234);
+    rec.margin        = 6'(index * 13 + 5);
     return rec;
   endfunction
 
@@ -319,6 +325,7 @@ module tb_brc_csr #(
     words[56:55] = rec.retain_slot;
     words[57] = rec.retained;
     words[73:58] = rec.latency;
+    words[79:74] = rec.margin;
     return words;
   endfunction
 
@@ -390,6 +397,27 @@ module tb_brc_csr #(
     for (int p = 1; p < PROFILES; p++) begin
       check($sformatf("profile %0d out", p), 32'(profiles[p] == PROFILE_RESET_OFF), 32'h1);
     end
+    for (int p = 0; p < PROFILES; p++) begin
+      check_rel_out(p, PROF_RESET[PREG_SOFT], PROF_RESET[PREG_REL]);
+    end
+  endtask
+
+  // Compare the table of a profile's snapshot with its PROF_SOFT and PROF_REL words
+  task automatic check_rel_out(input int p, input logic [31:0] soft_word,
+                               input logic [31:0] rel_word);
+    brc_rel_table_t table_out;
+    table_out = profiles[p].rel;
+    for (int c = 0; c < 4; c++) begin
+      check($sformatf("profile %0d REL_KEEP[%0d] out", p, c), 32'(table_out.keep[c]),
+            32'(rel_word[4*c+:4]));
+      check($sformatf("profile %0d REL_FIX[%0d] out", p, c), 32'(table_out.fix[c]),
+            32'(rel_word[16+4*c+:4]));
+    end
+    check($sformatf("profile %0d REL_SOFT_KEEP out", p), 32'(table_out.soft_keep),
+          32'(soft_word[15:12]));
+    check($sformatf("profile %0d REL_SOFT_FIX out", p), 32'(table_out.soft_fix),
+          32'(soft_word[19:16]));
+    check($sformatf("profile %0d UNC_CAP out", p), 32'(table_out.unc_cap), 32'(soft_word[23:20]));
   endtask
 
   // Write, then read, each with its setup phase in the first cycle after a reset
@@ -504,10 +532,11 @@ module tb_brc_csr #(
         12'h034,
         12'h03C,
         12'h0FC,
-        12'h118,
         12'h11C,
-        12'h178,
-        12'h198,
+        12'h13C,
+        12'h15C,
+        12'h19C,
+        12'h1BC,
         12'h1FC,
         12'h230,
         12'h2FC,
@@ -904,6 +933,135 @@ module tb_brc_csr #(
     apb_write(IRQ_STATUS, 32'hFF);
   endtask
 
+  // Reliability fields: shadow writes, APPLY, the snapshot, a refused APPLY and the record margin
+  task automatic test_rel();
+    logic        [31:0] soft_saved [PROFILES];
+    logic        [31:0] rel_saved  [PROFILES];
+    logic        [31:0] soft_active[PROFILES];
+    logic        [31:0] rel_active [PROFILES];
+    logic        [31:0] soft_new   [PROFILES];
+    logic        [31:0] rel_new    [PROFILES];
+    logic        [31:0] code_saved;
+    logic        [31:0] data;
+    logic               error;
+    brc_record_t        rec;
+    $display("test: reliability fields");
+
+    // Offset 0x1C stays unmapped in both copies of every profile
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [11:0] addr;
+        addr = prof_addr(b == 0 ? PROF_SHADOW : PROF_ACTIVE, p, PREG_UNMAPPED);
+        apb_read_err(addr, data, error);
+        check($sformatf("pslverr read 0x%03h", addr), 32'(error), 32'h1);
+        check($sformatf("data read 0x%03h", addr), data, 32'h0);
+        apb_write_strb(addr, 32'hFFFF_FFFF, 4'hF, error);
+        check($sformatf("pslverr write 0x%03h", addr), 32'(error), 32'h1);
+      end
+    end
+
+    // Start from applied shadows
+    for (int p = 0; p < PROFILES; p++) begin
+      apb_read(prof_addr(PROF_SHADOW, p, PREG_SOFT), soft_saved[p]);
+      apb_read(prof_addr(PROF_SHADOW, p, PREG_REL), rel_saved[p]);
+      expect_reg(prof_addr(PROF_ACTIVE, p, PREG_SOFT), soft_saved[p]);
+      expect_reg(prof_addr(PROF_ACTIVE, p, PREG_REL), rel_saved[p]);
+      soft_active[p] = soft_saved[p];
+      rel_active[p]  = rel_saved[p];
+    end
+
+    // Every field at each value from 0 to 15, then random tables
+    for (int round = 0; round < REL_ROUNDS; round++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        logic [3:0] keep;
+        logic [3:0] fix;
+        logic [3:0] cap;
+        if (round < 16) begin
+          keep       = 4'(round + p);
+          fix        = 4'(round + p + 5);
+          cap        = 4'(round + p + 11);
+          rel_new[p] = {8{4'(round + p)}};
+        end else begin
+          keep       = 4'($urandom);
+          fix        = 4'($urandom);
+          cap        = 4'($urandom);
+          rel_new[p] = $urandom;
+        end
+        soft_new[p] = (soft_saved[p] & 32'h0000_0F0F) | {8'h0, cap, fix, keep, 12'h0};
+
+        // Reserved bits are dropped
+        apb_write(prof_addr(PROF_SHADOW, p, PREG_SOFT), soft_new[p] | 32'hFF00_00F0);
+        apb_write(prof_addr(PROF_SHADOW, p, PREG_REL), rel_new[p]);
+      end
+
+      // Shadows read back, active copies and the snapshot wait for APPLY
+      for (int p = 0; p < PROFILES; p++) begin
+        expect_reg(prof_addr(PROF_SHADOW, p, PREG_SOFT), soft_new[p]);
+        expect_reg(prof_addr(PROF_SHADOW, p, PREG_REL), rel_new[p]);
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_SOFT), soft_active[p]);
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_REL), rel_active[p]);
+        check_rel_out(p, soft_active[p], rel_active[p]);
+      end
+      apply_now();
+      expect_reg(STATUS, 32'h0);
+      for (int p = 0; p < PROFILES; p++) begin
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_SOFT), soft_new[p]);
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_REL), rel_new[p]);
+        check_rel_out(p, soft_new[p], rel_new[p]);
+        soft_active[p] = soft_new[p];
+        rel_active[p]  = rel_new[p];
+      end
+    end
+
+    // A refused profile keeps its old table
+    $display("test: refused APPLY keeps the reliability table");
+    apb_read(prof_addr(PROF_SHADOW, 1, PREG_CODE), code_saved);
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_CODE), {6'h0, 10'd500, 6'h0, 10'd600});
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), soft_active[1] ^ 32'h00FF_F000);
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_REL), ~rel_active[1]);
+    apply_now();
+    expect_reg(STATUS, 32'h2);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_SOFT), soft_active[1]);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_REL), rel_active[1]);
+    check_rel_out(1, soft_active[1], rel_active[1]);
+
+    // Restore the shadows
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_CODE), code_saved);
+    for (int p = 0; p < PROFILES; p++) begin
+      apb_write(prof_addr(PROF_SHADOW, p, PREG_SOFT), soft_saved[p]);
+      apb_write(prof_addr(PROF_SHADOW, p, PREG_REL), rel_saved[p]);
+    end
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    for (int p = 0; p < PROFILES; p++) begin
+      check_rel_out(p, soft_saved[p], rel_saved[p]);
+    end
+    apb_write(IRQ_STATUS, 32'hFF);
+
+    // Margin in REC_DATA2 15:10, with bits 31:16 reading 0
+    $display("test: record margin in REC_DATA2");
+    rec = '1;
+    push_record(rec);
+    expect_reg(REC_DATA0, 32'hFFFF_FFFF);
+    expect_reg(REC_DATA1, 32'hFFFF_FFFF);
+    expect_reg(REC_DATA2, 32'h0000_FFFF);
+    apb_write(REC_POP, 32'h0);
+    for (int margin = 0; margin < 64; margin += 9) begin
+      rec = '0;
+      rec.margin = 6'(margin);
+      push_record(rec);
+      expect_reg(REC_DATA0, 32'h0);
+      expect_reg(REC_DATA1, 32'h0);
+      expect_reg(REC_DATA2, 32'(margin) << 10);
+      apb_write(REC_POP, 32'h0);
+    end
+    push_record(make_record(5));
+    expect_head(make_record(5));
+    apb_write(REC_POP, 32'h0);
+    expect_reg(REC_DATA2, 32'h0);
+    apb_write(IRQ_STATUS, 32'hFF);
+  endtask
+
   task automatic test_irq();
     logic [31:0] data;
     $display("test: interrupts");
@@ -1116,6 +1274,7 @@ module tb_brc_csr #(
     test_counters();
     test_records();
     test_irq();
+    test_rel();
     test_slots();
     test_reset_mid_traffic();
     $display("test: write and read in the first cycle after the second reset");
