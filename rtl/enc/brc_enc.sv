@@ -375,7 +375,7 @@ module brc_enc
   assign unused_bits = ^{out_count, hold_q.first, first_profile.soft_en, first_profile.retain,
                          first_profile.out_parity, first_profile.eta, first_profile.erase_thresh,
                          first_profile.deadline, first_profile.expire_guard,
-                         first_profile.soft_budget};
+                         first_profile.soft_budget, first_profile.rel};
 
   `BRC_ASSERT(a_push_room, out_push |-> !out_full, clk_i, rst_ni)
   `BRC_ASSERT(a_one_writer, !(hold_write && parity_write), clk_i, rst_ni)
