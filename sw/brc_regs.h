@@ -5,7 +5,7 @@
 
 /* Identification */
 #define BRC_ID                      0x000u
-#define BRC_ID_VALUE                0x42520100u
+#define BRC_ID_VALUE                0x42520101u
 #define BRC_ID_CODE_SHIFT           16u
 #define BRC_ID_CODE_MASK            0xFFFF0000u
 #define BRC_ID_MAJOR_SHIFT          8u
@@ -59,7 +59,7 @@
 #define BRC_REC_POP                 0x030u
 #define BRC_REC_DEPTH               16u
 
-/* Record fields as bit positions in the 74-bit record */
+/* Record fields as bit positions in the 80-bit record */
 #define BRC_REC_STREAM_LSB          0u
 #define BRC_REC_STREAM_BITS         5u
 #define BRC_REC_TAG_LSB             5u
@@ -81,6 +81,8 @@
 #define BRC_REC_RETAINED_LSB        57u
 #define BRC_REC_LATENCY_LSB         58u
 #define BRC_REC_LATENCY_BITS        16u
+#define BRC_REC_MARGIN_LSB          74u
+#define BRC_REC_MARGIN_BITS         6u
 
 /* Outcome values */
 #define BRC_OUTCOME_CLEAN           0u
@@ -113,6 +115,13 @@
 #define BRC_PROF_SOFT_ETA_MASK      0x0000000Fu
 #define BRC_PROF_SOFT_THRESH_SHIFT  8u
 #define BRC_PROF_SOFT_THRESH_MASK   0x00000F00u
+#define BRC_PROF_SOFT_REL_KEEP_SHIFT 12u
+#define BRC_PROF_SOFT_REL_KEEP_MASK 0x0000F000u
+#define BRC_PROF_SOFT_REL_FIX_SHIFT 16u
+#define BRC_PROF_SOFT_REL_FIX_MASK  0x000F0000u
+#define BRC_PROF_SOFT_UNC_CAP_SHIFT 20u
+#define BRC_PROF_SOFT_UNC_CAP_MASK  0x00F00000u
+#define BRC_PROF_SOFT_RESET         0x0078B20Au
 
 #define BRC_PROF_DEADLINE           0x08u
 #define BRC_PROF_DEADLINE_MASK      0x000FFFFFu
@@ -128,6 +137,15 @@
 #define BRC_PROF_FLAGS_SOFT_EN      (1u << 1)
 #define BRC_PROF_FLAGS_RETAIN       (1u << 2)
 #define BRC_PROF_FLAGS_OUT_PARITY   (1u << 3)
+
+/* Output reliability by margin class c, 0 to 3 */
+#define BRC_PROF_REL                0x18u
+#define BRC_REL_CLASSES             4u
+#define BRC_PROF_REL_KEEP_SHIFT(c)  (4u * (c))
+#define BRC_PROF_REL_KEEP_MASK(c)   (0xFu << BRC_PROF_REL_KEEP_SHIFT(c))
+#define BRC_PROF_REL_FIX_SHIFT(c)   (16u + 4u * (c))
+#define BRC_PROF_REL_FIX_MASK(c)    (0xFu << BRC_PROF_REL_FIX_SHIFT(c))
+#define BRC_PROF_REL_RESET          0xBA98FEDCu
 
 /* Outcome counters; any write clears one */
 #define BRC_COUNTER(i)              (0x200u + 4u * (i))
