@@ -446,8 +446,9 @@ module brc_ingest
       beat_err_q         <= staged_row_q.err;
       beat_stamp_q       <= staged_row_q.stamp;
       for (int lane = 0; lane < LANES; lane++) begin
-        beat_q.hard[lane]   <= metric[lane].hard;
-        beat_q.erased[lane] <= metric[lane].erased;
+        beat_q.hard[lane]        <= metric[lane].hard;
+        beat_q.erased[lane]      <= metric[lane].erased;
+        beat_q.reliability[lane] <= metric[lane].reliability;
       end
     end
   end

@@ -218,6 +218,7 @@ module tb_brc_ingest #(
     profile.deadline     = DEADLINE_W'($urandom);
     profile.expire_guard = GUARD_W'($urandom);
     profile.soft_budget  = BUDGET_W'($urandom);
+    profile.rel          = brc_rel_table_t'({$urandom, $urandom});
     return profile;
   endfunction
 
@@ -255,9 +256,11 @@ module tb_brc_ingest #(
   // Symbol metrics from the rules, one bit at a time
   function automatic void expected_metric(input sym_llr_t llr, input int thresh,
                                           input bit force_erase, output sym_t hard,
-                                          output bit erased);
+                                          output bit erased, output rel_t reliability);
     int weak_bits;
+    int least;
     weak_bits = 0;
+    least     = 15;
     for (int b = 0; b < SYM_W; b++) begin
       int value;
       int magnitude;
@@ -266,8 +269,10 @@ module tb_brc_ingest #(
       magnitude = value < 0 ? -value : value;
       if (magnitude > 15) magnitude = 15;
       if (magnitude < thresh) weak_bits++;
+      if (magnitude < least) least = magnitude;
     end
-    erased = force_erase || weak_bits >= 2;
+    erased      = force_erase || weak_bits >= 2;
+    reliability = rel_t'(least);
   endfunction
 
   // Saturating LLR sum
@@ -335,6 +340,7 @@ module tb_brc_ingest #(
           expected.row[r].hard[lane] = sym_t'(hard[position]);
           expected.row[r].erased[lane] = (erased[position] != 0)
               || expected.row[r].force_erase[lane];
+          expected.row[r].reliability[lane] = rel_t'(rel[position]);
         end
       end
     end
@@ -368,6 +374,7 @@ module tb_brc_ingest #(
         bit force_erase;
         sym_t hard;
         bit erased;
+        rel_t reliability;
         index = r * LANES + lane;
         if (index < fill) begin
           for (int b = 0; b < SYM_W; b++) llr[b] = 5'sd15;
@@ -382,11 +389,13 @@ module tb_brc_ingest #(
             force_erase = 1'b1;
           end
         end
-        expected_metric(llr, int'(desc.profile.erase_thresh), force_erase, hard, erased);
+        expected_metric(llr, int'(desc.profile.erase_thresh), force_erase, hard, erased,
+                        reliability);
         expected.row[r].llr[lane] = llr;
         expected.row[r].force_erase[lane] = force_erase;
         expected.row[r].hard[lane] = hard;
         expected.row[r].erased[lane] = erased;
+        expected.row[r].reliability[lane] = reliability;
       end
     end
   endfunction
