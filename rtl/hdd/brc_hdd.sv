@@ -48,6 +48,8 @@ module brc_hdd
   logic                         core_verdict_erasures;
   logic         [ ERRCNT_W-1:0] core_verdict_err_count;
   logic         [ERASCNT_W-1:0] core_verdict_rho;
+  logic         [ MARGIN_W-1:0] core_verdict_margin;
+  logic                         core_verdict_unchecked;
 
   brc_hdd_core u_core (
       .clk_i              (clk_i),
@@ -70,7 +72,9 @@ module brc_hdd
       .verdict_ok_o       (core_verdict_ok),
       .verdict_erasures_o (core_verdict_erasures),
       .verdict_err_count_o(core_verdict_err_count),
-      .verdict_rho_o      (core_verdict_rho)
+      .verdict_rho_o      (core_verdict_rho),
+      .verdict_margin_o   (core_verdict_margin),
+      .verdict_unchecked_o(core_verdict_unchecked)
   );
 
   // Free-running time for pass-2 start stamps
@@ -85,15 +89,18 @@ module brc_hdd
   end
 
   // Track the open word
-  logic                         sop;
-  logic                         eop;
-  logic                         word_open_q;
-  logic         [ ROWCNT_W-1:0] row_count_q;
-  logic         [    SEQ_W-1:0] seq_q;
-  logic                         bank_q;
-  brc_job_tag_t                 open_job_q;
-  brc_geom_t                    open_geom_q;
-  logic         [LLR_MAG_W-1:0] open_thresh_q;
+  logic                           sop;
+  logic                           eop;
+  logic                           word_open_q;
+  logic         [   ROWCNT_W-1:0] row_count_q;
+  logic         [      SEQ_W-1:0] seq_q;
+  logic                           bank_q;
+  brc_job_tag_t                   open_job_q;
+  brc_geom_t                      open_geom_q;
+  logic         [  LLR_MAG_W-1:0] open_thresh_q;
+  rel_t         [REL_CLASSES-1:0] open_keep_q;
+  rel_t         [REL_CLASSES-1:0] open_fix_q;
+  rel_t                           open_cap_q;
 
   assign sop = beat_valid_i && beat_i.sop;
   assign eop = beat_valid_i && beat_i.eop;
@@ -119,6 +126,9 @@ module brc_hdd
       open_job_q    <= desc_i.job;
       open_geom_q   <= desc_i.geom;
       open_thresh_q <= desc_i.profile.erase_thresh;
+      open_keep_q   <= desc_i.profile.rel.keep;
+      open_fix_q    <= desc_i.profile.rel.fix;
+      open_cap_q    <= desc_i.profile.rel.unc_cap;
     end
   end
 
@@ -135,6 +145,9 @@ module brc_hdd
     eop_word.job         = beat_i.sop ? desc_i.job : open_job_q;
     eop_word.rows        = eop_geom.rows;
     eop_word.thresh      = beat_i.sop ? desc_i.profile.erase_thresh : open_thresh_q;
+    eop_word.rel_keep    = beat_i.sop ? desc_i.profile.rel.keep : open_keep_q;
+    eop_word.rel_fix     = beat_i.sop ? desc_i.profile.rel.fix : open_fix_q;
+    eop_word.unc_cap     = beat_i.sop ? desc_i.profile.rel.unc_cap : open_cap_q;
     eop_word.length_err  = err_i.length_err;
     eop_word.profile_err = err_i.profile_err;
     eop_word.bank        = bank_q;
@@ -190,11 +203,14 @@ module brc_hdd
   logic [RING_W-1:0] ring_rd_data;
 
   if (KEEP_LLR) begin : g_ring_llr
-    assign ring_wr_data = {beat_i.force_erase, beat_i.llr};
+    logic unused_reliability;
+
+    assign ring_wr_data       = {beat_i.force_erase, beat_i.llr};
+    assign unused_reliability = ^beat_i.reliability;
   end else begin : g_ring_hard
     logic unused_llr;
 
-    assign ring_wr_data = {beat_i.erased, beat_i.hard};
+    assign ring_wr_data = {beat_i.reliability, beat_i.erased, beat_i.hard};
     assign unused_llr   = ^beat_i.llr;
   end
 
@@ -260,6 +276,8 @@ module brc_hdd
       .core_erasures_i (core_verdict_erasures),
       .core_err_count_i(core_verdict_err_count),
       .core_rho_i      (core_verdict_rho),
+      .core_margin_i   (core_verdict_margin),
+      .core_unchecked_i(core_verdict_unchecked),
       .verdict_valid_o (verdict_valid_o),
       .verdict_o       (verdict_o),
       .store_wr_valid_o(store_wr_valid_o),
@@ -275,7 +293,8 @@ module brc_hdd
                          desc_i.profile.enable, desc_i.profile.soft_en, desc_i.profile.retain,
                          desc_i.profile.out_parity, desc_i.profile.n, desc_i.profile.k,
                          desc_i.profile.eta, desc_i.profile.deadline, desc_i.profile.expire_guard,
-                         desc_i.profile.soft_budget, pending_full, open_geom_q.n, open_geom_q.k,
+                         desc_i.profile.soft_budget, desc_i.profile.rel.soft_keep,
+                         desc_i.profile.rel.soft_fix, pending_full, open_geom_q.n, open_geom_q.k,
                          open_geom_q.parity, open_geom_q.fill, desc_i.geom.n, desc_i.geom.k,
                          desc_i.geom.parity, desc_i.geom.fill};
 

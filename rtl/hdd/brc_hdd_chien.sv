@@ -26,7 +26,9 @@ module brc_hdd_chien
     output logic                                 verdict_ok_o,
     output logic                                 verdict_erasures_o,
     output logic           [       ERRCNT_W-1:0] verdict_err_count_o,
-    output logic           [      ERASCNT_W-1:0] verdict_rho_o
+    output logic           [      ERASCNT_W-1:0] verdict_rho_o,
+    output logic           [       MARGIN_W-1:0] verdict_margin_o,
+    output logic                                 verdict_unchecked_o
 );
 
   localparam int CHIEN_LANES = HDD_CHIEN_LANES;
@@ -114,12 +116,17 @@ module brc_hdd_chien
   logic                                too_many;
   logic                                pattern_ok;
   logic                                verdict_ok;
+  logic           [       ERASCNT_W:0] budget_left;
+  logic           [      MARGIN_W-1:0] margin;
+  logic                                unchecked;
   logic                                verdict_valid_q;
   brc_job_tag_t                        verdict_job_q;
   logic                                verdict_ok_q;
   logic                                verdict_erasures_q;
   logic           [      ERRCNT_W-1:0] verdict_err_count_q;
   logic           [     ERASCNT_W-1:0] verdict_rho_q;
+  logic           [      MARGIN_W-1:0] verdict_margin_q;
+  logic                                verdict_unchecked_q;
 
   assign active = busy_q && (step_q <= step_last_q);
 
@@ -315,6 +322,12 @@ module brc_hdd_chien
     verdict_ok  = !too_many && pattern_ok && !fill_root_q
                && (roots_q == ERRCNT_W'(acc_degree_q))
                && ((ERASCNT_W + 1)'(budget_used) <= budget);
+
+    // Keep what is left of the budget, zero for a failed word
+    budget_left = budget - (ERASCNT_W + 1)'(budget_used);
+    margin = verdict_ok ? MARGIN_W'(budget_left) : '0;
+    unchecked = verdict_ok && (acc_word_q.rho == ERASCNT_W'(acc_word_q.geom.parity))
+             && (ERASCNT_W'(acc_degree_q) == acc_word_q.rho);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -325,6 +338,8 @@ module brc_hdd_chien
       verdict_erasures_q  <= 1'b0;
       verdict_err_count_q <= '0;
       verdict_rho_q       <= '0;
+      verdict_margin_q    <= '0;
+      verdict_unchecked_q <= 1'b0;
     end else begin
       verdict_valid_q <= acc_done_q;
       if (acc_done_q) begin
@@ -333,6 +348,8 @@ module brc_hdd_chien
         verdict_erasures_q  <= too_many;
         verdict_err_count_q <= errors_q;
         verdict_rho_q       <= acc_word_q.rho;
+        verdict_margin_q    <= margin;
+        verdict_unchecked_q <= unchecked;
       end
     end
   end
@@ -349,6 +366,8 @@ module brc_hdd_chien
   assign verdict_erasures_o  = verdict_erasures_q;
   assign verdict_err_count_o = verdict_err_count_q;
   assign verdict_rho_o       = verdict_rho_q;
+  assign verdict_margin_o    = verdict_margin_q;
+  assign verdict_unchecked_o = verdict_unchecked_q;
 
   // One word in the front stage
   `BRC_ASSERT(a_start_idle, start_i |-> !busy_o, clk_i, rst_ni)
@@ -357,5 +376,19 @@ module brc_hdd_chien
                           (ep_row_o) + ROW_W'(2), clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_ep_valid_known, ep_valid_o, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_verdict_valid_known, verdict_valid_o, clk_i, rst_ni)
+
+  // Margin of the verdict
+  `BRC_ASSERT(a_margin_fail_zero, verdict_valid_o && !verdict_ok_o |-> verdict_margin_o == '0,
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_margin_parity,
+              acc_done_q && verdict_ok |-> budget_left <= (ERASCNT_W + 1)'(acc_word_q.geom.parity),
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_unchecked_margin,
+              verdict_valid_o && verdict_unchecked_o |-> verdict_ok_o && (verdict_margin_o == '0),
+              clk_i, rst_ni)
+  `BRC_COVER(c_unchecked, verdict_valid_o && verdict_unchecked_o, clk_i, rst_ni)
+  `BRC_COVER(c_margin_full,
+             verdict_valid_o && verdict_ok_o && (verdict_margin_o == MARGIN_W'(PAR_MAX)), clk_i,
+             rst_ni)
 
 endmodule : brc_hdd_chien

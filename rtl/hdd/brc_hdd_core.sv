@@ -29,7 +29,9 @@ module brc_hdd_core
     output logic                               verdict_ok_o,
     output logic                               verdict_erasures_o,
     output logic         [       ERRCNT_W-1:0] verdict_err_count_o,
-    output logic         [      ERASCNT_W-1:0] verdict_rho_o
+    output logic         [      ERASCNT_W-1:0] verdict_rho_o,
+    output logic         [       MARGIN_W-1:0] verdict_margin_o,
+    output logic                               verdict_unchecked_o
 );
 
   localparam int WAIT_SPAN_W = HDD_WAIT_W + 2;
@@ -114,7 +116,9 @@ module brc_hdd_core
       .verdict_ok_o       (verdict_ok_o),
       .verdict_erasures_o (verdict_erasures_o),
       .verdict_err_count_o(verdict_err_count_o),
-      .verdict_rho_o      (verdict_rho_o)
+      .verdict_rho_o      (verdict_rho_o),
+      .verdict_margin_o   (verdict_margin_o),
+      .verdict_unchecked_o(verdict_unchecked_o)
   );
 
   // Start rule: the new word's BM loads in the cycle after its eop, once the BM of the word

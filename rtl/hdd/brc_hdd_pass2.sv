@@ -38,6 +38,8 @@ module brc_hdd_pass2
     input logic                         core_erasures_i,
     input logic         [ ERRCNT_W-1:0] core_err_count_i,
     input logic         [ERASCNT_W-1:0] core_rho_i,
+    input logic         [ MARGIN_W-1:0] core_margin_i,
+    input logic                         core_unchecked_i,
 
     // Verdict to the scheduler
     output logic         verdict_valid_o,
@@ -106,14 +108,17 @@ module brc_hdd_pass2
   assign ring_rd_seq_o = a_word.seq;
 
   // Read the error pattern
-  logic                         b_valid_q;
-  logic         [    ROW_W-1:0] b_row_q;
-  logic                         b_last_q;
-  brc_job_tag_t                 b_job_q;
-  logic                         b_bank_q;
-  logic         [LLR_MAG_W-1:0] b_thresh_q;
-  logic                         b_length_err_q;
-  logic                         b_profile_err_q;
+  logic                           b_valid_q;
+  logic         [      ROW_W-1:0] b_row_q;
+  logic                           b_last_q;
+  brc_job_tag_t                   b_job_q;
+  logic                           b_bank_q;
+  logic         [  LLR_MAG_W-1:0] b_thresh_q;
+  logic                           b_length_err_q;
+  logic                           b_profile_err_q;
+  rel_t         [REL_CLASSES-1:0] b_keep_q;
+  rel_t         [REL_CLASSES-1:0] b_fix_q;
+  rel_t                           b_cap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,6 +137,9 @@ module brc_hdd_pass2
       b_thresh_q      <= a_word.thresh;
       b_length_err_q  <= a_word.length_err;
       b_profile_err_q <= a_word.profile_err;
+      b_keep_q        <= a_word.rel_keep;
+      b_fix_q         <= a_word.rel_fix;
+      b_cap_q         <= a_word.unc_cap;
     end
   end
 
@@ -142,14 +150,18 @@ module brc_hdd_pass2
   assign ep_rd_job_o   = b_job_q;
 
   // Hold the row for the verdict
-  logic                     c_valid_q;
-  logic         [ROW_W-1:0] c_row_q;
-  logic                     c_last_q;
-  brc_job_tag_t             c_job_q;
-  logic                     c_length_err_q;
-  logic                     c_profile_err_q;
-  sym_t         [LANES-1:0] c_hard_q;
-  logic         [LANES-1:0] c_erased_q;
+  logic                                          c_valid_q;
+  logic         [      ROW_W-1:0]                c_row_q;
+  logic                                          c_last_q;
+  brc_job_tag_t                                  c_job_q;
+  logic                                          c_length_err_q;
+  logic                                          c_profile_err_q;
+  sym_t         [      LANES-1:0]                c_hard_q;
+  logic         [      LANES-1:0]                c_erased_q;
+  logic         [      LANES-1:0][LLR_MAG_W-1:0] c_reliability_q;
+  rel_t         [REL_CLASSES-1:0]                c_keep_q;
+  rel_t         [REL_CLASSES-1:0]                c_fix_q;
+  rel_t                                          c_cap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,6 +178,9 @@ module brc_hdd_pass2
       c_job_q         <= b_job_q;
       c_length_err_q  <= b_length_err_q;
       c_profile_err_q <= b_profile_err_q;
+      c_keep_q        <= b_keep_q;
+      c_fix_q         <= b_fix_q;
+      c_cap_q         <= b_cap_q;
     end
   end
 
@@ -194,8 +209,9 @@ module brc_hdd_pass2
         c_metric_q <= b_metric;
         c_llr_q    <= b_llr;
         for (int lane = 0; lane < LANES; lane++) begin
-          c_hard_q[lane]   <= b_metric[lane].hard;
-          c_erased_q[lane] <= b_metric[lane].erased;
+          c_hard_q[lane]        <= b_metric[lane].hard;
+          c_erased_q[lane]      <= b_metric[lane].erased;
+          c_reliability_q[lane] <= b_metric[lane].reliability;
         end
       end
     end
@@ -216,8 +232,9 @@ module brc_hdd_pass2
 
     always_ff @(posedge clk_i) begin
       if (b_valid_q) begin
-        c_hard_q   <= ring_rd_data_i[LANES*SYM_W-1:0];
-        c_erased_q <= ring_rd_data_i[RING_W-1-:LANES];
+        c_hard_q        <= ring_rd_data_i[LANES*SYM_W-1:0];
+        c_erased_q      <= ring_rd_data_i[LANES*SYM_W+:LANES];
+        c_reliability_q <= ring_rd_data_i[RING_W-1-:LANES*REL_W];
       end
     end
 
@@ -239,6 +256,7 @@ module brc_hdd_pass2
     verdict_o.ok        = verdict_ok;
     verdict_o.err_count = verdict_ok ? core_err_count_i : '0;
     verdict_o.erasures  = core_rho_i;
+    verdict_o.margin    = verdict_ok ? core_margin_i : '0;
     if (c_profile_err_q) begin
       verdict_o.reason = REASON_PROFILE;
     end else if (c_length_err_q) begin
@@ -252,28 +270,56 @@ module brc_hdd_pass2
 
   assign verdict_valid_o = core_valid_i;
 
-  // Hold the outcome for the rest of the word
+  // Hold the outcome for the rest of the word. An unchecked word passes with no parity left to
+  // confirm it, so its rows take the capped channel reliability like a failed word.
+  logic                verdict_decoded;
+  logic                word_decoded_q;
+  logic                word_decoded;
+  logic [MARGIN_W-1:0] word_margin_q;
+  logic [MARGIN_W-1:0] word_margin;
+
+  assign verdict_decoded = verdict_ok && !core_unchecked_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_ok_q <= 1'b0;
+      word_ok_q      <= 1'b0;
+      word_decoded_q <= 1'b0;
+      word_margin_q  <= '0;
     end else if (c_first) begin
-      word_ok_q <= verdict_ok;
+      word_ok_q      <= verdict_ok;
+      word_decoded_q <= verdict_decoded;
+      word_margin_q  <= verdict_o.margin;
     end
   end
 
-  assign word_ok = c_first ? verdict_ok : word_ok_q;
+  assign word_ok      = c_first ? verdict_ok : word_ok_q;
+  assign word_decoded = c_first ? verdict_decoded : word_decoded_q;
+  assign word_margin  = c_first ? verdict_o.margin : word_margin_q;
 
-  // Correct the row or pass the received one
-  sym_t           [2*LANES-1:0] ep_pair;
-  sym_t           [  LANES-1:0] ep_row;
-  brc_store_row_t               store_row;
+  // Correct the row or pass the received one, and rate its symbols
+  sym_t           [    2*LANES-1:0] ep_pair;
+  sym_t           [      LANES-1:0] ep_row;
+  logic           [REL_CLASS_W-1:0] word_class;
+  rel_t                             keep_value;
+  rel_t                             fix_value;
+  logic           [      LANES-1:0] changed;
+  brc_store_row_t                   store_row;
 
-  assign ep_pair = ep_rd_data_i;
-  assign ep_row  = c_row_q[0] ? ep_pair[2*LANES-1:LANES] : ep_pair[LANES-1:0];
+  assign ep_pair    = ep_rd_data_i;
+  assign ep_row     = c_row_q[0] ? ep_pair[2*LANES-1:LANES] : ep_pair[LANES-1:0];
+  assign word_class = rel_class(word_margin);
+  assign keep_value = c_keep_q[word_class];
+  assign fix_value  = c_fix_q[word_class];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      changed[lane] = ep_row[lane] != '0;
       store_row.sym[lane] = word_ok ? (c_hard_q[lane] ^ ep_row[lane]) : c_hard_q[lane];
+      if (word_decoded) begin
+        store_row.rel[lane] = changed[lane] ? fix_value : keep_value;
+      end else begin
+        store_row.rel[lane] = rel_capped(c_reliability_q[lane], c_cap_q);
+      end
     end
     store_row.erased = word_ok ? '0 : c_erased_q;
   end
@@ -314,5 +360,38 @@ module brc_hdd_pass2
 
   `BRC_COVER(c_adjacent_words, start && b_valid_q, clk_i, rst_ni)
   `BRC_COVER(c_failed_word, core_valid_i && !verdict_ok, clk_i, rst_ni)
+
+  // Margin and reliability
+  `BRC_ASSERT(a_margin_fail_zero, verdict_valid_o && !verdict_o.ok |-> verdict_o.margin == '0,
+              clk_i, rst_ni)
+  `BRC_ASSERT(a_unchecked_passes, core_valid_i && core_unchecked_i |-> core_ok_i, clk_i, rst_ni)
+  `BRC_ASSERT(a_decoded_passes, c_valid_q && word_decoded |-> word_ok, clk_i, rst_ni)
+  `BRC_COVER(c_unchecked_word, core_valid_i && verdict_ok && core_unchecked_i, clk_i, rst_ni)
+
+  `BRC_COVER(c_class_0, c_first && verdict_decoded && (word_class == REL_CLASS_W'(0)), clk_i,
+             rst_ni)
+  `BRC_COVER(c_class_1, c_first && verdict_decoded && (word_class == REL_CLASS_W'(1)), clk_i,
+             rst_ni)
+  `BRC_COVER(c_class_2, c_first && verdict_decoded && (word_class == REL_CLASS_W'(2)), clk_i,
+             rst_ni)
+  `BRC_COVER(c_class_3, c_first && verdict_decoded && (word_class == REL_CLASS_W'(3)), clk_i,
+             rst_ni)
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rel_check
+    `BRC_ASSERT(a_rel_decoded,
+                c_valid_q && word_decoded |-> (store_row.rel[lane] == fix_value) || (store_row.rel[lane] == keep_value),
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_rel_capped,
+                c_valid_q && !word_decoded |-> (store_row.rel[lane] <= c_cap_q) && (store_row.rel[lane] <= rel_t'(c_reliability_q[lane])),
+                clk_i, rst_ni)
+    `BRC_COVER(c_changed, c_valid_q && word_decoded && changed[lane], clk_i, rst_ni)
+    `BRC_COVER(c_unchanged, c_valid_q && word_decoded && !changed[lane], clk_i, rst_ni)
+    `BRC_COVER(c_capped_above,
+               c_valid_q && !word_decoded && (rel_t'(c_reliability_q[lane]) > c_cap_q), clk_i,
+               rst_ni)
+    `BRC_COVER(c_capped_below,
+               c_valid_q && !word_decoded && (rel_t'(c_reliability_q[lane]) < c_cap_q), clk_i,
+               rst_ni)
+  end
 
 endmodule : brc_hdd_pass2

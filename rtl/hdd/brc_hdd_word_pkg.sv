@@ -27,18 +27,21 @@ package brc_hdd_word_pkg;
 
   // Ring row contents
   localparam int RING_LLR_W = LANES * SYM_W * LLR_W + LANES;
-  localparam int RING_HARD_W = LANES * SYM_W + LANES;
+  localparam int RING_HARD_W = LANES * SYM_W + LANES + LANES * REL_W;
 
   // Word between its last row and its pass 2
   typedef struct packed {
-    brc_job_tag_t         job;
-    logic [ROWCNT_W-1:0]  rows;
-    logic [LLR_MAG_W-1:0] thresh;
-    logic                 length_err;
-    logic                 profile_err;
-    logic                 bank;
-    logic [SEQ_W-1:0]     seq;
-    logic [STAMP_W-1:0]   start;
+    brc_job_tag_t           job;
+    logic [ROWCNT_W-1:0]    rows;
+    logic [LLR_MAG_W-1:0]   thresh;
+    rel_t [REL_CLASSES-1:0] rel_keep;
+    rel_t [REL_CLASSES-1:0] rel_fix;
+    rel_t                   unc_cap;
+    logic                   length_err;
+    logic                   profile_err;
+    logic                   bank;
+    logic [SEQ_W-1:0]       seq;
+    logic [STAMP_W-1:0]     start;
   } hdd_word_t;
 
   localparam int HDD_WORD_W = $bits(hdd_word_t);

@@ -28,6 +28,29 @@ module tb_brc_hdd
   localparam int MIX_N[MIX_CODES] = '{458, 200, 512, 255, 101, 16, 10, 4, 64};
   localparam int MIX_K[MIX_CODES] = '{410, 152, 464, 223, 75, 8, 6, 2, 48};
 
+  // Directed reliability cases at (458, 410): erasures, errors and word flags. Each runs once with
+  // the reset table and once with a random one.
+  localparam int REL_CASES = 16;
+  localparam int REL_ERA[REL_CASES] = '{0, 0, 1, 0, 1, 0, 1, 2, 0, 6, 48, 47, 0, 49, 3, 3};
+  localparam int REL_ERR[REL_CASES] = '{0, 24, 23, 23, 22, 22, 21, 21, 21, 3, 0, 0, 25, 0, 4, 4};
+  localparam int REL_FLAGS[REL_CASES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2};
+
+  // How a word's symbols are rated
+  typedef enum int {
+    RATE_DECODED,
+    RATE_UNCHECKED,
+    RATE_CAPPED
+  } rate_e;
+
+  // Planned errors of a word, or a random draw
+  typedef struct {
+    bit            directed;
+    int            erasures;
+    int            errors;
+    brc_word_err_t flags;
+    bit            own_table;
+  } word_plan_t;
+
   // Clock, reset and cycle count
   logic clk = 1'b0;
   logic rst_n;
@@ -89,6 +112,13 @@ module tb_brc_hdd
     brc_word_desc_t desc;
     brc_word_err_t  err;
     brc_verdict_t   exp_verdict;
+    bit             own_table;
+    rate_e          rate;
+    int             rate_class;
+    int             changed;
+    int             unchanged;
+    int             capped_above;
+    int             capped_below;
     brc_beat_t      beats         [$];
     brc_store_row_t exp_rows      [$];
     brc_p2_beat_t   exp_p2        [$];
@@ -103,6 +133,7 @@ module tb_brc_hdd
   bit      mixed;
   bit      alternate;
   bit      b2b;
+  bit      rel_cases;
   int      fixed_n;
   int      fixed_k;
 
@@ -135,6 +166,16 @@ module tb_brc_hdd
   int      rows_written = 0;
   int      in_reset = 0;
   int      lat_seen            [int];
+
+  // Reliability cases seen in checked words, by own table or reset table
+  int      class_seen          [2]   [4];
+  int      unchecked_seen      [2];
+  int      near_full_seen      [2];
+  int      capped_seen         [2];
+  int      changed_seen = 0;
+  int      unchanged_seen = 0;
+  int      above_cap_seen = 0;
+  int      below_cap_seen = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -172,8 +213,22 @@ module tb_brc_hdd
     return (bm_gap > chien_gap) ? bm_gap : chien_gap;
   endfunction
 
-  // Build a random word of code (n, k) with errors and erasures
-  function automatic hdd_word make_word(input int n, input int k, input bit allow_flags);
+  // Random reliability table; every fix entry differs from its keep entry
+  function automatic brc_rel_table_t random_table();
+    brc_rel_table_t rates;
+    for (int c = 0; c < REL_CLASSES; c++) begin
+      rates.keep[c] = rel_t'($urandom_range(15, 0));
+      rates.fix[c]  = rates.keep[c] ^ rel_t'($urandom_range(15, 1));
+    end
+    rates.soft_keep = rel_t'($urandom_range(15, 0));
+    rates.soft_fix  = rel_t'($urandom_range(15, 0));
+    rates.unc_cap   = rel_t'($urandom_range(15, 0));
+    return rates;
+  endfunction
+
+  // Build a word of code (n, k) with random or planned errors and erasures
+  function automatic hdd_word make_word(input int n, input int k, input bit allow_flags,
+                                        input word_plan_t plan);
     hdd_word      w;
     brc_profile_t prof;
     int           msg       [ 512];
@@ -195,6 +250,8 @@ module tb_brc_hdd
     int           n_era;
     int           pick;
     int           pos;
+    int           outside;
+    int           margin;
     bit           ok;
 
     w = new();
@@ -207,6 +264,8 @@ module tb_brc_hdd
     prof.k = N_W'(k);
     thresh = mixed ? $urandom_range(4, 1) : 2;
     prof.erase_thresh = LLR_MAG_W'(thresh);
+    w.own_table = plan.own_table;
+    if (plan.own_table) prof.rel = random_table();
     w.geom = geom_of(prof);
     w.rows = (n + LANES - 1) / LANES;
     w.lat = verdict_latency(w.parity, w.rows);
@@ -228,6 +287,7 @@ module tb_brc_hdd
         w.err.profile_err = 1'b1;
       end
     end
+    if (plan.directed) w.err = plan.flags;
     w.idle = ($urandom_range(99, 0) < idle_pct) ? $urandom_range(40, 1) : 0;
 
     // Encode a random message
@@ -252,6 +312,11 @@ module tb_brc_hdd
       w.kind = 3;
       n_era  = w.parity + $urandom_range(4, 1);
       n_err  = 0;
+    end
+    if (plan.directed) begin
+      w.kind = 4;
+      n_era  = plan.erasures;
+      n_err  = plan.errors;
     end
     if (n_err + n_era > n) begin
       n_err = 0;
@@ -339,6 +404,18 @@ module tb_brc_hdd
     w.exp_verdict.ok = ok;
     w.exp_verdict.err_count = ok ? ERRCNT_W'(err_count) : '0;
     w.exp_verdict.erasures = ERASCNT_W'(rho);
+
+    // Margin from the corrections outside the erasures, and the rating rule of the word
+    outside = 0;
+    for (int i = 0; i < n; i++) begin
+      if ((erased_eff[i] == 0) && (word_out[i] != hard[i])) outside++;
+    end
+    margin = ok ? (w.parity - rho - 2 * outside) : 0;
+    w.exp_verdict.margin = MARGIN_W'(margin);
+    w.rate_class = (margin / 2 > REL_CLASSES - 1) ? REL_CLASSES - 1 : margin / 2;
+    if (!ok) w.rate = RATE_CAPPED;
+    else if ((rho == w.parity) && (outside == 0)) w.rate = RATE_UNCHECKED;
+    else w.rate = RATE_DECODED;
     if (w.err.profile_err) w.exp_verdict.reason = REASON_PROFILE;
     else if (w.err.length_err) w.exp_verdict.reason = REASON_LENGTH;
     else if (ret == MODEL_TOO_MANY_ERASURES) w.exp_verdict.reason = REASON_ERASURES;
@@ -359,7 +436,21 @@ module tb_brc_hdd
       pb.sop = bt.sop;
       pb.eop = bt.eop;
       for (int l = 0; l < LANES; l++) begin
+        int channel;
+        bit changed;
         pos = 4 * w.rows - 1 - 4 * r - l;
+        channel = (pos >= n) ? 15 : rel[pos];
+        changed = (pos < n) && ok && (word_out[pos] != hard[pos]);
+        bt.reliability[l] = rel_t'(channel);
+        if (w.rate == RATE_DECODED) begin
+          sr.rel[l] = changed ? prof.rel.fix[w.rate_class] : prof.rel.keep[w.rate_class];
+          if (changed) w.changed++;
+          else w.unchanged++;
+        end else begin
+          sr.rel[l] = rel_t'((channel < int'(prof.rel.unc_cap)) ? channel : prof.rel.unc_cap);
+          if (channel > int'(prof.rel.unc_cap)) w.capped_above++;
+          if (channel < int'(prof.rel.unc_cap)) w.capped_below++;
+        end
         if (pos >= n) begin
           for (int b = 0; b < SYM_W; b++) bt.llr[l][b] = LLR_STRONG_ZERO;
           pb.metric[l].reliability = 4'd15;
@@ -386,9 +477,22 @@ module tb_brc_hdd
 
   // Pick the code of the next word
   function automatic void add_word();
-    int n;
-    int k;
-    int pick;
+    int         n;
+    int         k;
+    int         pick;
+    word_plan_t plan;
+    plan = '{default: 0};
+    if (rel_cases) begin
+      pick = words_made % REL_CASES;
+      plan.directed = 1'b1;
+      plan.erasures = REL_ERA[pick];
+      plan.errors = REL_ERR[pick];
+      plan.flags.length_err = REL_FLAGS[pick] == 1;
+      plan.flags.profile_err = REL_FLAGS[pick] == 2;
+      plan.own_table = words_made >= REL_CASES;
+    end else if (mixed) begin
+      plan.own_table = $urandom_range(1, 0);
+    end
     if (mixed) begin
       pick = $urandom_range(MIX_CODES - 1, 0);
       n = MIX_N[pick];
@@ -404,7 +508,7 @@ module tb_brc_hdd
       n = fixed_n;
       k = fixed_k;
     end
-    drive_q.push_back(make_word(n, k, mixed));
+    drive_q.push_back(make_word(n, k, mixed, plan));
   endfunction
 
   // Expected start rule, worked out from the words already sent. Returns an empty string when
@@ -594,6 +698,25 @@ module tb_brc_hdd
     end
   end
 
+  // Count the reliability cases of a checked word
+  function automatic void count_rates(input hdd_word w);
+    int table_kind;
+    table_kind = w.own_table ? 1 : 0;
+    case (w.rate)
+      RATE_DECODED: class_seen[table_kind][w.rate_class]++;
+      RATE_UNCHECKED: unchecked_seen[table_kind]++;
+      default: capped_seen[table_kind]++;
+    endcase
+    if ((w.rate == RATE_DECODED) && (w.exp_verdict.erasures == ERASCNT_W'(w.parity - 1))
+        && (w.exp_verdict.margin == MARGIN_W'(1))) begin
+      near_full_seen[table_kind]++;
+    end
+    changed_seen += w.changed;
+    unchanged_seen += w.unchanged;
+    above_cap_seen += w.capped_above;
+    below_cap_seen += w.capped_below;
+  endfunction
+
   // Check store writes and measure the latency to the last one
   always @(posedge clk) begin
     if (rst_n && store_wr_valid) begin
@@ -644,6 +767,7 @@ module tb_brc_hdd
           end else if (lat_seen[key] != lat) begin
             fail($sformatf("(%0d,%0d) latency %0d differs from %0d", w.n, w.k, lat, lat_seen[key]));
           end
+          count_rates(w);
           words_done++;
           if (words_done % 50 == 0) begin
             $display("[%0d] %0d of %0d words checked", cycle, words_done, words);
@@ -689,6 +813,8 @@ module tb_brc_hdd
     if (!$value$plusargs("n=%d", fixed_n)) fixed_n = 458;
     if (!$value$plusargs("k=%d", fixed_k)) fixed_k = 410;
     mixed = $test$plusargs("mixed");
+    rel_cases = $test$plusargs("rel_cases");
+    if (rel_cases) words = 2 * REL_CASES;
     alternate = $test$plusargs("alternate");
     b2b = !mixed && !alternate && (gap_pct == 0) && (idle_pct == 0);
     begin
@@ -745,6 +871,29 @@ module tb_brc_hdd
         words_done, verdicts_ok, verdicts_failed, ready_checks, stalls);
     if (code_changes != 0) begin
       $display("tb_brc_hdd: %0d wait cycles at a change of code", code_changes);
+    end
+    for (int t = 0; t < 2; t++) begin
+      $display(
+          "tb_brc_hdd: %s table: classes %0d %0d %0d %0d, %0d unchecked, %0d at n-k-1 erasures, %0d capped words",
+          t ? "own" : "reset", class_seen[t][0], class_seen[t][1], class_seen[t][2],
+          class_seen[t][3], unchecked_seen[t], near_full_seen[t], capped_seen[t]);
+    end
+    $display("tb_brc_hdd: %0d changed and %0d unchanged symbols, %0d above and %0d below the cap",
+             changed_seen, unchanged_seen, above_cap_seen, below_cap_seen);
+    if (rel_cases) begin
+      for (int t = 0; t < 2; t++) begin
+        for (int c = 0; c < REL_CLASSES; c++) begin
+          if (class_seen[t][c] == 0)
+            fail($sformatf("class %0d never decoded, table kind %0d", c, t));
+        end
+        if (unchecked_seen[t] == 0) fail($sformatf("no unchecked word, table kind %0d", t));
+        if (near_full_seen[t] == 0) fail($sformatf("no word at n-k-1 erasures, table kind %0d", t));
+        if (capped_seen[t] == 0) fail($sformatf("no capped word, table kind %0d", t));
+      end
+      if ((changed_seen == 0) || (unchanged_seen == 0) || (above_cap_seen == 0)
+          || (below_cap_seen == 0)) begin
+        fail("a symbol case of the reliability rule was never checked");
+      end
     end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);

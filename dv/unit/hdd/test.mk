@@ -76,3 +76,16 @@ hdd_ep_bound_long_TB   := dv/unit/hdd/tb.f
 hdd_ep_bound_long_TOP  := tb_brc_hdd
 hdd_ep_bound_long_C    := dv/model/brc_model.c
 hdd_ep_bound_long_ARGS := +seed=13 +words=3 +codes=164:141,100:54,196:190
+
+# Directed reliability and margin cases, with the reset table and with random tables
+TESTS += hdd_rel
+hdd_rel_TB   := dv/unit/hdd/tb.f
+hdd_rel_TOP  := tb_brc_hdd
+hdd_rel_C    := dv/model/brc_model.c
+hdd_rel_ARGS := +seed=14 +rel_cases
+
+TESTS += hdd_rel_nollr
+hdd_rel_nollr_TB   := dv/unit/hdd/tb.f
+hdd_rel_nollr_TOP  := tb_brc_hdd_nollr
+hdd_rel_nollr_C    := dv/model/brc_model.c
+hdd_rel_nollr_ARGS := +seed=15 +rel_cases

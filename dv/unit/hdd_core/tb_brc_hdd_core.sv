@@ -84,6 +84,8 @@ module tb_brc_hdd_core;
   logic                               verdict_erasures;
   logic         [       ERRCNT_W-1:0] verdict_err_count;
   logic         [      ERASCNT_W-1:0] verdict_rho;
+  logic         [       MARGIN_W-1:0] verdict_margin;
+  logic                               verdict_unchecked;
 
   longint                             cycle;
   int unsigned                        errors;
@@ -95,6 +97,8 @@ module tb_brc_hdd_core;
   int unsigned                        stat_hole;
   int unsigned                        stat_bound;
   int unsigned                        stat_corrected;
+  int unsigned                        stat_unchecked;
+  int unsigned                        stat_class        [4];
   int unsigned                        stalls;
   longint                             last_eop;
   brc_geom_t                          last_geom;
@@ -121,7 +125,9 @@ module tb_brc_hdd_core;
       .verdict_ok_o       (verdict_ok),
       .verdict_erasures_o (verdict_erasures),
       .verdict_err_count_o(verdict_err_count),
-      .verdict_rho_o      (verdict_rho)
+      .verdict_rho_o      (verdict_rho),
+      .verdict_margin_o   (verdict_margin),
+      .verdict_unchecked_o(verdict_unchecked)
   );
 
   // Clock and cycle count
@@ -508,6 +514,17 @@ module tb_brc_hdd_core;
     end
   end
 
+  // Margin of a decoded word from its corrections outside the erasures
+  function automatic int expected_margin(const ref word_t w, input bit ok, output bit unchecked);
+    int outside;
+    outside = 0;
+    for (int p = 0; p < w.n; p++) begin
+      if ((w.erased[p] == 0) && (w.fixed[p] != w.hard[p])) outside++;
+    end
+    unchecked = ok && (w.rho == w.n - w.k) && (outside == 0);
+    return ok ? (w.n - w.k - w.rho - 2 * outside) : 0;
+  endfunction
+
   // Check the verdict, its counts and its latency
   always @(negedge clk) begin
     if (rst_n && verdict_valid) begin
@@ -517,10 +534,13 @@ module tb_brc_hdd_core;
       end else begin
         word_t w;
         bit    want_ok;
+        bit    want_unchecked;
+        int    want_margin;
         int    latency;
-        w       = pending.pop_front();
-        want_ok = (w.status == MODEL_CLEAN) || (w.status == MODEL_CORRECTED);
-        latency = int'(cycle - w.eop_cycle);
+        w           = pending.pop_front();
+        want_ok     = (w.status == MODEL_CLEAN) || (w.status == MODEL_CORRECTED);
+        want_margin = expected_margin(w, want_ok, want_unchecked);
+        latency     = int'(cycle - w.eop_cycle);
         if (verdict_job != w.job) begin
           $display("ERROR word %0d verdict job %0h expected %0h", w.id, verdict_job, w.job);
           errors++;
@@ -544,6 +564,14 @@ module tb_brc_hdd_core;
                    w.err_count);
           errors++;
         end
+        if ((int'(verdict_margin) != want_margin) || (verdict_unchecked != want_unchecked)) begin
+          $display("ERROR word %0d (%0d,%0d) pattern %s margin %0d unchecked %0d, expected %0d %0d",
+                   w.id, w.n, w.k, w.pattern.name(), verdict_margin, verdict_unchecked,
+                   want_margin, want_unchecked);
+          errors++;
+        end
+        if (want_ok) stat_class[(want_margin/2>3)?3 : want_margin/2]++;
+        if (want_unchecked) stat_unchecked++;
         if (latency != expected_latency(w.n, w.k)) begin
           $display("ERROR word %0d (%0d,%0d) latency %0d expected %0d", w.id, w.n, w.k, latency,
                    expected_latency(w.n, w.k));
@@ -657,13 +685,15 @@ module tb_brc_hdd_core;
     void'($urandom(seed));
     $display("tb_brc_hdd_core: seed %0d", seed);
 
-    cycle      = 0;
-    errors     = 0;
-    next_id    = 0;
-    stalls     = 0;
-    stat_bound = 0;
-    have_last  = 1'b0;
-    start_geom = '0;
+    cycle          = 0;
+    errors         = 0;
+    next_id        = 0;
+    stalls         = 0;
+    stat_bound     = 0;
+    stat_unchecked = 0;
+    stat_class     = '{default: 0};
+    have_last      = 1'b0;
+    start_geom     = '0;
     idle_inputs();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -694,6 +724,13 @@ module tb_brc_hdd_core;
     $display("summary: %0d ok (%0d corrected), %0d failed (%0d erasure overflow), %0d hole cases",
              stat_ok, stat_corrected, stat_fail, stat_over, stat_hole);
     $display("summary: %0d words rejected by the errata bound alone", stat_bound);
+    $display("summary: margin classes %0d %0d %0d %0d, %0d unchecked words", stat_class[0],
+             stat_class[1], stat_class[2], stat_class[3], stat_unchecked);
+    if ((stat_unchecked == 0) || (stat_class[0] == 0) || (stat_class[1] == 0)
+        || (stat_class[2] == 0) || (stat_class[3] == 0)) begin
+      $display("ERROR a margin class or the unchecked case was never decoded");
+      errors++;
+    end
     if (stat_bound == 0) begin
       $display("ERROR the errata bound never decided a verdict");
       errors++;
