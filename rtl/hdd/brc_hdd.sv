@@ -25,6 +25,10 @@ module brc_hdd
     output logic         verdict_valid_o,
     output brc_verdict_t verdict_o,
 
+    // Verdict event for threshold adaptation
+    output logic           adapt_valid_o,
+    output brc_adapt_evt_t adapt_evt_o,
+
     // Codeword store
     output logic          store_wr_valid_o,
     output brc_store_wr_t store_wr_o,
@@ -97,6 +101,7 @@ module brc_hdd
   logic                           bank_q;
   brc_job_tag_t                   open_job_q;
   brc_geom_t                      open_geom_q;
+  logic         [     PROF_W-1:0] open_profile_q;
   logic         [  LLR_MAG_W-1:0] open_thresh_q;
   rel_t         [REL_CLASSES-1:0] open_keep_q;
   rel_t         [REL_CLASSES-1:0] open_fix_q;
@@ -123,12 +128,13 @@ module brc_hdd
 
   always_ff @(posedge clk_i) begin
     if (sop) begin
-      open_job_q    <= desc_i.job;
-      open_geom_q   <= desc_i.geom;
-      open_thresh_q <= desc_i.profile.erase_thresh;
-      open_keep_q   <= desc_i.profile.rel.keep;
-      open_fix_q    <= desc_i.profile.rel.fix;
-      open_cap_q    <= desc_i.profile.rel.unc_cap;
+      open_job_q     <= desc_i.job;
+      open_geom_q    <= desc_i.geom;
+      open_profile_q <= desc_i.profile_id;
+      open_thresh_q  <= desc_i.profile.erase_thresh;
+      open_keep_q    <= desc_i.profile.rel.keep;
+      open_fix_q     <= desc_i.profile.rel.fix;
+      open_cap_q     <= desc_i.profile.rel.unc_cap;
     end
   end
 
@@ -144,6 +150,7 @@ module brc_hdd
   always_comb begin
     eop_word.job         = beat_i.sop ? desc_i.job : open_job_q;
     eop_word.rows        = eop_geom.rows;
+    eop_word.profile     = beat_i.sop ? desc_i.profile_id : open_profile_q;
     eop_word.thresh      = beat_i.sop ? desc_i.profile.erase_thresh : open_thresh_q;
     eop_word.rel_keep    = beat_i.sop ? desc_i.profile.rel.keep : open_keep_q;
     eop_word.rel_fix     = beat_i.sop ? desc_i.profile.rel.fix : open_fix_q;
@@ -280,6 +287,8 @@ module brc_hdd
       .core_unchecked_i(core_verdict_unchecked),
       .verdict_valid_o (verdict_valid_o),
       .verdict_o       (verdict_o),
+      .adapt_valid_o   (adapt_valid_o),
+      .adapt_evt_o     (adapt_evt_o),
       .store_wr_valid_o(store_wr_valid_o),
       .store_wr_o      (store_wr_o),
       .p2_valid_o      (p2_valid_o),
@@ -289,7 +298,7 @@ module brc_hdd
   // Unused fields
   logic unused_desc;
 
-  assign unused_desc = ^{desc_i.stream, desc_i.tag, desc_i.profile_id, desc_i.combined,
+  assign unused_desc = ^{desc_i.stream, desc_i.tag, desc_i.combined,
                          desc_i.profile.enable, desc_i.profile.soft_en, desc_i.profile.retain,
                          desc_i.profile.out_parity, desc_i.profile.n, desc_i.profile.k,
                          desc_i.profile.eta, desc_i.profile.deadline, desc_i.profile.expire_guard,

@@ -45,6 +45,10 @@ module brc_hdd_pass2
     output logic         verdict_valid_o,
     output brc_verdict_t verdict_o,
 
+    // Verdict event for threshold adaptation
+    output logic           adapt_valid_o,
+    output brc_adapt_evt_t adapt_evt_o,
+
     // Codeword store
     output logic          store_wr_valid_o,
     output brc_store_wr_t store_wr_o,
@@ -113,6 +117,7 @@ module brc_hdd_pass2
   logic                           b_last_q;
   brc_job_tag_t                   b_job_q;
   logic                           b_bank_q;
+  logic         [     PROF_W-1:0] b_profile_q;
   logic         [  LLR_MAG_W-1:0] b_thresh_q;
   logic                           b_length_err_q;
   logic                           b_profile_err_q;
@@ -134,6 +139,7 @@ module brc_hdd_pass2
       b_last_q        <= a_last;
       b_job_q         <= a_word.job;
       b_bank_q        <= a_word.bank;
+      b_profile_q     <= a_word.profile;
       b_thresh_q      <= a_word.thresh;
       b_length_err_q  <= a_word.length_err;
       b_profile_err_q <= a_word.profile_err;
@@ -154,6 +160,8 @@ module brc_hdd_pass2
   logic         [      ROW_W-1:0]                c_row_q;
   logic                                          c_last_q;
   brc_job_tag_t                                  c_job_q;
+  logic         [     PROF_W-1:0]                c_profile_q;
+  logic         [  LLR_MAG_W-1:0]                c_thresh_q;
   logic                                          c_length_err_q;
   logic                                          c_profile_err_q;
   sym_t         [      LANES-1:0]                c_hard_q;
@@ -176,6 +184,8 @@ module brc_hdd_pass2
       c_row_q         <= b_row_q;
       c_last_q        <= b_last_q;
       c_job_q         <= b_job_q;
+      c_profile_q     <= b_profile_q;
+      c_thresh_q      <= b_thresh_q;
       c_length_err_q  <= b_length_err_q;
       c_profile_err_q <= b_profile_err_q;
       c_keep_q        <= b_keep_q;
@@ -228,8 +238,6 @@ module brc_hdd_pass2
       end
     end
   end else begin : g_hard
-    logic unused_thresh;
-
     always_ff @(posedge clk_i) begin
       if (b_valid_q) begin
         c_hard_q        <= ring_rd_data_i[LANES*SYM_W-1:0];
@@ -238,8 +246,7 @@ module brc_hdd_pass2
       end
     end
 
-    assign p2_o          = '0;
-    assign unused_thresh = ^b_thresh_q;
+    assign p2_o = '0;
   end
 
   // Form the verdict
@@ -269,6 +276,16 @@ module brc_hdd_pass2
   end
 
   assign verdict_valid_o = core_valid_i;
+
+  // Report the verdict with the snapshot it was decoded under. Length and profile words fail the
+  // verdict but never count as failures.
+  assign adapt_valid_o = core_valid_i;
+
+  always_comb begin
+    adapt_evt_o.profile = c_profile_q;
+    adapt_evt_o.thresh  = c_thresh_q;
+    adapt_evt_o.fail    = !core_ok_i && !c_length_err_q && !c_profile_err_q;
+  end
 
   // Hold the outcome for the rest of the word. An unchecked word passes with no parity left to
   // confirm it, so its rows take the capped channel reliability like a failed word.
@@ -357,9 +374,15 @@ module brc_hdd_pass2
   `BRC_ASSERT_KNOWN(a_store_valid_known, store_wr_valid_o, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_p2_valid_known, p2_valid_o, clk_i, rst_ni)
   `BRC_ASSERT(a_verdict_known, verdict_valid_o |-> !$isunknown(verdict_o), clk_i, rst_ni)
+  `BRC_ASSERT(a_adapt_known, adapt_valid_o |-> !$isunknown(adapt_evt_o), clk_i, rst_ni)
+  `BRC_ASSERT(a_adapt_fail_reason,
+              adapt_valid_o |-> adapt_evt_o.fail == (!verdict_o.ok && ((verdict_o.reason == REASON_NONE) || (verdict_o.reason == REASON_ERASURES))),
+              clk_i, rst_ni)
 
   `BRC_COVER(c_adjacent_words, start && b_valid_q, clk_i, rst_ni)
   `BRC_COVER(c_failed_word, core_valid_i && !verdict_ok, clk_i, rst_ni)
+  `BRC_COVER(c_adapt_fail, adapt_valid_o && adapt_evt_o.fail, clk_i, rst_ni)
+  `BRC_COVER(c_adapt_flag_word, adapt_valid_o && !verdict_o.ok && !adapt_evt_o.fail, clk_i, rst_ni)
 
   // Margin and reliability
   `BRC_ASSERT(a_margin_fail_zero, verdict_valid_o && !verdict_o.ok |-> verdict_o.margin == '0,

@@ -33,6 +33,7 @@ package brc_hdd_word_pkg;
   typedef struct packed {
     brc_job_tag_t           job;
     logic [ROWCNT_W-1:0]    rows;
+    logic [PROF_W-1:0]      profile;
     logic [LLR_MAG_W-1:0]   thresh;
     rel_t [REL_CLASSES-1:0] rel_keep;
     rel_t [REL_CLASSES-1:0] rel_fix;

@@ -69,6 +69,8 @@ module tb_brc_hdd
   brc_word_err_t  err;
   logic           verdict_valid;
   brc_verdict_t   verdict;
+  logic           adapt_valid;
+  brc_adapt_evt_t adapt_evt;
   logic           store_wr_valid;
   brc_store_wr_t  store_wr;
   logic           p2_valid;
@@ -87,6 +89,8 @@ module tb_brc_hdd
       .err_i           (err),
       .verdict_valid_o (verdict_valid),
       .verdict_o       (verdict),
+      .adapt_valid_o   (adapt_valid),
+      .adapt_evt_o     (adapt_evt),
       .store_wr_valid_o(store_wr_valid),
       .store_wr_o      (store_wr),
       .p2_valid_o      (p2_valid),
@@ -112,6 +116,7 @@ module tb_brc_hdd
     brc_word_desc_t desc;
     brc_word_err_t  err;
     brc_verdict_t   exp_verdict;
+    brc_adapt_evt_t exp_evt;
     bit             own_table;
     rate_e          rate;
     int             rate_class;
@@ -163,6 +168,9 @@ module tb_brc_hdd
   int      ready_checks = 0;
   int      verdicts_ok = 0;
   int      verdicts_failed = 0;
+  int      events_failed = 0;
+  int      events_flagged = 0;
+  int      events_by_profile   [PROFILES];
   int      rows_written = 0;
   int      in_reset = 0;
   int      lat_seen            [int];
@@ -275,6 +283,7 @@ module tb_brc_hdd
     w.desc.job.gen = GEN_W'(w.index / 64);
     w.desc.stream = STREAM_W'($urandom);
     w.desc.tag = TAG_W'($urandom);
+    w.desc.profile_id = PROF_W'($urandom_range(PROFILES - 1, 0));
     w.desc.profile = prof;
     w.desc.geom = w.geom;
     w.err = '0;
@@ -404,6 +413,12 @@ module tb_brc_hdd
     w.exp_verdict.ok = ok;
     w.exp_verdict.err_count = ok ? ERRCNT_W'(err_count) : '0;
     w.exp_verdict.erasures = ERASCNT_W'(rho);
+
+    // Adaptation event: a failure is a decoding failure or too many erasures, never a flagged word
+    w.exp_evt.profile = w.desc.profile_id;
+    w.exp_evt.thresh = LLR_MAG_W'(thresh);
+    w.exp_evt.fail = (ret != MODEL_CLEAN) && (ret != MODEL_CORRECTED) && !w.err.length_err
+        && !w.err.profile_err;
 
     // Margin from the corrections outside the erasures, and the rating rule of the word
     outside = 0;
@@ -667,8 +682,28 @@ module tb_brc_hdd
     end
   end
 
-  // Check the verdict
+  // Check the verdict and its adaptation event
   always @(posedge clk) begin
+    if (rst_n && (adapt_valid !== verdict_valid)) begin
+      fail($sformatf("adaptation event valid %b with verdict valid %b", adapt_valid, verdict_valid));
+    end
+    if (rst_n && verdict_valid && (verdict_q.size() > 0)) begin
+      hdd_word w;
+      w = verdict_q[0];
+      if (adapt_evt !== w.exp_evt) begin
+        fail($sformatf(
+             "word %0d (%0d,%0d) adaptation event %p, expected %p",
+             w.index,
+             w.n,
+             w.k,
+             adapt_evt,
+             w.exp_evt
+             ));
+      end
+      events_by_profile[w.exp_evt.profile]++;
+      if (w.exp_evt.fail) events_failed++;
+      else if (!w.exp_verdict.ok) events_flagged++;
+    end
     if (rst_n && verdict_valid) begin
       if (verdict_q.size() == 0) begin
         fail("verdict with no word outstanding");
@@ -880,6 +915,13 @@ module tb_brc_hdd
     end
     $display("tb_brc_hdd: %0d changed and %0d unchanged symbols, %0d above and %0d below the cap",
              changed_seen, unchanged_seen, above_cap_seen, below_cap_seen);
+    $display(
+        "tb_brc_hdd: adaptation events by profile %0d %0d %0d %0d, %0d failures, %0d failed with a flag",
+        events_by_profile[0], events_by_profile[1], events_by_profile[2], events_by_profile[3],
+        events_failed, events_flagged);
+    if (mixed && ((events_failed == 0) || (events_flagged == 0))) begin
+      fail("a failure and a flagged word were not both seen as adaptation events");
+    end
     if (rel_cases) begin
       for (int t = 0; t < 2; t++) begin
         for (int c = 0; c < REL_CLASSES; c++) begin
