@@ -61,6 +61,7 @@ rtl/obuf/brc_obuf_store.sv
 rtl/obuf/brc_obuf.sv
 rtl/combine/brc_combine_slot.sv
 rtl/combine/brc_combine.sv
+rtl/adapt/brc_adapt.sv
 rtl/csr/brc_csr.sv
 rtl/enc/brc_enc_gen.sv
 rtl/enc/brc_enc_step.sv
