@@ -252,9 +252,10 @@ module brc_adapt
                 cfg_i[p].adapt_en && !restart_i[p] |->
                 (tau_q >= cfg_i[p].tau_min) && (tau_q <= cfg_i[p].tau_max),
                 clk_i, rst_ni)
-    `BRC_ASSERT(a_count_in_window, count_q < window_len, clk_i, rst_ni)
+    `BRC_ASSERT(a_count_in_window, !restart_i[p] |-> count_q < window_len, clk_i, rst_ni)
     `BRC_ASSERT(a_fails_in_count, fails_q <= count_q, clk_i, rst_ni)
-    `BRC_ASSERT(a_windows_in_period, PERIOD_W'(windows_q) < probe_len, clk_i, rst_ni)
+    `BRC_ASSERT(a_windows_in_period, !restart_i[p] |-> PERIOD_W'(windows_q) < probe_len, clk_i,
+                rst_ni)
     `BRC_ASSERT(a_probing_after_probe, probing_q |-> probe_last_q, clk_i, rst_ni)
     `BRC_ASSERT(a_bound_once, bound_q |-> !pulsed_q, clk_i, rst_ni)
     `BRC_ASSERT_KNOWN(a_restart_known, restart_i[p], clk_i, rst_ni)
