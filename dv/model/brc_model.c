@@ -1298,3 +1298,410 @@ void brc_model_combine(int n, const int *retained, const int *reread, int *sum)
         sum[t] = value;
     }
 }
+
+/* Threshold adaptation controllers */
+
+#define ADAPT_CTLS 16
+#define ADAPT_TAU_RESET 2
+
+typedef struct {
+    int enable;
+    int win;
+    int probe;
+    int hyst;
+    int tau_min;
+    int tau_max;
+    int tau;
+    int dir_up;
+    int count;
+    int fails;
+    int last;
+    int held;
+    int windows;
+    int probing;
+    int bound_seen;
+} adapt_ctl;
+
+static adapt_ctl adapt_table[ADAPT_CTLS];
+static int adapt_ready;
+
+static void adapt_set(adapt_ctl *ctl, int enable, int tau, int win, int probe, int hyst,
+                      int tau_min, int tau_max)
+{
+    ctl->enable = enable != 0;
+    ctl->win = win;
+    ctl->probe = probe;
+    ctl->hyst = hyst;
+    ctl->tau_min = tau_min;
+    ctl->tau_max = tau_max;
+    ctl->tau = tau;
+    ctl->dir_up = tau != tau_max;
+    ctl->count = 0;
+    ctl->fails = 0;
+    ctl->last = 0;
+    ctl->held = 0;
+    ctl->windows = 0;
+    ctl->probing = 0;
+    ctl->bound_seen = 0;
+}
+
+/* Controllers start as after a reset: threshold 2, adaptation off, reset fields */
+static adapt_ctl *adapt_lookup(int ctl)
+{
+    int c;
+
+    if (!adapt_ready) {
+        for (c = 0; c < ADAPT_CTLS; c++) {
+            adapt_set(&adapt_table[c], 0, ADAPT_TAU_RESET, 6, 2, 2, 0, 15);
+        }
+        adapt_ready = 1;
+    }
+    if (ctl < 0 || ctl >= ADAPT_CTLS) {
+        return 0;
+    }
+    return &adapt_table[ctl];
+}
+
+void brc_model_adapt_restart(int ctl, int enable, int tau, int win, int probe, int hyst,
+                             int tau_min, int tau_max)
+{
+    adapt_ctl *c = adapt_lookup(ctl);
+
+    if (c) {
+        adapt_set(c, enable, tau, win, probe, hyst, tau_min, tau_max);
+    }
+}
+
+/* Raise the bound interrupt once per restart */
+static int adapt_bound(adapt_ctl *c)
+{
+    if (c->bound_seen) {
+        return 0;
+    }
+    c->bound_seen = 1;
+    return BRC_MODEL_ADAPT_BOUND;
+}
+
+/* Move tau one step in the current direction */
+static int adapt_step(adapt_ctl *c)
+{
+    c->tau += c->dir_up ? 1 : -1;
+    if (c->tau == c->tau_min || c->tau == c->tau_max) {
+        return adapt_bound(c);
+    }
+    return 0;
+}
+
+static int adapt_window_end(adapt_ctl *c, int f)
+{
+    int result = 0;
+    int bound;
+
+    /* Judge a probe step */
+    if (c->probing) {
+        if (f + c->hyst < c->held) {
+            c->held = f;
+        } else {
+            c->dir_up = !c->dir_up;
+            result |= BRC_MODEL_ADAPT_CHANGED | adapt_step(c);
+        }
+        c->probing = 0;
+        c->windows = 0;
+        return result;
+    }
+
+    /* Held window, probing every 2^PROBE of them when there were failures */
+    c->held = f;
+    c->windows++;
+    if (c->windows < (1 << c->probe)) {
+        return 0;
+    }
+    c->windows = 0;
+    if (f == 0) {
+        return 0;
+    }
+    bound = c->dir_up ? c->tau_max : c->tau_min;
+    if (c->tau == bound) {
+        c->dir_up = !c->dir_up;
+        return adapt_bound(c);
+    }
+    c->probing = 1;
+    return BRC_MODEL_ADAPT_CHANGED | adapt_step(c);
+}
+
+int brc_model_adapt_event(int ctl, int thresh, int fail)
+{
+    adapt_ctl *c = adapt_lookup(ctl);
+    int f;
+
+    if (!c) {
+        return -1;
+    }
+    if (!c->enable || thresh != c->tau) {
+        return 0;
+    }
+
+    /* Count the word, then close the window when it is full */
+    c->count++;
+    c->fails += fail != 0;
+    if (c->count < (1 << c->win)) {
+        return BRC_MODEL_ADAPT_COUNTED;
+    }
+    f = c->fails;
+    c->last = f;
+    c->count = 0;
+    c->fails = 0;
+    return BRC_MODEL_ADAPT_COUNTED | adapt_window_end(c, f);
+}
+
+void brc_model_adapt_state(int ctl, int *tau, int *dir_up, int *count, int *fails, int *last,
+                           int *held, int *windows, int *probing, int *bound_seen)
+{
+    adapt_ctl *c = adapt_lookup(ctl);
+    adapt_ctl none;
+
+    if (!c) {
+        memset(&none, 0, sizeof(none));
+        none.tau = -1;
+        c = &none;
+    }
+    *tau = c->tau;
+    *dir_up = c->dir_up;
+    *count = c->count;
+    *fails = c->fails;
+    *last = c->last;
+    *held = c->held;
+    *windows = c->windows;
+    *probing = c->probing;
+    *bound_seen = c->bound_seen;
+}
+
+/* Adaptation channel */
+
+#define ADAPT_STRONG_MIN 10
+#define ADAPT_STRONG_SPAN 6
+#define ADAPT_HI_NONE 10
+#define ADAPT_SPAN 11
+#define ADAPT_MARGIN 4
+
+/*
+ * Each word passes the hard decoder exactly for thresholds in [lo, hi], or never
+ * (floor). Weights are per mille: the floor's share of all words, then lo and hi
+ * over the words that can pass.
+ */
+typedef struct {
+    int floor;
+    int lo[ADAPT_SPAN];
+    int hi[ADAPT_SPAN];
+} adapt_setting;
+
+static const adapt_setting adapt_settings[2] = {
+    /* Valley, best threshold 4 */
+    {30,
+     {400, 150, 150, 150, 150, 0, 0, 0, 0, 0, 0},
+     {0, 0, 0, 0, 150, 150, 150, 150, 150, 150, 100}},
+    /* Flat region up to 4 with a cliff at 6 */
+    {16,
+     {1000, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+     {0, 0, 0, 0, 32, 587, 250, 131, 0, 0, 0}},
+};
+
+static int rng_below(rng_state *rng, int limit)
+{
+    int value;
+
+    if (limit <= 0) {
+        return 0;
+    }
+    value = (int)(rng_uniform(rng) * limit);
+    return value < limit ? value : limit - 1;
+}
+
+static int rng_weighted(rng_state *rng, const int *weight, int count)
+{
+    int pick = rng_below(rng, 1000);
+    int i;
+
+    for (i = 0; i < count - 1; i++) {
+        if (pick < weight[i]) {
+            return i;
+        }
+        pick -= weight[i];
+    }
+    return count - 1;
+}
+
+/* Bit b of a symbol with value bit c: positive LLR for 0, wrong flips the sign */
+static int adapt_llr(int c, int magnitude, int wrong)
+{
+    int one = c ^ wrong;
+
+    return one ? -magnitude : magnitude;
+}
+
+/* Place count symbols of one kind on the next free positions */
+static int adapt_place(rng_state *rng, int n, int *order, int *used, int count, int *kind_of,
+                       int kind, int *magnitude_of, int magnitude_lo, int magnitude_span)
+{
+    int j;
+    int pick;
+    int swap;
+
+    for (j = 0; j < count && *used < n; j++) {
+        pick = *used + rng_below(rng, n - *used);
+        swap = order[*used];
+        order[*used] = order[pick];
+        order[pick] = swap;
+        kind_of[order[*used]] = kind;
+        magnitude_of[order[*used]] = magnitude_lo + rng_below(rng, magnitude_span);
+        (*used)++;
+    }
+    return j;
+}
+
+enum { SYM_CLEAN, SYM_STRONG_ERROR, SYM_FADE, SYM_WEAK };
+
+int brc_model_adapt_channel(int seed, int setting, int n, int k, const int *cw, int *llr)
+{
+    const adapt_setting *set;
+    rng_state rng;
+    int order[N_MAX];
+    int kind_of[N_MAX];
+    int magnitude_of[N_MAX];
+    int par = n - k;
+    int used = 0;
+    int errors = 0;
+    int strong;
+    int budget;
+    int fades;
+    int at_edge;
+    int weak;
+    int lo;
+    int hi;
+    int i;
+    int b;
+    int b1;
+    int b2;
+    int c;
+
+    for (i = 0; i < BRC_MODEL_LLR_LEN; i++) {
+        llr[i] = LLR_MAX;
+    }
+    if (!code_legal(n, k) || setting < 0 || setting > 1) {
+        return -1;
+    }
+    set = &adapt_settings[setting];
+    rng_seed(&rng, seed);
+    for (i = 0; i < n; i++) {
+        order[i] = i;
+        kind_of[i] = SYM_CLEAN;
+        magnitude_of[i] = 0;
+    }
+
+    /* Floor words carry more strong errors than the code corrects */
+    if (rng_below(&rng, 1000) < set->floor) {
+        adapt_place(&rng, n, order, &used, par / 2 + 1 + rng_below(&rng, 3), kind_of,
+                    SYM_STRONG_ERROR, magnitude_of, 0, 1);
+    } else {
+        lo = rng_weighted(&rng, set->lo, ADAPT_SPAN);
+        hi = rng_weighted(&rng, set->hi, ADAPT_SPAN);
+        strong = adapt_place(&rng, n, order, &used, rng_below(&rng, par / 8 + 1), kind_of,
+                             SYM_STRONG_ERROR, magnitude_of, 0, 1);
+        budget = par - 2 * strong;
+
+        /*
+         * Fades: erased from lo on, too many errors below it. The margin of four
+         * keeps a failing word several errors past the radius, where the decoder
+         * practically never miscorrects.
+         */
+        if (lo > 0) {
+            fades = (budget + 2) / 2 + rng_below(&rng, budget - (budget + 2) / 2 + 1);
+            at_edge = budget - fades + 1 + ADAPT_MARGIN + rng_below(&rng, 3);
+            at_edge = at_edge > fades ? fades : at_edge;
+            if (lo == 1) {
+                at_edge = fades;
+            }
+            adapt_place(&rng, n, order, &used, at_edge, kind_of, SYM_FADE, magnitude_of, lo - 1,
+                        1);
+            adapt_place(&rng, n, order, &used, fades - at_edge, kind_of, SYM_FADE, magnitude_of,
+                        0, lo - 1);
+        } else {
+            fades = rng_below(&rng, budget / 2 + 1);
+            adapt_place(&rng, n, order, &used, fades, kind_of, SYM_FADE, magnitude_of, 0, 4);
+        }
+
+        /* Weak correct symbols: more erasures than parity above hi */
+        if (hi < ADAPT_HI_NONE) {
+            weak = par - fades + 1 + rng_below(&rng, 3);
+            adapt_place(&rng, n, order, &used, weak, kind_of, SYM_WEAK, magnitude_of, hi, 1);
+            adapt_place(&rng, n, order, &used, rng_below(&rng, 4), kind_of, SYM_WEAK,
+                        magnitude_of, hi + 1, ADAPT_HI_NONE - hi - 1);
+        }
+    }
+
+    /* Bits of every symbol */
+    for (i = 0; i < n; i++) {
+        c = cw[i] & SYM_MASK;
+        for (b = 0; b < SYM_BITS; b++) {
+            llr[SYM_BITS * i + b] = adapt_llr((c >> b) & 1,
+                                              ADAPT_STRONG_MIN + rng_below(&rng, ADAPT_STRONG_SPAN),
+                                              0);
+        }
+        b1 = rng_below(&rng, SYM_BITS);
+        b2 = (b1 + 1 + rng_below(&rng, SYM_BITS - 1)) % SYM_BITS;
+        switch (kind_of[i]) {
+        case SYM_STRONG_ERROR:
+            llr[SYM_BITS * i + b1] = -llr[SYM_BITS * i + b1];
+            break;
+        case SYM_FADE:
+            llr[SYM_BITS * i + b1] = adapt_llr((c >> b1) & 1, magnitude_of[i], 1);
+            llr[SYM_BITS * i + b2] = adapt_llr((c >> b2) & 1, magnitude_of[i], 1);
+            /* An LLR of 0 reads as bit 0, so a fade at magnitude 0 gets a third wrong bit */
+            if (magnitude_of[i] == 0) {
+                b = (b2 + 1) % SYM_BITS == b1 ? (b1 + 1) % SYM_BITS : (b2 + 1) % SYM_BITS;
+                llr[SYM_BITS * i + b] = adapt_llr((c >> b) & 1, 1, 1);
+            }
+            break;
+        case SYM_WEAK:
+            llr[SYM_BITS * i + b1] = adapt_llr((c >> b1) & 1, magnitude_of[i], 0);
+            llr[SYM_BITS * i + b2] = adapt_llr((c >> b2) & 1, magnitude_of[i], 0);
+            break;
+        default:
+            break;
+        }
+        if (kind_of[i] == SYM_STRONG_ERROR || kind_of[i] == SYM_FADE) {
+            errors++;
+        }
+    }
+    return errors;
+}
+
+/* Hard failures of words first_seed, first_seed + 1, ... at one threshold */
+int brc_model_adapt_failures(int setting, int n, int k, int first_seed, int words, int thresh)
+{
+    static int llr[BRC_MODEL_LLR_LEN];
+    int zero[N_MAX];
+    int hard[N_MAX];
+    int rel[N_MAX];
+    int weak[N_MAX];
+    int erased[N_MAX];
+    int word_out[N_MAX];
+    int err_count;
+    int rho;
+    int failures = 0;
+    int result;
+    int w;
+
+    memset(zero, 0, sizeof(zero));
+    for (w = 0; w < words; w++) {
+        if (brc_model_adapt_channel(first_seed + w, setting, n, k, zero, llr) < 0) {
+            return -1;
+        }
+        brc_model_metrics(n, thresh, llr, hard, rel, weak, erased);
+        result = brc_model_hard_decode(n, k, hard, erased, word_out, &err_count, &rho);
+        if (result == BRC_MODEL_FAILED || result == BRC_MODEL_TOO_MANY_ERASURES) {
+            failures++;
+        }
+    }
+    return failures;
+}

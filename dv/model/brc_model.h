@@ -57,6 +57,23 @@ int brc_model_interp_points(int count, const int *pos, const int *y, int *q0, in
                             int *wdeg, int *q1_deg, int *x_deg);
 int brc_model_accept_points(int n, int count, const int *q1, int *root_count);
 
+/* Threshold adaptation: controllers 0 to 15, event result bits */
+#define BRC_MODEL_ADAPT_CHANGED 1
+#define BRC_MODEL_ADAPT_BOUND 2
+#define BRC_MODEL_ADAPT_COUNTED 4
+
+/* Adaptation channel settings */
+#define BRC_MODEL_ADAPT_VALLEY 0
+#define BRC_MODEL_ADAPT_CLIFF 1
+
+void brc_model_adapt_restart(int ctl, int enable, int tau, int win, int probe, int hyst,
+                             int tau_min, int tau_max);
+int brc_model_adapt_event(int ctl, int thresh, int fail);
+void brc_model_adapt_state(int ctl, int *tau, int *dir_up, int *count, int *fails, int *last,
+                           int *held, int *windows, int *probing, int *bound_seen);
+int brc_model_adapt_channel(int seed, int setting, int n, int k, const int *cw, int *llr);
+int brc_model_adapt_failures(int setting, int n, int k, int first_seed, int words, int thresh);
+
 #ifdef __cplusplus
 }
 #endif

@@ -190,4 +190,62 @@ package brc_model_pkg;
     output int root_count
   );
 
+  // Threshold adaptation: event result bits and channel settings
+  localparam int MODEL_ADAPT_CHANGED = 1;
+  localparam int MODEL_ADAPT_BOUND = 2;
+  localparam int MODEL_ADAPT_COUNTED = 4;
+  localparam int MODEL_ADAPT_CTLS = 16;
+  localparam int MODEL_ADAPT_VALLEY = 0;
+  localparam int MODEL_ADAPT_CLIFF = 1;
+
+  // Threshold controllers
+  import "DPI-C" function void brc_model_adapt_restart(
+    input int ctl,
+    input int enable,
+    input int tau,
+    input int win,
+    input int probe,
+    input int hyst,
+    input int tau_min,
+    input int tau_max
+  );
+
+  import "DPI-C" function int brc_model_adapt_event(
+    input int ctl,
+    input int thresh,
+    input int fail
+  );
+
+  import "DPI-C" function void brc_model_adapt_state(
+    input  int ctl,
+    output int tau,
+    output int dir_up,
+    output int count,
+    output int fails,
+    output int last,
+    output int held,
+    output int windows,
+    output int probing,
+    output int bound_seen
+  );
+
+  // Adaptation channel and the failures of a fixed threshold
+  import "DPI-C" function int brc_model_adapt_channel(
+    input  int seed,
+    input  int setting,
+    input  int n,
+    input  int k,
+    input  int cw[512],
+    output int llr[5120]
+  );
+
+  import "DPI-C" function int brc_model_adapt_failures(
+    input int setting,
+    input int n,
+    input int k,
+    input int first_seed,
+    input int words,
+    input int thresh
+  );
+
 endpackage : brc_model_pkg

@@ -498,6 +498,209 @@ module tb_brc_model_selftest;
     if (brc_model_corr_latency(458, 410, 49) != -1) fail("corrector bound with rho above n - k");
   endtask
 
+  // Feed one window of a controller, failures first, and check each event's result
+  task automatic adapt_window(input int ctl, input int thresh, input int words, input int fails,
+                              input int last_result, input string what);
+    int result;
+    for (int w = 0; w < words; w++) begin
+      result = brc_model_adapt_event(ctl, thresh, int'(w < fails));
+      if (w < words - 1 && result != MODEL_ADAPT_COUNTED) begin
+        fail($sformatf("%s: event %0d returns %0d inside the window", what, w, result));
+      end
+      if (w == words - 1 && result != last_result) begin
+        fail($sformatf("%s: window end returns %0d, expected %0d", what, result, last_result));
+      end
+    end
+  endtask
+
+  task automatic adapt_expect(input int ctl, input int tau, input int dir_up, input int count,
+                              input int last, input int held, input int windows,
+                              input int probing, input int bound_seen, input string what);
+    int got[9];
+    brc_model_adapt_state(ctl, got[0], got[1], got[2], got[3], got[4], got[5], got[6], got[7],
+                          got[8]);
+    if (got[0] != tau || got[1] != dir_up || got[2] != count || got[3] != 0 || got[4] != last
+        || got[5] != held || got[6] != windows || got[7] != probing || got[8] != bound_seen) begin
+      fail($sformatf({"%s: tau %0d dir_up %0d count %0d fails %0d last %0d held %0d windows %0d",
+                      " probing %0d bound_seen %0d"}, what, got[0], got[1], got[2], got[3],
+                     got[4], got[5], got[6], got[7], got[8]));
+    end
+  endtask
+
+  // Threshold controller on hand-worked window sequences
+  task automatic check_adapt_controller();
+    localparam int COUNTED = MODEL_ADAPT_COUNTED;
+    localparam int STEPPED = MODEL_ADAPT_COUNTED | MODEL_ADAPT_CHANGED;
+    localparam int BOUND = MODEL_ADAPT_COUNTED | MODEL_ADAPT_BOUND;
+    localparam int STEPPED_BOUND = STEPPED | MODEL_ADAPT_BOUND;
+    int tau;
+    int dir_up;
+    int count;
+    int fails;
+    int last;
+    int held;
+    int windows;
+    int probing;
+    int bound_seen;
+
+    $display("[selftest] threshold controller");
+
+    // Check the state before any restart
+    adapt_expect(15, 2, 1, 0, 0, 0, 0, 0, 0, "reset state");
+    if (brc_model_adapt_event(15, 2, 1) != 0) fail("event counted with adaptation off");
+    if (brc_model_adapt_event(16, 2, 1) != -1) fail("controller 16 accepted");
+
+    // Keep a probe step: windows of 4, a probe every 2 held windows, HYST 1
+    brc_model_adapt_restart(0, 1, 2, 2, 1, 1, 0, 5);
+    adapt_window(0, 2, 4, 3, COUNTED, "keep, held window 1");
+    adapt_expect(0, 2, 1, 0, 3, 3, 1, 0, 0, "keep, after held window 1");
+    adapt_window(0, 2, 4, 2, STEPPED, "keep, held window 2");
+    adapt_expect(0, 3, 1, 0, 2, 2, 0, 1, 0, "keep, probing up");
+
+    // Check that words of the old threshold are not counted
+    if (brc_model_adapt_event(0, 2, 1) != 0) fail("event of the old threshold counted");
+    adapt_expect(0, 3, 1, 0, 2, 2, 0, 1, 0, "keep, after an old-threshold event");
+    adapt_window(0, 3, 4, 0, COUNTED, "keep, probe window");
+    adapt_expect(0, 3, 1, 0, 0, 0, 0, 0, 0, "keep, step kept");
+
+    // Step back and reverse when the probe window is not clearly better
+    adapt_window(0, 3, 4, 1, COUNTED, "step back, held window 1");
+    adapt_window(0, 3, 4, 1, STEPPED, "step back, held window 2");
+    adapt_expect(0, 4, 1, 0, 1, 1, 0, 1, 0, "step back, probing up");
+    adapt_window(0, 4, 4, 0, STEPPED, "step back, probe window");
+    adapt_expect(0, 3, 0, 0, 0, 1, 0, 0, 0, "step back, reversed");
+
+    // Check the counts part way through a window
+    void'(brc_model_adapt_event(0, 3, 1));
+    void'(brc_model_adapt_event(0, 3, 0));
+    brc_model_adapt_state(0, tau, dir_up, count, fails, last, held, windows, probing, bound_seen);
+    if (count != 2 || fails != 1) fail($sformatf("open window count %0d fails %0d", count, fails));
+
+    // Reverse at a bound without a step, range of one threshold
+    brc_model_adapt_restart(1, 1, 3, 0, 0, 0, 3, 3);
+    adapt_expect(1, 3, 0, 0, 0, 0, 0, 0, 0, "single threshold, restart at the upper bound");
+    adapt_window(1, 3, 1, 1, BOUND, "single threshold, lower bound");
+    adapt_expect(1, 3, 1, 0, 1, 1, 0, 0, 1, "single threshold, reversed up");
+    adapt_window(1, 3, 1, 1, COUNTED, "single threshold, upper bound");
+    adapt_expect(1, 3, 0, 0, 1, 1, 0, 0, 1, "single threshold, reversed down");
+
+    // Hold without a probe after a window with no failure
+    adapt_window(1, 3, 1, 0, COUNTED, "no failure");
+    adapt_expect(1, 3, 0, 0, 0, 0, 0, 0, 1, "no failure, no probe");
+
+    // Walk to each bound: arrive by a step, then reverse there without one
+    brc_model_adapt_restart(2, 1, 3, 1, 0, 0, 2, 4);
+    adapt_window(2, 3, 2, 2, STEPPED_BOUND, "walk, step to the upper bound");
+    adapt_expect(2, 4, 1, 0, 2, 2, 0, 1, 1, "walk, probing at the upper bound");
+    adapt_window(2, 4, 2, 0, COUNTED, "walk, keep at the upper bound");
+    adapt_window(2, 4, 2, 1, COUNTED, "walk, reverse at the upper bound");
+    adapt_expect(2, 4, 0, 0, 1, 1, 0, 0, 1, "walk, reversed at the upper bound");
+    adapt_window(2, 4, 2, 1, STEPPED, "walk, step down");
+    adapt_window(2, 3, 2, 0, COUNTED, "walk, keep 3");
+    adapt_window(2, 3, 2, 2, STEPPED, "walk, step to the lower bound");
+    adapt_expect(2, 2, 0, 0, 2, 2, 0, 1, 1, "walk, probing at the lower bound");
+    adapt_window(2, 2, 2, 0, COUNTED, "walk, keep at the lower bound");
+    adapt_window(2, 2, 2, 1, COUNTED, "walk, reverse at the lower bound");
+    adapt_expect(2, 2, 1, 0, 1, 1, 0, 0, 1, "walk, reversed at the lower bound");
+
+    // Raise the interrupt again only after a restart
+    brc_model_adapt_restart(2, 1, 3, 1, 0, 0, 2, 4);
+    adapt_expect(2, 3, 1, 0, 0, 0, 0, 0, 0, "restart");
+    adapt_window(2, 3, 2, 1, STEPPED_BOUND, "restart, step to the upper bound");
+
+    // Arrive at a bound by stepping back
+    brc_model_adapt_restart(3, 1, 2, 0, 0, 0, 2, 6);
+    adapt_window(3, 2, 1, 1, STEPPED, "step back to a bound, probe up");
+    adapt_window(3, 3, 1, 1, STEPPED_BOUND, "step back to a bound");
+    adapt_expect(3, 2, 0, 0, 1, 1, 0, 0, 1, "stepped back to the lower bound");
+
+    // Keep only when F + HYST < HELD
+    brc_model_adapt_restart(4, 1, 5, 1, 0, 2, 0, 15);
+    adapt_window(4, 5, 2, 2, STEPPED, "hysteresis, held window");
+    adapt_window(4, 6, 2, 0, STEPPED, "hysteresis, probe window equal to HELD - HYST");
+    adapt_expect(4, 5, 0, 0, 0, 2, 0, 0, 0, "hysteresis, stepped back");
+
+    // Count nothing with ADAPT_EN clear
+    brc_model_adapt_restart(5, 0, 5, 0, 0, 0, 0, 15);
+    for (int w = 0; w < 8; w++) begin
+      if (brc_model_adapt_event(5, 5, 1) != 0) fail("event counted with ADAPT_EN clear");
+    end
+    adapt_expect(5, 5, 1, 0, 0, 0, 0, 0, 0, "ADAPT_EN clear");
+
+    // Check the window length at WIN 10
+    brc_model_adapt_restart(6, 1, 7, 10, 0, 0, 0, 15);
+    adapt_window(6, 7, 1024, 3, STEPPED, "WIN 10");
+    adapt_expect(6, 8, 1, 0, 3, 3, 0, 1, 0, "WIN 10, probing");
+  endtask
+
+  // Adaptation channels: failure rate against the threshold
+  task automatic check_adapt_channel(input int n, input int k, input int words);
+    int failures[2][16];
+    int cw[512];
+    int llr[5120];
+    int hard[512];
+    int rel[512];
+    int weak_bit[512];
+    int erased[512];
+    int out[512];
+    int err_count;
+    int rho;
+    int rc;
+    int seed;
+    string line;
+    string name[2] = '{"valley", "cliff"};
+
+    for (int setting = 0; setting < 2; setting++) begin
+      line = "";
+      for (int thresh = 0; thresh < 16; thresh++) begin
+        failures[setting][thresh] = brc_model_adapt_failures(setting, n, k, 5000, words, thresh);
+        line = {line, $sformatf(" %0d:%0d", thresh, failures[setting][thresh])};
+      end
+      $display("[selftest] (%0d,%0d) %s failures of %0d words by threshold:%s", n, k,
+               name[setting], words, line);
+    end
+
+    // Valley: falls to a single minimum at 4, rises after it
+    for (int thresh = 0; thresh < 16; thresh++) begin
+      if (thresh < 4 && failures[0][thresh] < failures[0][thresh + 1] + words / 20)
+        fail($sformatf("valley not falling clearly at threshold %0d", thresh));
+      if (thresh > 4 && thresh < 11 && failures[0][thresh] < failures[0][thresh - 1] + words / 20)
+        fail($sformatf("valley not rising clearly at threshold %0d", thresh));
+      if (thresh >= 11 && failures[0][thresh] != words)
+        fail($sformatf("valley passes words at threshold %0d", thresh));
+    end
+    if (failures[0][4] > words / 20) fail("valley minimum above 5%");
+
+    // Cliff: flat up to 4, a few more at 5, most words at 6
+    for (int thresh = 1; thresh <= 4; thresh++) begin
+      if (failures[1][thresh] != failures[1][0]) fail("cliff not flat up to threshold 4");
+    end
+    if (failures[1][4] > words / 30) fail("cliff flat region above 1 in 30");
+    if (failures[1][5] <= failures[1][4] || failures[1][5] > words / 10)
+      fail("cliff threshold 5 not a few failures more");
+    if (failures[1][6] < words / 2) fail("cliff threshold 6 below half the words");
+
+    // Check that the verdict does not depend on the codeword
+    for (int w = 0; w < 40; w++) begin
+      seed = 5000 + w;
+      random_codeword(n, k, cw);
+      for (int setting = 0; setting < 2; setting++) begin
+        if (brc_model_adapt_channel(seed, setting, n, k, cw, llr) < 0) fail("channel refused");
+        for (int thresh = 0; thresh < 12; thresh++) begin
+          brc_model_metrics(n, thresh, llr, hard, rel, weak_bit, erased);
+          rc = brc_model_hard_decode(n, k, hard, erased, out, err_count, rho);
+          if (int'(rc >= MODEL_FAILED) != brc_model_adapt_failures(setting, n, k, seed, 1, thresh))
+            fail($sformatf("word %0d setting %0d threshold %0d: verdict depends on the codeword",
+                           seed, setting, thresh));
+          if (rc < MODEL_FAILED && count_diff(n, out, cw) != 0)
+            fail($sformatf("word %0d setting %0d threshold %0d miscorrected", seed, setting,
+                           thresh));
+        end
+      end
+    end
+    if (brc_model_adapt_failures(2, n, k, 1, 1, 0) != -1) fail("channel setting 2 accepted");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -521,6 +724,9 @@ module tb_brc_model_selftest;
     check_latency();
     check_latency_terms();
     check_corr_latency();
+    check_adapt_controller();
+    check_adapt_channel(458, 410, 640);
+    check_adapt_channel(60, 44, 640);
 
     if (failures == 0) begin
       $display("PASS");
