@@ -33,7 +33,16 @@ module brc_csr
     input  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status_i,
     output brc_slot_cmd_t                        slot_cmd_o,
     input  logic                                 combine_mismatch_i,
-    output logic                                 irq_o
+
+    // Threshold controllers
+    output brc_adapt_cfg_t                    adapt_cfg_o        [PROFILES],
+    output logic                              adapt_restart_o    [PROFILES],
+    output logic              [LLR_MAG_W-1:0] adapt_restart_tau_o[PROFILES],
+    input  logic              [LLR_MAG_W-1:0] adapt_tau_i        [PROFILES],
+    input  brc_adapt_status_t                 adapt_status_i     [PROFILES],
+    input  logic                              adapt_bound_i      [PROFILES],
+
+    output logic irq_o
 );
 
   localparam int BYTE_SEL_W = 2;
@@ -48,7 +57,7 @@ module brc_csr
   localparam int COUNTER_IDX_W = $clog2(COUNTERS);
 
   // Block code, major and minor release
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd1};
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd2};
 
   // Word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(12'h000 >> 2);
@@ -76,6 +85,13 @@ module brc_csr
   localparam logic [PROF_REG_W-1:0] PREG_BUDGET = 3'd4;
   localparam logic [PROF_REG_W-1:0] PREG_FLAGS = 3'd5;
   localparam logic [PROF_REG_W-1:0] PREG_REL = 3'd6;
+  localparam logic [PROF_REG_W-1:0] PREG_ADAPT = 3'd7;
+
+  // Controller status decode: 0x040 + 0x8 * p
+  localparam int ADAPT_BLOCK_W = 7;
+  localparam logic [ADAPT_BLOCK_W-1:0] ADAPT_BLOCK = 7'b0000_010;
+  localparam logic AREG_STATUS = 1'b0;
+  localparam logic AREG_FAILS = 1'b1;
 
   // Slot block decode: 0x300 + 0x10 * s
   localparam int SLOT_BLOCK_W = 6;
@@ -101,6 +117,18 @@ module brc_csr
   localparam int SOFT_FIX_LSB = 16;
   localparam int SOFT_CAP_LSB = 20;
   localparam int REL_FIX_LSB = 16;
+  localparam int ADAPT_EN_BIT = 0;
+  localparam int ADAPT_WIN_LSB = 4;
+  localparam int ADAPT_PROBE_LSB = 8;
+  localparam int ADAPT_TAU_MIN_LSB = 16;
+  localparam int ADAPT_TAU_MAX_LSB = 20;
+  localparam int ADAPT_HYST_LSB = 24;
+  localparam int STATUS_DIR_BIT = 4;
+  localparam int STATUS_AT_BOUND_BIT = 5;
+  localparam int STATUS_PROBING_BIT = 6;
+  localparam int STATUS_BOUND_SEEN_BIT = 7;
+  localparam int STATUS_COUNT_LSB = 16;
+  localparam int FAILS_LAST_LSB = 16;
   localparam int FLAG_ENABLE = 0;
   localparam int FLAG_SOFT_EN = 1;
   localparam int FLAG_RETAIN = 2;
@@ -132,6 +160,14 @@ module brc_csr
     logic [BYTE_SEL_W-1:0]   byte_sel;
   } prof_addr_t;
 
+  // Byte address of a controller status register
+  typedef struct packed {
+    logic [ADAPT_BLOCK_W-1:0] block;
+    logic [PROF_W-1:0]        profile;
+    logic                     index;
+    logic [BYTE_SEL_W-1:0]    byte_sel;
+  } adapt_addr_t;
+
   // Byte address of a slot register
   typedef struct packed {
     logic [SLOT_BLOCK_W-1:0]   block;
@@ -147,6 +183,15 @@ module brc_csr
     if (!SOFT_EN) masked.soft_en = 1'b0;
     if (!COMBINE_EN) masked.retain = 1'b0;
     return masked;
+  endfunction
+
+  // Active copy as stored. The controller holds the active threshold, so the stored copy keeps
+  // zero in its place.
+  function automatic brc_profile_t active_store(input brc_profile_t profile);
+    brc_profile_t stored;
+    stored = build_mask(profile);
+    stored.erase_thresh = '0;
+    return stored;
   endfunction
 
   // Read one profile register
@@ -180,6 +225,14 @@ module brc_csr
           value[c*REL_W+:REL_W] = profile.rel.keep[c];
           value[REL_FIX_LSB+c*REL_W+:REL_W] = profile.rel.fix[c];
         end
+      end
+      PREG_ADAPT: begin
+        value[ADAPT_EN_BIT] = profile.adapt.adapt_en;
+        value[ADAPT_WIN_LSB+:WIN_W] = profile.adapt.win;
+        value[ADAPT_PROBE_LSB+:PROBE_W] = profile.adapt.probe;
+        value[ADAPT_TAU_MIN_LSB+:LLR_MAG_W] = profile.adapt.tau_min;
+        value[ADAPT_TAU_MAX_LSB+:LLR_MAG_W] = profile.adapt.tau_max;
+        value[ADAPT_HYST_LSB+:HYST_W] = profile.adapt.hyst;
       end
       default: value = '0;
     endcase
@@ -219,6 +272,14 @@ module brc_csr
           updated.rel.fix[c]  = data[REL_FIX_LSB+c*REL_W+:REL_W];
         end
       end
+      PREG_ADAPT: begin
+        updated.adapt.adapt_en = data[ADAPT_EN_BIT];
+        updated.adapt.win = data[ADAPT_WIN_LSB+:WIN_W];
+        updated.adapt.probe = data[ADAPT_PROBE_LSB+:PROBE_W];
+        updated.adapt.tau_min = data[ADAPT_TAU_MIN_LSB+:LLR_MAG_W];
+        updated.adapt.tau_max = data[ADAPT_TAU_MAX_LSB+:LLR_MAG_W];
+        updated.adapt.hyst = data[ADAPT_HYST_LSB+:HYST_W];
+      end
       default: updated = profile;
     endcase
     return updated;
@@ -237,6 +298,9 @@ module brc_csr
   logic         [   PROF_REG_W-1:0] addr_preg;
   logic                             addr_is_counter;
   logic         [COUNTER_IDX_W-1:0] addr_counter;
+  adapt_addr_t                      adapt_addr;
+  logic                             addr_is_adapt;
+  logic         [   APB_DATA_W-1:0] adapt_rdata;
   slot_addr_t                       slot_addr;
   logic                             addr_is_slot;
   logic         [   APB_DATA_W-1:0] slot_rdata;
@@ -250,7 +314,13 @@ module brc_csr
   brc_profile_t [     PROFILES-1:0] shadow_d;
   brc_profile_t [     PROFILES-1:0] active_q;
   brc_profile_t [     PROFILES-1:0] active_d;
+  brc_profile_t [     PROFILES-1:0] active;
+  brc_profile_t [     PROFILES-1:0] candidate;
   logic         [     PROFILES-1:0] refused;
+  logic         [     PROFILES-1:0] mark_q;
+  logic         [     PROFILES-1:0] mark_d;
+  logic         [     PROFILES-1:0] mark_set;
+  logic         [     PROFILES-1:0] restart;
   logic                             apply_pending_q;
   logic                             apply_fire;
   logic                             apply_write;
@@ -286,18 +356,20 @@ module brc_csr
   assign access = psel_i && penable_i && ready_q;
   assign word_addr = paddr_i[APB_ADDR_W-1:BYTE_SEL_W];
   assign prof_addr = prof_addr_t'(paddr_i);
-  assign addr_is_prof = (prof_addr.block == PROF_BLOCK) && (prof_addr.index <= PREG_REL);
+  assign addr_is_prof = prof_addr.block == PROF_BLOCK;
   assign addr_is_active = prof_addr.active;
   assign addr_prof = prof_addr.profile;
   assign addr_preg = prof_addr.index;
   assign addr_is_counter = (word_addr >= ADDR_COUNTER0) &&
       (word_addr < ADDR_COUNTER0 + WORD_ADDR_W'(COUNTERS));
   assign addr_counter = word_addr[COUNTER_IDX_W-1:0];
+  assign adapt_addr = adapt_addr_t'(paddr_i);
+  assign addr_is_adapt = adapt_addr.block == ADAPT_BLOCK;
   assign slot_addr = slot_addr_t'(paddr_i);
   assign addr_is_slot = COMBINE_EN && (slot_addr.block == SLOT_BLOCK);
 
   always_comb begin
-    mapped = addr_is_prof || addr_is_counter || addr_is_slot;
+    mapped = addr_is_prof || addr_is_adapt || addr_is_counter || addr_is_slot;
     case (word_addr)
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_TIME,
           ADDR_REC_STATUS, ADDR_REC_DATA0, ADDR_REC_DATA1, ADDR_REC_DATA2, ADDR_REC_POP:
@@ -320,8 +392,10 @@ module brc_csr
   always_comb begin
     rdata = '0;
     if (addr_is_prof) begin
-      rdata = addr_is_active ? profile_read(active_q[addr_prof], addr_preg) :
+      rdata = addr_is_active ? profile_read(active[addr_prof], addr_preg) :
           profile_read(shadow_q[addr_prof], addr_preg);
+    end else if (addr_is_adapt) begin
+      rdata = adapt_rdata;
     end else if (addr_is_counter) begin
       rdata = count_view[addr_counter];
     end else if (addr_is_slot) begin
@@ -376,16 +450,26 @@ module brc_csr
   assign apply_write = wr_en && (word_addr == ADDR_CTRL) && pwdata_i[CTRL_APPLY];
   assign apply_fire = apply_pending_q && dec_boundary_i && enc_boundary_i;
 
+  // Take the shadow threshold of a marked profile and the controller's of the others
+  always_comb begin
+    for (int p = 0; p < PROFILES; p++) begin
+      candidate[p] = shadow_q[p];
+      if (!mark_q[p]) candidate[p].erase_thresh = adapt_tau_i[p];
+    end
+  end
+
   always_comb begin
     shadow_d = shadow_q;
     active_d = active_q;
     refused  = '0;
+    restart  = '0;
 
     // Keep the old fields of an illegal profile and clear ENABLE to hold n and k legal
     if (apply_fire) begin
       for (int p = 0; p < PROFILES; p++) begin
-        if (profile_legal(shadow_q[p])) begin
-          active_d[p] = build_mask(shadow_q[p]);
+        if (profile_legal(candidate[p])) begin
+          active_d[p] = active_store(candidate[p]);
+          restart[p]  = mark_q[p];
         end else begin
           active_d[p].enable = 1'b0;
           refused[p] = 1'b1;
@@ -397,17 +481,31 @@ module brc_csr
     end
   end
 
+  // Mark a profile whose threshold or adaptation fields are written. A write in the APPLY cycle
+  // marks for the next APPLY.
+  always_comb begin
+    mark_set = '0;
+    if (wr_en && addr_is_prof && !addr_is_active
+        && ((addr_preg == PREG_SOFT) || (addr_preg == PREG_ADAPT))) begin
+      mark_set[addr_prof] = 1'b1;
+    end
+  end
+
+  assign mark_d = (apply_fire ? '0 : mark_q) | mark_set;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < PROFILES; p++) begin
         shadow_q[p] <= (p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF;
-        active_q[p] <= build_mask((p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF);
+        active_q[p] <= active_store((p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF);
       end
+      mark_q          <= '0;
       apply_pending_q <= 1'b0;
       refused_q       <= 1'b0;
     end else begin
       shadow_q <= shadow_d;
       active_q <= active_d;
+      mark_q <= mark_d;
       apply_pending_q <= (apply_pending_q && !apply_fire) || apply_write;
       if (apply_fire) begin
         refused_q <= |refused;
@@ -415,12 +513,51 @@ module brc_csr
     end
   end
 
-  assign profiles_o = active_q;
+  // Active profiles with the controllers' thresholds
+  always_comb begin
+    for (int p = 0; p < PROFILES; p++) begin
+      active[p] = active_q[p];
+      active[p].erase_thresh = adapt_tau_i[p];
+    end
+  end
+
+  assign profiles_o = active;
+
+  // Restart the controllers of marked, accepted profiles
+  always_comb begin
+    for (int p = 0; p < PROFILES; p++) begin
+      adapt_restart_o[p] = restart[p];
+      adapt_restart_tau_o[p] = shadow_q[p].erase_thresh;
+      adapt_cfg_o[p] = active_q[p].adapt;
+    end
+  end
+
+  // Read controller state
+  always_comb begin
+    brc_adapt_status_t adapt_status;
+    adapt_status = adapt_status_i[adapt_addr.profile];
+    adapt_rdata  = '0;
+    case (adapt_addr.index)
+      AREG_STATUS: begin
+        adapt_rdata[LLR_MAG_W-1:0] = adapt_status.tau;
+        adapt_rdata[STATUS_DIR_BIT] = adapt_status.dir_up;
+        adapt_rdata[STATUS_AT_BOUND_BIT] = adapt_status.at_bound;
+        adapt_rdata[STATUS_PROBING_BIT] = adapt_status.probing;
+        adapt_rdata[STATUS_BOUND_SEEN_BIT] = adapt_status.bound_seen;
+        adapt_rdata[STATUS_COUNT_LSB+:ADAPT_CNT_W] = adapt_status.count;
+      end
+      AREG_FAILS: begin
+        adapt_rdata[ADAPT_CNT_W-1:0] = adapt_status.fails;
+        adapt_rdata[FAILS_LAST_LSB+:ADAPT_CNT_W] = adapt_status.last;
+      end
+      default: adapt_rdata = '0;
+    endcase
+  end
 
   // Record FIFO
   assign rec_drop = record_valid_i && rec_full;
   assign rec_push = record_valid_i && !rec_full;
-  assign rec_pop = wr_en && (word_addr == ADDR_REC_POP) && !rec_empty;
+  assign rec_pop  = wr_en && (word_addr == ADDR_REC_POP) && !rec_empty;
 
   brc_fifo #(
       .WIDTH(RECORD_W),
@@ -453,6 +590,9 @@ module brc_csr
     irq_set[IRQ_REC_DROP] = rec_drop;
     irq_set[IRQ_APPLIED] = apply_fire;
     irq_set[IRQ_COMBINE] = COMBINE_EN && combine_mismatch_i;
+    for (int p = 0; p < PROFILES; p++) begin
+      irq_set[IRQ_ADAPT_BOUND] = irq_set[IRQ_ADAPT_BOUND] || adapt_bound_i[p];
+    end
     if (final_evt_i.valid) begin
       irq_set[IRQ_LENGTH] = (final_evt_i.reason == REASON_LENGTH);
       irq_set[IRQ_INTEGRITY] = (final_evt_i.reason == REASON_INTEGRITY);
@@ -587,7 +727,12 @@ module brc_csr
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, slot_addr.byte_sel};
+  assign unused_inputs = ^{pprot_i, prof_addr.byte_sel, slot_addr.byte_sel, adapt_addr.byte_sel};
+
+  // The controllers hold the active thresholds
+  logic unused_active_thresh;
+  assign unused_active_thresh = ^{active_q[0].erase_thresh, active_q[1].erase_thresh,
+                                  active_q[2].erase_thresh, active_q[3].erase_thresh};
 
   // APB protocol
   `BRC_ASSERT(a_apb_enable_in_select, penable_i |-> psel_i, clk_i, rst_ni)
@@ -616,7 +761,7 @@ module brc_csr
   `BRC_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile_check
-    `BRC_ASSERT(a_active_legal, profile_legal(active_q[p]), clk_i, rst_ni)
+    `BRC_ASSERT(a_active_legal, profile_legal(active[p]), clk_i, rst_ni)
 
     // Reliability tables move only with APPLY, and only from a legal shadow
     `BRC_ASSERT(a_rel_applied,
@@ -626,7 +771,20 @@ module brc_csr
     `BRC_ASSERT_KNOWN(a_rel_known, profiles_o[p].rel, clk_i, rst_ni)
     `BRC_COVER(c_rel_applied, apply_fire && !refused[p] && shadow_q[p].rel != active_q[p].rel,
                clk_i, rst_ni)
+
+    // Controllers restart only for marked and accepted profiles, and take the shadow threshold
+    `BRC_ASSERT(a_restart_marked, adapt_restart_o[p] |-> apply_fire && mark_q[p] && !refused[p],
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_restart_tau,
+                adapt_restart_o[p] |=> adapt_tau_i[p] == $past(shadow_q[p].erase_thresh), clk_i,
+                rst_ni)
+    `BRC_ASSERT(a_status_tau, adapt_status_i[p].tau == adapt_tau_i[p], clk_i, rst_ni)
+    `BRC_ASSERT(a_marks_cleared, apply_fire && !mark_set[p] |=> !mark_q[p], clk_i, rst_ni)
+    `BRC_COVER(c_apply_unmarked, apply_fire && !mark_q[p] && !refused[p], clk_i, rst_ni)
+    `BRC_COVER(c_apply_restart, adapt_restart_o[p], clk_i, rst_ni)
+    `BRC_COVER(c_mark_in_apply, apply_fire && mark_set[p], clk_i, rst_ni)
   end
+  `BRC_COVER(c_bound_irq, irq_set[IRQ_ADAPT_BOUND], clk_i, rst_ni)
 
   // Record words
   if (RECORD_W > REC_PAD_W) begin : g_bad_record

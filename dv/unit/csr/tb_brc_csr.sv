@@ -19,6 +19,8 @@ module tb_brc_csr #(
   localparam int WAIT_LIMIT = 16;
   localparam int ILLEGAL_SHAPES = 4;
   localparam int REL_ROUNDS = 20;
+  localparam int ADAPT_ROUNDS = 12;
+  localparam logic [3:0] TAU_RESET = 4'd2;
 
   // Register offsets
   localparam logic [11:0] ID = 12'h000;
@@ -33,6 +35,9 @@ module tb_brc_csr #(
   localparam logic [11:0] REC_DATA1 = 12'h028;
   localparam logic [11:0] REC_DATA2 = 12'h02C;
   localparam logic [11:0] REC_POP = 12'h030;
+  localparam logic [11:0] ADAPT_STATUS = 12'h040;
+  localparam logic [11:0] ADAPT_FAILS = 12'h044;
+  localparam logic [11:0] ADAPT_STRIDE = 12'h008;
   localparam logic [11:0] PROF_SHADOW = 12'h100;
   localparam logic [11:0] PROF_ACTIVE = 12'h180;
   localparam logic [11:0] PROF_STRIDE = 12'h020;
@@ -51,11 +56,11 @@ module tb_brc_csr #(
   localparam int PREG_BUDGET = 4;
   localparam int PREG_FLAGS = 5;
   localparam int PREG_REL = 6;
-  localparam int PREGS = 7;
-  localparam int PREG_UNMAPPED = 7;
+  localparam int PREG_ADAPT = 7;
+  localparam int PREGS = 8;
 
   // Expected reset values
-  localparam logic [31:0] ID_VALUE = 32'h4252_0101;
+  localparam logic [31:0] ID_VALUE = 32'h4252_0102;
   localparam logic [31:0] BUILD_VALUE = 32'h0001_0408 | (32'(COMBINE_EN) << 17);
   localparam logic [31:0] PROF_RESET[PREGS] = '{
       32'h019A_01CA,
@@ -64,7 +69,8 @@ module tb_brc_csr #(
       32'h0000_0258,
       32'h0000_1B58,
       32'h0000_0000,
-      32'hBA98_FEDC
+      32'hBA98_FEDC,
+      32'h02F0_0260
   };
   localparam logic [31:0] PROF_MASK[PREGS] = '{
       32'h03FF_03FF,
@@ -73,8 +79,10 @@ module tb_brc_csr #(
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_000F,
-      32'hFFFF_FFFF
+      32'hFFFF_FFFF,
+      32'hFFFF_07F1
   };
+  localparam logic [31:0] ADAPT_STATUS_RESET = 32'h0000_0012;
   localparam logic [31:0] FLAGS_RESET0 = 32'h0000_0003;
 
   // Counter indices
@@ -85,40 +93,60 @@ module tb_brc_csr #(
   localparam int CNT_COMBINED = 10;
   localparam int CNT_COMBINE_MISMATCH = 11;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 dut_rst_n;
-  logic                                 psel;
-  logic                                 penable;
-  logic                                 pwrite;
-  logic             [   APB_ADDR_W-1:0] paddr;
-  logic             [   APB_DATA_W-1:0] pwdata;
-  logic             [ APB_DATA_W/8-1:0] pstrb;
-  logic             [              2:0] pprot;
-  logic             [   APB_DATA_W-1:0] prdata;
-  logic                                 pready;
-  logic                                 pslverr;
-  brc_profile_t     [     PROFILES-1:0] profiles;
-  logic                                 dec_boundary;
-  logic                                 enc_boundary;
-  logic                                 record_valid;
-  brc_record_t                          record;
-  brc_final_evt_t                       final_evt;
-  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status;
-  brc_slot_cmd_t                        slot_cmd;
-  logic                                 combine_mismatch;
-  brc_slot_cmd_t                        cmd_seen         [$];
-  logic                                 irq;
-  time_t                                time_now;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  dut_rst_n;
+  logic                                  psel;
+  logic                                  penable;
+  logic                                  pwrite;
+  logic              [   APB_ADDR_W-1:0] paddr;
+  logic              [   APB_DATA_W-1:0] pwdata;
+  logic              [ APB_DATA_W/8-1:0] pstrb;
+  logic              [              2:0] pprot;
+  logic              [   APB_DATA_W-1:0] prdata;
+  logic                                  pready;
+  logic                                  pslverr;
+  brc_profile_t      [     PROFILES-1:0] profiles;
+  logic                                  dec_boundary;
+  logic                                  enc_boundary;
+  logic                                  record_valid;
+  brc_record_t                           record;
+  brc_final_evt_t                        final_evt;
+  brc_slot_status_t  [COMBINE_SLOTS-1:0] slot_status;
+  brc_slot_cmd_t                         slot_cmd;
+  logic                                  combine_mismatch;
+  brc_slot_cmd_t                         cmd_seen         [       $];
+  logic                                  irq;
+  time_t                                 time_now;
 
-  int unsigned                          errors;
-  int unsigned                          checks;
-  int unsigned                          cycle;
-  int unsigned                          seed;
-  logic             [             31:0] value;
-  logic                                 err;
-  int unsigned                          waits;
-  bit                                   waits_allowed;
+  // Threshold controllers as the register block sees them
+  brc_adapt_cfg_t                        adapt_cfg        [PROFILES];
+  logic                                  adapt_restart    [PROFILES];
+  logic              [              3:0] adapt_restart_tau[PROFILES];
+  logic              [              3:0] stub_tau         [PROFILES];
+  brc_adapt_status_t                     stub_fields      [PROFILES];
+  brc_adapt_status_t                     adapt_status     [PROFILES];
+  logic                                  adapt_bound      [PROFILES];
+  logic                                  step_valid       [PROFILES];
+  logic              [              3:0] step_tau         [PROFILES];
+  logic                                  restart_last     [PROFILES];
+
+  // Restarts seen, each with its threshold and configuration
+  typedef struct {
+    int             profile;
+    logic [3:0]     tau;
+    brc_adapt_cfg_t cfg;
+  } restart_t;
+  restart_t           restarts_seen [$];
+
+  int unsigned        errors;
+  int unsigned        checks;
+  int unsigned        cycle;
+  int unsigned        seed;
+  logic        [31:0] value;
+  logic               err;
+  int unsigned        waits;
+  bit                 waits_allowed;
 
   // Release the block from reset as the top level does
   brc_rst_sync u_rst_sync (
@@ -133,30 +161,70 @@ module tb_brc_csr #(
       .SOFT_EN   (1'b1),
       .COMBINE_EN(COMBINE_EN)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (dut_rst_n),
-      .psel_i            (psel),
-      .penable_i         (penable),
-      .pwrite_i          (pwrite),
-      .paddr_i           (paddr),
-      .pwdata_i          (pwdata),
-      .pstrb_i           (pstrb),
-      .pprot_i           (pprot),
-      .prdata_o          (prdata),
-      .pready_o          (pready),
-      .pslverr_o         (pslverr),
-      .profiles_o        (profiles),
-      .time_o            (time_now),
-      .dec_boundary_i    (dec_boundary),
-      .enc_boundary_i    (enc_boundary),
-      .record_valid_i    (record_valid),
-      .record_i          (record),
-      .final_evt_i       (final_evt),
-      .slot_status_i     (slot_status),
-      .slot_cmd_o        (slot_cmd),
-      .combine_mismatch_i(combine_mismatch),
-      .irq_o             (irq)
+      .clk_i              (clk),
+      .rst_ni             (dut_rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr),
+      .profiles_o         (profiles),
+      .time_o             (time_now),
+      .dec_boundary_i     (dec_boundary),
+      .enc_boundary_i     (enc_boundary),
+      .record_valid_i     (record_valid),
+      .record_i           (record),
+      .final_evt_i        (final_evt),
+      .slot_status_i      (slot_status),
+      .slot_cmd_o         (slot_cmd),
+      .combine_mismatch_i (combine_mismatch),
+      .adapt_cfg_o        (adapt_cfg),
+      .adapt_restart_o    (adapt_restart),
+      .adapt_restart_tau_o(adapt_restart_tau),
+      .adapt_tau_i        (stub_tau),
+      .adapt_status_i     (adapt_status),
+      .adapt_bound_i      (adapt_bound),
+      .irq_o              (irq)
   );
+
+  // Stand-in for the controllers: a restart loads its threshold at the clock edge and wins over a
+  // step that the testbench requests in the same cycle. The other status fields are driven by the
+  // testbench. A restart is logged with the configuration of the next cycle, the one that the
+  // APPLY made active.
+  always_ff @(posedge clk or negedge dut_rst_n) begin
+    if (!dut_rst_n) begin
+      for (int p = 0; p < PROFILES; p++) stub_tau[p] <= TAU_RESET;
+    end else begin
+      for (int p = 0; p < PROFILES; p++) begin
+        if (adapt_restart[p]) stub_tau[p] <= adapt_restart_tau[p];
+        else if (step_valid[p]) stub_tau[p] <= step_tau[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PROFILES; p++) begin
+      adapt_status[p]     = stub_fields[p];
+      adapt_status[p].tau = stub_tau[p];
+    end
+  end
+
+  logic [3:0] restart_tau_last[PROFILES];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PROFILES; p++) begin
+      if (dut_rst_n && restart_last[p]) begin
+        restarts_seen.push_back('{profile: p, tau: restart_tau_last[p], cfg: adapt_cfg[p]});
+      end
+      restart_last[p] <= dut_rst_n && adapt_restart[p];
+      restart_tau_last[p] <= adapt_restart_tau[p];
+    end
+  end
 
   // Clock
   initial begin
@@ -379,6 +447,12 @@ module tb_brc_csr #(
     for (int i = 0; i < COUNTERS; i++) begin
       expect_reg(COUNTER0 + 12'(4 * i), 32'h0);
     end
+    for (int p = 0; p < PROFILES; p++) begin
+      expect_reg(ADAPT_STATUS + 12'(p) * ADAPT_STRIDE, ADAPT_STATUS_RESET);
+      expect_reg(ADAPT_FAILS + 12'(p) * ADAPT_STRIDE, 32'h0);
+      check($sformatf("profile %0d controller configuration", p), 32'(adapt_cfg[p] == ADAPT_RESET),
+            32'h1);
+    end
 
     // Back-to-back reads are three cycles apart
     apb_read(TIME, time_a);
@@ -531,13 +605,9 @@ module tb_brc_csr #(
         12'h01C,
         12'h034,
         12'h03C,
+        12'h060,
+        12'h07C,
         12'h0FC,
-        12'h11C,
-        12'h13C,
-        12'h15C,
-        12'h19C,
-        12'h1BC,
-        12'h1FC,
         12'h230,
         12'h2FC,
         12'h340,
@@ -559,7 +629,7 @@ module tb_brc_csr #(
       end
     end
     apb_write(IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(IRQ_ENABLE, 32'h0000_00FF);
+    expect_reg(IRQ_ENABLE, 32'h0000_01FF);
     apb_write(IRQ_ENABLE, 32'h0);
 
     // Writes to read-only registers are ignored without error
@@ -942,23 +1012,8 @@ module tb_brc_csr #(
     logic        [31:0] soft_new   [PROFILES];
     logic        [31:0] rel_new    [PROFILES];
     logic        [31:0] code_saved;
-    logic        [31:0] data;
-    logic               error;
     brc_record_t        rec;
     $display("test: reliability fields");
-
-    // Offset 0x1C stays unmapped in both copies of every profile
-    for (int p = 0; p < PROFILES; p++) begin
-      for (int b = 0; b < 2; b++) begin
-        logic [11:0] addr;
-        addr = prof_addr(b == 0 ? PROF_SHADOW : PROF_ACTIVE, p, PREG_UNMAPPED);
-        apb_read_err(addr, data, error);
-        check($sformatf("pslverr read 0x%03h", addr), 32'(error), 32'h1);
-        check($sformatf("data read 0x%03h", addr), data, 32'h0);
-        apb_write_strb(addr, 32'hFFFF_FFFF, 4'hF, error);
-        check($sformatf("pslverr write 0x%03h", addr), 32'(error), 32'h1);
-      end
-    end
 
     // Start from applied shadows
     for (int p = 0; p < PROFILES; p++) begin
@@ -1211,12 +1266,510 @@ module tb_brc_csr #(
     apb_write(COUNTER0 + 12'(4 * CNT_COMBINE_MISMATCH), 32'h0);
   endtask
 
+  // Controller configuration from a PROF_ADAPT word, field by field
+  function automatic brc_adapt_cfg_t adapt_fields(input logic [31:0] word);
+    brc_adapt_cfg_t cfg;
+    cfg.adapt_en = word[0];
+    cfg.win      = word[7:4];
+    cfg.probe    = word[10:8];
+    cfg.tau_min  = word[19:16];
+    cfg.tau_max  = word[23:20];
+    cfg.hyst     = word[31:24];
+    return cfg;
+  endfunction
+
+  function automatic logic [31:0] adapt_word(input logic en, input int win, input int probe,
+                                             input int tau_min, input int tau_max, input int hyst);
+    return {8'(hyst), 4'(tau_max), 4'(tau_min), 5'h0, 3'(probe), 4'(win), 3'h0, en};
+  endfunction
+
+  // Request a controller step that lands at the next clock edge
+  task automatic step_at_next_edge(input int p, input logic [3:0] tau);
+    step_valid[p] <= 1'b1;
+    step_tau[p]   <= tau;
+  endtask
+
+  task automatic controller_step(input int p, input logic [3:0] tau);
+    @(negedge clk);
+    step_at_next_edge(p, tau);
+    @(negedge clk);
+    step_valid <= '{default: 0};
+  endtask
+
+  // The active threshold as ACT_SOFT, ADAPT_STATUS and the snapshot show it
+  task automatic expect_thresh(input int p, input logic [3:0] tau);
+    logic [31:0] data;
+    apb_read(prof_addr(PROF_ACTIVE, p, PREG_SOFT), data);
+    check($sformatf("profile %0d ACT_SOFT threshold", p), 32'(data[11:8]), 32'(tau));
+    apb_read(ADAPT_STATUS + 12'(p) * ADAPT_STRIDE, data);
+    check($sformatf("profile %0d ADAPT_STATUS threshold", p), 32'(data[3:0]), 32'(tau));
+    check($sformatf("profile %0d threshold out", p), 32'(profiles[p].erase_thresh), 32'(tau));
+  endtask
+
+  // Restarts since the last check, in profile order
+  task automatic expect_restarts(input string what, input int profile_list[$],
+                                 input logic [3:0] tau_list[$]);
+    repeat (2) @(negedge clk);
+    check($sformatf("%s: restarts", what), restarts_seen.size(), profile_list.size());
+    foreach (profile_list[i]) begin
+      if (i < restarts_seen.size()) begin
+        brc_adapt_cfg_t want_cfg;
+        logic [31:0] word;
+        apb_read(prof_addr(PROF_SHADOW, profile_list[i], PREG_ADAPT), word);
+        want_cfg = adapt_fields(word);
+        check($sformatf("%s: restart %0d profile", what, i), restarts_seen[i].profile,
+              profile_list[i]);
+        check($sformatf("%s: restart %0d threshold", what, i), 32'(restarts_seen[i].tau),
+              32'(tau_list[i]));
+        check($sformatf("%s: restart %0d configuration", what, i),
+              32'(restarts_seen[i].cfg == want_cfg), 32'h1);
+      end
+    end
+    restarts_seen.delete();
+  endtask
+
+  // The controllers see the active configuration outside an APPLY
+  task automatic expect_cfg_out();
+    logic [31:0] word;
+    for (int p = 0; p < PROFILES; p++) begin
+      apb_read(prof_addr(PROF_ACTIVE, p, PREG_ADAPT), word);
+      check($sformatf("profile %0d configuration out", p), 32'(adapt_cfg[p] == adapt_fields(word)),
+            32'h1);
+      check($sformatf("profile %0d adaptation in the snapshot", p),
+            32'(profiles[p].adapt == adapt_fields(word)), 32'h1);
+    end
+  endtask
+
+  // Restore every shadow to its reset value and apply, restarting every controller
+  task automatic restore_profiles();
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int r = 0; r < PREGS; r++) begin
+        apb_write(prof_addr(PROF_SHADOW, p, r),
+                  (r == PREG_FLAGS && p == 0) ? FLAGS_RESET0 : PROF_RESET[r]);
+      end
+    end
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    restarts_seen.delete();
+  endtask
+
+  // PROF_ADAPT fields, random shadows and the APPLY rule with a reference of its own
+  task automatic test_adapt_fields();
+    logic [31:0] shadow_soft   [PROFILES];
+    logic [31:0] shadow_adapt  [PROFILES];
+    logic [31:0] active_adapt  [PROFILES];
+    logic [31:0] active_flags  [PROFILES];
+    logic [31:0] shadow_flags  [PROFILES];
+    logic [ 3:0] tau           [PROFILES];
+    int          refusals;
+    int          restart_count;
+    $display("test: PROF_ADAPT fields and random APPLY rounds");
+    restore_profiles();
+    for (int p = 0; p < PROFILES; p++) begin
+      shadow_soft[p]  = PROF_RESET[PREG_SOFT];
+      active_adapt[p] = PROF_RESET[PREG_ADAPT];
+      shadow_flags[p] = (p == 0) ? FLAGS_RESET0 : 32'h0;
+      active_flags[p] = shadow_flags[p];
+      tau[p]          = TAU_RESET;
+    end
+    refusals = 0;
+    restart_count = 0;
+    for (int round = 0; round < ADAPT_ROUNDS; round++) begin
+      logic           [3:0] candidate;
+      logic                 marked      [PROFILES];
+      logic                 legal;
+      int                   want_list   [       $];
+      logic           [3:0] want_tau    [       $];
+      logic                 any_refused;
+      brc_adapt_cfg_t       cfg;
+
+      // Random fields, often legal; PROF_SOFT is written in some rounds only
+      for (int p = 0; p < PROFILES; p++) begin
+        int lo;
+        int hi;
+        marked[p] = 1'b0;
+        if ($urandom_range(3, 0) != 0) begin
+          lo = $urandom_range(15, 0);
+          hi = ($urandom_range(4, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(15, lo);
+          shadow_adapt[p] = adapt_word(
+              $urandom_range(
+                  1, 0
+              ),
+              ($urandom_range(
+                  5, 0
+              ) == 0) ? $urandom_range(
+                  15, 11
+              ) : $urandom_range(
+                  10, 0
+              ),
+              $urandom_range(
+                  7, 0
+              ),
+              lo,
+              hi,
+              $urandom_range(
+                  255, 0)
+          );
+          apb_write(prof_addr(PROF_SHADOW, p, PREG_ADAPT), shadow_adapt[p] | 32'h0000_F80E);
+          marked[p] = 1'b1;
+        end else begin
+          apb_read(prof_addr(PROF_SHADOW, p, PREG_ADAPT), shadow_adapt[p]);
+        end
+        if ($urandom_range(1, 0) != 0) begin
+          shadow_soft[p] = (PROF_RESET[PREG_SOFT] & 32'hFFFF_F0FF) |
+              (32'($urandom_range(15, 0)) << 8);
+          apb_write(prof_addr(PROF_SHADOW, p, PREG_SOFT), shadow_soft[p]);
+          marked[p] = 1'b1;
+        end
+      end
+
+      // Read back, with the active copies and the controllers' view unchanged
+      for (int p = 0; p < PROFILES; p++) begin
+        expect_reg(prof_addr(PROF_SHADOW, p, PREG_ADAPT), shadow_adapt[p] & PROF_MASK[PREG_ADAPT]);
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_ADAPT), active_adapt[p]);
+        expect_thresh(p, tau[p]);
+      end
+      expect_cfg_out();
+
+      // Move some unmarked controllers
+      for (int p = 0; p < PROFILES; p++) begin
+        cfg = adapt_fields(active_adapt[p]);
+        if (!marked[p] && ($urandom_range(1, 0) != 0)) begin
+          tau[p] = cfg.adapt_en ? 4'($urandom_range(cfg.tau_max, cfg.tau_min)) :
+              4'($urandom_range(15, 0));
+          controller_step(p, tau[p]);
+        end
+      end
+
+      // Expected outcome of the APPLY
+      any_refused = 1'b0;
+      for (int p = 0; p < PROFILES; p++) begin
+        cfg = adapt_fields(shadow_adapt[p]);
+        candidate = marked[p] ? shadow_soft[p][11:8] : tau[p];
+        legal = (cfg.win <= 10) && (cfg.tau_min <= cfg.tau_max)
+            && (!cfg.adapt_en || ((candidate >= cfg.tau_min) && (candidate <= cfg.tau_max)));
+        if (legal) begin
+          active_adapt[p] = shadow_adapt[p] & PROF_MASK[PREG_ADAPT];
+          active_flags[p] = shadow_flags[p];
+          tau[p] = candidate;
+          if (marked[p]) begin
+            want_list.push_back(p);
+            want_tau.push_back(candidate);
+          end
+        end else begin
+          active_flags[p] = active_flags[p] & ~32'h1;
+          any_refused = 1'b1;
+          refusals++;
+        end
+      end
+      restart_count += want_list.size();
+      apply_now();
+      expect_reg(STATUS, any_refused ? 32'h2 : 32'h0);
+      expect_restarts($sformatf("round %0d", round), want_list, want_tau);
+      for (int p = 0; p < PROFILES; p++) begin
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_ADAPT), active_adapt[p]);
+        expect_reg(prof_addr(PROF_ACTIVE, p, PREG_FLAGS), active_flags[p]);
+        expect_thresh(p, tau[p]);
+      end
+      expect_cfg_out();
+    end
+    $display("test: %0d rounds, %0d refused profiles, %0d restarts", ADAPT_ROUNDS, refusals,
+             restart_count);
+    if (refusals == 0) begin
+      $display("ERROR no refused profile in the random rounds");
+      errors++;
+    end
+    restore_profiles();
+    apb_write(IRQ_STATUS, 32'h1FF);
+  endtask
+
+  // Marks: which profiles an APPLY restarts
+  task automatic test_adapt_marks();
+    logic [31:0] word;
+    $display("test: APPLY restarts marked profiles only");
+    restore_profiles();
+
+    // An unmarked profile keeps its controller's threshold while its other fields are copied
+    controller_step(0, 4'd5);
+    apb_write(prof_addr(PROF_SHADOW, 0, PREG_DEADLINE), 32'h0000_3456);
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0500);
+    apply_now();
+    expect_restarts("PROF_SOFT write", '{1}, '{4'd7});
+    expect_thresh(0, 4'd5);
+    expect_thresh(1, 4'd7);
+    expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_DEADLINE), 32'h0000_3456);
+    expect_reg(prof_addr(PROF_SHADOW, 0, PREG_SOFT), PROF_RESET[PREG_SOFT]);
+
+    // An APPLY with nothing written restarts nothing
+    apply_now();
+    expect_restarts("no write", '{}, '{});
+    expect_thresh(0, 4'd5);
+    expect_thresh(1, 4'd7);
+
+    // A PROF_ADAPT write, even of the same value, restarts with the shadow threshold
+    apb_write(prof_addr(PROF_SHADOW, 0, PREG_ADAPT), PROF_RESET[PREG_ADAPT]);
+    apply_now();
+    expect_restarts("PROF_ADAPT write", '{0}, '{TAU_RESET});
+    expect_thresh(0, TAU_RESET);
+    expect_thresh(1, 4'd7);
+
+    // Writes with no strobe and writes to the active copy do not mark
+    apb_write_strb(prof_addr(PROF_SHADOW, 1, PREG_SOFT), 32'h0, 4'h0, err);
+    apb_write(prof_addr(PROF_ACTIVE, 1, PREG_SOFT), 32'h0);
+    apb_write(prof_addr(PROF_ACTIVE, 1, PREG_ADAPT), 32'h0);
+    apply_now();
+    expect_restarts("no marking write", '{}, '{});
+
+    // A write in the APPLY cycle marks for the next APPLY, and this APPLY sees the old shadow
+    $display("test: PROF_SOFT and PROF_ADAPT writes in the APPLY cycle");
+    controller_step(2, 4'd4);
+    apb_write(prof_addr(PROF_SHADOW, 3, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0400);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    apb_setup(prof_addr(PROF_SHADOW, 2, PREG_SOFT), 1'b1, PROF_RESET[PREG_SOFT] ^ 32'h0000_0B00,
+              4'hF);
+    @(negedge clk);
+    penable      <= 1'b1;
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_reg(CTRL, 32'h0);
+    expect_restarts("write in the APPLY cycle", '{3}, '{4'd6});
+    expect_thresh(2, 4'd4);
+    expect_thresh(3, 4'd6);
+    expect_reg(prof_addr(PROF_SHADOW, 2, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0B00);
+    apply_now();
+    expect_restarts("APPLY after the write", '{2}, '{4'd9});
+    expect_thresh(2, 4'd9);
+
+    // A marked profile written again in the APPLY cycle restarts now and at the next APPLY
+    apb_write(prof_addr(PROF_SHADOW, 3, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0100);
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    apb_setup(prof_addr(PROF_SHADOW, 3, PREG_ADAPT), 1'b1, adapt_word(1'b0, 3, 1, 1, 12, 5), 4'hF);
+    @(negedge clk);
+    penable      <= 1'b1;
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    psel         <= 1'b0;
+    penable      <= 1'b0;
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    repeat (2) @(negedge clk);
+    check("marked profile restarted in the APPLY cycle", restarts_seen.size(), 1);
+    if (restarts_seen.size() == 1) begin
+      check("restart configuration is the old shadow", 32'(restarts_seen[0].cfg == adapt_fields(
+            PROF_RESET[PREG_ADAPT])), 32'h1);
+      check("restart threshold", 32'(restarts_seen[0].tau), 32'd3);
+    end
+    restarts_seen.delete();
+    expect_reg(prof_addr(PROF_ACTIVE, 3, PREG_ADAPT), PROF_RESET[PREG_ADAPT]);
+    expect_thresh(3, 4'd3);
+    apply_now();
+    expect_restarts("APPLY after the PROF_ADAPT write", '{3}, '{4'd3});
+    expect_reg(prof_addr(PROF_ACTIVE, 3, PREG_ADAPT), adapt_word(1'b0, 3, 1, 1, 12, 5));
+
+    // A step in the APPLY cycle is taken for an unmarked profile and lost for a marked one
+    $display("test: controller step in the APPLY cycle");
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0100);
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    step_at_next_edge(0, 4'd8);
+    step_at_next_edge(1, 4'd12);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    step_valid   <= '{default: 0};
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_restarts("step in the APPLY cycle", '{1}, '{4'd3});
+    expect_thresh(0, 4'd8);
+    expect_thresh(1, 4'd3);
+    apb_read(prof_addr(PROF_SHADOW, 0, PREG_SOFT), word);
+    check("shadow threshold of the stepped profile", 32'(word[11:8]), 32'(TAU_RESET));
+    restore_profiles();
+    apb_write(IRQ_STATUS, 32'h1FF);
+  endtask
+
+  // Refused APPLY: empty range, long window, threshold out of range
+  task automatic test_adapt_refused();
+    logic  [31:0] previous  [PREGS];
+    logic  [31:0] bad_adapt [    3];
+    logic  [ 3:0] bad_thresh[    3];
+    string        bad_name  [    3];
+    $display("test: refused adaptation fields");
+    restore_profiles();
+    bad_adapt[0]  = adapt_word(1'b0, 6, 2, 9, 3, 2);
+    bad_thresh[0] = 4'd2;
+    bad_name[0]   = "TAU_MIN above TAU_MAX";
+    bad_adapt[1]  = adapt_word(1'b0, 11, 2, 0, 15, 2);
+    bad_thresh[1] = 4'd2;
+    bad_name[1]   = "WIN 11";
+    bad_adapt[2]  = adapt_word(1'b1, 6, 2, 2, 6, 2);
+    bad_thresh[2] = 4'd9;
+    bad_name[2]   = "threshold above TAU_MAX with ADAPT_EN";
+
+    for (int c = 0; c < 3; c++) begin
+      $display("test: refused for %s", bad_name[c]);
+
+      // Start from a legal profile with a moved controller
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_ADAPT), adapt_word(1'b1, 4, 1, 1, 8, 3));
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0600);
+      apply_now();
+      expect_reg(STATUS, 32'h0);
+      expect_restarts("legal start", '{0}, '{4'd4});
+      controller_step(0, 4'd6);
+      for (int r = 0; r < PREGS; r++) apb_read(prof_addr(PROF_ACTIVE, 0, r), previous[r]);
+      apb_write(IRQ_STATUS, 32'h1FF);
+
+      // Refuse
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_ADAPT), bad_adapt[c]);
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_SOFT),
+                (PROF_RESET[PREG_SOFT] & 32'hFFFF_F0FF) | (32'(bad_thresh[c]) << 8));
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_DEADLINE), 32'h0000_7777);
+      apply_now();
+      expect_reg(STATUS, 32'h2);
+      expect_reg(IRQ_STATUS, 32'h80);
+      expect_restarts(bad_name[c], '{}, '{});
+      for (int r = 0; r < PREGS; r++) begin
+        expect_reg(prof_addr(PROF_ACTIVE, 0, r),
+                   (r == PREG_FLAGS) ? (previous[r] & ~32'h1) : previous[r]);
+      end
+      expect_thresh(0, 4'd6);
+      check("refused profile legal", 32'(profile_legal(profiles[0])), 32'h1);
+
+      // The mark is cleared, so a repeated APPLY of the same shadow restarts nothing
+      apply_now();
+      expect_restarts("repeated APPLY", '{}, '{});
+      expect_thresh(0, 4'd6);
+      restore_profiles();
+    end
+
+    // An unmarked profile is checked with the controller's threshold, and a marked one with the
+    // shadow's
+    $display("test: legality with the threshold the APPLY makes active");
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_CODE), PROF_RESET[PREG_CODE]);
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_FLAGS), 32'h1);
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_ADAPT), adapt_word(1'b1, 5, 2, 2, 6, 1));
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0600);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    expect_restarts("range 2 to 6", '{1}, '{4'd4});
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0B00);
+    apply_now();
+    expect_reg(STATUS, 32'h2);
+    expect_restarts("shadow threshold 9", '{}, '{});
+    expect_thresh(1, 4'd4);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_FLAGS), 32'h0);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    expect_restarts("unmarked with threshold 4", '{}, '{});
+    expect_thresh(1, 4'd4);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_FLAGS), 32'h1);
+    expect_reg(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0B00);
+    controller_step(1, 4'd6);
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_ADAPT), adapt_word(1'b1, 5, 2, 2, 5, 1));
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0100);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    expect_restarts("marked, controller outside the new range", '{1}, '{4'd3});
+    expect_thresh(1, 4'd3);
+    restore_profiles();
+    apb_write(IRQ_STATUS, 32'h1FF);
+  endtask
+
+  // ADAPT_STATUS and ADAPT_FAILS fields, and the bound interrupt
+  task automatic test_adapt_status();
+    logic [31:0] data;
+    $display("test: ADAPT_STATUS and ADAPT_FAILS");
+    for (int round = 0; round < ADAPT_ROUNDS; round++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        stub_fields[p] = brc_adapt_status_t'({$urandom, $urandom});
+        if (round == 0) stub_fields[p] = '1;
+        controller_step(p, (round == 0) ? 4'hF : 4'($urandom));
+      end
+      for (int p = 0; p < PROFILES; p++) begin
+        brc_adapt_status_t st;
+        st = adapt_status[p];
+        expect_reg(ADAPT_STATUS + 12'(p) * ADAPT_STRIDE, {
+                   5'h0, st.count, 8'h0, st.bound_seen, st.probing, st.at_bound, st.dir_up, st.tau
+                   });
+        expect_reg(ADAPT_FAILS + 12'(p) * ADAPT_STRIDE, {5'h0, st.last, 5'h0, st.fails});
+        expect_thresh(p, st.tau);
+      end
+    end
+
+    // Writes are ignored without error
+    apb_write(ADAPT_STATUS, 32'h0);
+    apb_write(ADAPT_FAILS + 3 * ADAPT_STRIDE, 32'h0);
+    apb_read(ADAPT_FAILS + 3 * ADAPT_STRIDE, data);
+    check("ADAPT_FAILS after a write", data, {
+          5'h0, adapt_status[3].last, 5'h0, adapt_status[3].fails});
+    stub_reset_fields();
+    restore_profiles();
+
+    // Bound pulses set bit 8, and W1C clears it
+    $display("test: ADAPT_BOUND interrupt");
+    apb_write(IRQ_STATUS, 32'h1FF);
+    for (int p = 0; p < PROFILES; p++) begin
+      @(negedge clk);
+      adapt_bound[p] <= 1'b1;
+      @(negedge clk);
+      adapt_bound <= '{default: 0};
+      expect_reg(IRQ_STATUS, 32'h100);
+      check("irq masked", 32'(irq), 32'h0);
+      apb_write(IRQ_ENABLE, 32'h100);
+      @(negedge clk);
+      check("irq from a bound", 32'(irq), 32'h1);
+      apb_write(IRQ_STATUS, 32'h0FF);
+      expect_reg(IRQ_STATUS, 32'h100);
+      apb_write(IRQ_STATUS, 32'h100);
+      expect_reg(IRQ_STATUS, 32'h0);
+      @(negedge clk);
+      check("irq after W1C", 32'(irq), 32'h0);
+      apb_write(IRQ_ENABLE, 32'h0);
+    end
+
+    // Set and W1C in one cycle: set wins
+    @(negedge clk);
+    apb_setup(IRQ_STATUS, 1'b1, 32'h0000_0100, 4'hF);
+    @(negedge clk);
+    penable        <= 1'b1;
+    adapt_bound[1] <= 1'b1;
+    adapt_bound[3] <= 1'b1;
+    @(negedge clk);
+    psel        <= 1'b0;
+    penable     <= 1'b0;
+    adapt_bound <= '{default: 0};
+    expect_reg(IRQ_STATUS, 32'h100);
+    apb_write(IRQ_STATUS, 32'h1FF);
+    expect_reg(IRQ_STATUS, 32'h0);
+  endtask
+
+  // Controller status fields as they leave reset
+  task automatic stub_reset_fields();
+    for (int p = 0; p < PROFILES; p++) begin
+      stub_fields[p] = '0;
+      stub_fields[p].dir_up = 1'b1;
+    end
+  endtask
+
   task automatic test_reset_mid_traffic();
     $display("test: reset in the middle of traffic");
     for (int i = 0; i < 5; i++) push_record(make_record(i));
     send_final(OUTCOME_CLEAN, REASON_NONE, 1'b0, 1'b0);
     apb_write(IRQ_ENABLE, 32'hFF);
     write_profile(1, 10'd300, 10'd260, 4'd8, 4'b0001);
+    apb_write(prof_addr(PROF_SHADOW, 2, PREG_ADAPT), 32'h0);
+    controller_step(3, 4'd9);
+    stub_fields[3] = '1;
     apb_write(CTRL, 32'h1);
 
     // Reset while a record is being pushed and an access is open
@@ -1231,11 +1784,18 @@ module tb_brc_csr #(
     record_valid <= 1'b0;
     dec_boundary <= 1'b0;
     enc_boundary <= 1'b0;
+    stub_reset_fields();
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
     repeat (RESET_WAITS + 1) @(negedge clk);
     check_reset_values();
     expect_reg(IRQ_ENABLE, 32'h0);
+
+    // Reset clears the marks
+    restarts_seen.delete();
+    apply_now();
+    expect_restarts("APPLY after reset", '{}, '{});
+    apb_write(IRQ_STATUS, 32'h1FF);
   endtask
 
   initial begin
@@ -1261,6 +1821,11 @@ module tb_brc_csr #(
     final_evt        = '0;
     slot_status      = '0;
     combine_mismatch = 1'b0;
+    step_valid       = '{default: 0};
+    step_tau         = '{default: 0};
+    adapt_bound      = '{default: 0};
+    restart_last     = '{default: 0};
+    stub_reset_fields();
 
     $display("test: reset values");
     do_reset();
@@ -1276,6 +1841,10 @@ module tb_brc_csr #(
     test_irq();
     test_rel();
     test_slots();
+    test_adapt_fields();
+    test_adapt_marks();
+    test_adapt_refused();
+    test_adapt_status();
     test_reset_mid_traffic();
     $display("test: write and read in the first cycle after the second reset");
     first_cycle_write();
