@@ -59,118 +59,128 @@ module brc_top
 );
 
   // Reset and time
-  logic                                 rst_n;
-  time_t                                time_now;
+  logic                                  rst_n;
+  time_t                                 time_now;
 
   // Handshakes before the reset gate
-  logic                                 dec_in_ready;
-  logic                                 dec_out_valid;
-  logic                                 apb_ready;
-  logic                                 irq;
+  logic                                  dec_in_ready;
+  logic                                  dec_out_valid;
+  logic                                  apb_ready;
+  logic                                  irq;
 
   // Active profiles
-  brc_profile_t     [     PROFILES-1:0] profiles;
-  logic                                 dec_boundary;
+  brc_profile_t      [     PROFILES-1:0] profiles;
+  logic                                  dec_boundary;
 
   // Slot allocation
-  logic                                 slot_avail;
-  brc_job_tag_t                         slot_tag;
-  logic                                 slot_take;
-  brc_word_desc_t                       slot_desc;
+  logic                                  slot_avail;
+  brc_job_tag_t                          slot_tag;
+  logic                                  slot_take;
+  brc_word_desc_t                        slot_desc;
 
   // Word end
-  logic                                 word_end;
-  brc_job_tag_t                         word_end_job;
-  time_t                                word_end_time;
+  logic                                  word_end;
+  brc_job_tag_t                          word_end_job;
+  time_t                                 word_end_time;
 
   // Ingest to hard decoder
-  brc_geom_t                            hdd_start_geom;
-  logic                                 hdd_start_ready;
-  logic                                 beat_valid;
-  brc_beat_t                            beat;
-  brc_word_desc_t                       beat_desc;
-  brc_word_err_t                        beat_err;
+  brc_geom_t                             hdd_start_geom;
+  logic                                  hdd_start_ready;
+  logic                                  beat_valid;
+  brc_beat_t                             beat;
+  brc_word_desc_t                        beat_desc;
+  brc_word_err_t                         beat_err;
 
   // Hard decoder results
-  logic                                 verdict_valid;
-  brc_verdict_t                         verdict;
-  logic                                 store_wr_valid;
-  brc_store_wr_t                        store_wr;
-  logic                                 p2_valid;
-  brc_p2_beat_t                         p2_beat;
+  logic                                  verdict_valid;
+  brc_verdict_t                          verdict;
+  logic                                  store_wr_valid;
+  brc_store_wr_t                         store_wr;
+  logic                                  p2_valid;
+  brc_p2_beat_t                          p2_beat;
+
+  // Threshold adaptation
+  logic                                  adapt_valid;
+  brc_adapt_evt_t                        adapt_evt;
+  brc_adapt_cfg_t                        adapt_cfg            [PROFILES];
+  logic                                  adapt_restart        [PROFILES];
+  logic              [    LLR_MAG_W-1:0] adapt_restart_tau    [PROFILES];
+  logic              [    LLR_MAG_W-1:0] adapt_tau            [PROFILES];
+  brc_adapt_status_t                     adapt_status         [PROFILES];
+  logic                                  adapt_bound          [PROFILES];
 
   // Release and output
-  logic                                 rel_valid;
-  logic                                 rel_ready;
-  brc_release_t                         rel;
-  logic                                 out_done;
-  logic             [        JOB_W-1:0] out_done_slot;
+  logic                                  rel_valid;
+  logic                                  rel_ready;
+  brc_release_t                          rel;
+  logic                                  out_done;
+  logic              [        JOB_W-1:0] out_done_slot;
 
   // Soft path
-  logic                                 admit_valid;
-  brc_admit_t                           admit;
-  logic                                 rec_done_valid;
-  brc_job_tag_t                         rec_done_job;
-  logic                                 reenc_start_valid;
-  logic                                 reenc_start_ready;
-  brc_soft_job_t                        reenc_start;
-  logic                                 reenc_done_valid;
-  brc_job_tag_t                         reenc_done_job;
-  logic                                 interp_load_free;
-  logic                                 interp_start_valid;
-  logic                                 interp_start_ready;
-  brc_soft_job_t                        interp_start;
-  logic                                 interp_done_valid;
-  brc_job_tag_t                         interp_done_job;
-  logic                                 dec_valid;
-  logic                                 dec_ready;
-  brc_decision_t                        dec;
-  logic                                 corr_start_valid;
-  logic                                 corr_start_ready;
-  brc_soft_job_t                        corr_start;
-  logic                                 corr_result_valid;
-  brc_corr_result_t                     corr_result;
-  logic                                 commit_go;
-  brc_job_tag_t                         commit_job;
-  logic                                 commit_done_valid;
-  brc_commit_done_t                     commit_done;
-  logic                                 abort_valid;
-  brc_job_tag_t                         abort_job;
+  logic                                  admit_valid;
+  brc_admit_t                            admit;
+  logic                                  rec_done_valid;
+  brc_job_tag_t                          rec_done_job;
+  logic                                  reenc_start_valid;
+  logic                                  reenc_start_ready;
+  brc_soft_job_t                         reenc_start;
+  logic                                  reenc_done_valid;
+  brc_job_tag_t                          reenc_done_job;
+  logic                                  interp_load_free;
+  logic                                  interp_start_valid;
+  logic                                  interp_start_ready;
+  brc_soft_job_t                         interp_start;
+  logic                                  interp_done_valid;
+  brc_job_tag_t                          interp_done_job;
+  logic                                  dec_valid;
+  logic                                  dec_ready;
+  brc_decision_t                         dec;
+  logic                                  corr_start_valid;
+  logic                                  corr_start_ready;
+  brc_soft_job_t                         corr_start;
+  logic                                  corr_result_valid;
+  brc_corr_result_t                      corr_result;
+  logic                                  commit_go;
+  brc_job_tag_t                          commit_job;
+  logic                                  commit_done_valid;
+  brc_commit_done_t                      commit_done;
+  logic                                  abort_valid;
+  brc_job_tag_t                          abort_job;
 
   // Store commit port
-  logic                                 cm_rd_valid;
-  logic             [        JOB_W-1:0] cm_rd_slot;
-  logic             [        ROW_W-1:0] cm_rd_row;
-  brc_store_row_t                       cm_rd_data;
-  logic                                 cm_wr_valid;
-  brc_store_wr_t                        cm_wr;
+  logic                                  cm_rd_valid;
+  logic              [        JOB_W-1:0] cm_rd_slot;
+  logic              [        ROW_W-1:0] cm_rd_row;
+  brc_store_row_t                        cm_rd_data;
+  logic                                  cm_wr_valid;
+  brc_store_wr_t                         cm_wr;
 
   // Combining
-  brc_comb_word_t                       comb_word;
-  logic                                 comb_hit;
-  logic                                 comb_rd_valid;
-  logic             [        ROW_W-1:0] comb_rd_row;
-  brc_llr_row_t                         comb_rd_data;
-  logic                                 comb_done;
-  logic                                 retain_valid;
-  brc_job_tag_t                         retain_job;
-  logic             [     RETAIN_W-1:0] retain_slot;
-  logic                                 soft_final_valid;
-  brc_job_tag_t                         soft_final_job;
-  logic                                 soft_final_corrected;
-  brc_slot_cmd_t                        slot_cmd;
-  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status;
-  logic                                 combine_mismatch;
+  brc_comb_word_t                        comb_word;
+  logic                                  comb_hit;
+  logic                                  comb_rd_valid;
+  logic              [        ROW_W-1:0] comb_rd_row;
+  brc_llr_row_t                          comb_rd_data;
+  logic                                  comb_done;
+  logic                                  retain_valid;
+  brc_job_tag_t                          retain_job;
+  logic              [     RETAIN_W-1:0] retain_slot;
+  logic                                  soft_final_valid;
+  brc_job_tag_t                          soft_final_job;
+  logic                                  soft_final_corrected;
+  brc_slot_cmd_t                         slot_cmd;
+  brc_slot_status_t  [COMBINE_SLOTS-1:0] slot_status;
+  logic                                  combine_mismatch;
 
   // Encoder
-  logic                                 enc_in_ready;
-  logic                                 enc_out_valid;
-  logic                                 enc_boundary;
+  logic                                  enc_in_ready;
+  logic                                  enc_out_valid;
+  logic                                  enc_boundary;
 
   // Records and counters
-  logic                                 record_valid;
-  brc_record_t                          record;
-  brc_final_evt_t                       final_evt;
+  logic                                  record_valid;
+  brc_record_t                           record;
+  brc_final_evt_t                        final_evt;
 
   // Synchronize reset release
   brc_rst_sync u_rst_sync (
@@ -226,10 +236,25 @@ module brc_top
       .err_i           (beat_err),
       .verdict_valid_o (verdict_valid),
       .verdict_o       (verdict),
+      .adapt_valid_o   (adapt_valid),
+      .adapt_evt_o     (adapt_evt),
       .store_wr_valid_o(store_wr_valid),
       .store_wr_o      (store_wr),
       .p2_valid_o      (p2_valid),
       .p2_o            (p2_beat)
+  );
+
+  brc_adapt u_adapt (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .evt_valid_i  (adapt_valid),
+      .evt_i        (adapt_evt),
+      .cfg_i        (adapt_cfg),
+      .restart_i    (adapt_restart),
+      .restart_tau_i(adapt_restart_tau),
+      .tau_o        (adapt_tau),
+      .status_o     (adapt_status),
+      .bound_o      (adapt_bound)
   );
 
   brc_sched #(
@@ -474,29 +499,35 @@ module brc_top
       .SOFT_EN   (SOFT_EN),
       .COMBINE_EN(COMBINE_EN)
   ) u_csr (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .psel_i            (psel_i),
-      .penable_i         (penable_i),
-      .pwrite_i          (pwrite_i),
-      .paddr_i           (paddr_i),
-      .pwdata_i          (pwdata_i),
-      .pstrb_i           (pstrb_i),
-      .pprot_i           (pprot_i),
-      .prdata_o          (prdata_o),
-      .pready_o          (apb_ready),
-      .pslverr_o         (pslverr_o),
-      .profiles_o        (profiles),
-      .time_o            (time_now),
-      .dec_boundary_i    (dec_boundary),
-      .enc_boundary_i    (enc_boundary),
-      .record_valid_i    (record_valid),
-      .record_i          (record),
-      .final_evt_i       (final_evt),
-      .slot_status_i     (slot_status),
-      .slot_cmd_o        (slot_cmd),
-      .combine_mismatch_i(combine_mismatch),
-      .irq_o             (irq)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .prdata_o           (prdata_o),
+      .pready_o           (apb_ready),
+      .pslverr_o          (pslverr_o),
+      .profiles_o         (profiles),
+      .time_o             (time_now),
+      .dec_boundary_i     (dec_boundary),
+      .enc_boundary_i     (enc_boundary),
+      .record_valid_i     (record_valid),
+      .record_i           (record),
+      .final_evt_i        (final_evt),
+      .slot_status_i      (slot_status),
+      .slot_cmd_o         (slot_cmd),
+      .combine_mismatch_i (combine_mismatch),
+      .adapt_cfg_o        (adapt_cfg),
+      .adapt_restart_o    (adapt_restart),
+      .adapt_restart_tau_o(adapt_restart_tau),
+      .adapt_tau_i        (adapt_tau),
+      .adapt_status_i     (adapt_status),
+      .adapt_bound_i      (adapt_bound),
+      .irq_o              (irq)
   );
 
   // LLR retention and combining
