@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ingest/brc_ingest.sv" -match "*'skid_ful
 // The beat to the hard decoder carries hard decisions and erasures, and the hard decoder forms
 // reliability and the weak bit again from the LLRs it keeps
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingest/brc_ingest.sv" -match "*'metric'*"
+
+// The encoder takes no part in threshold adaptation, whose fields are the low 24 bits of a profile
+lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/brc_enc.sv" -match "*'first_profile'[23:0]*"
