@@ -5,7 +5,7 @@
 
 /* Identification */
 #define BRC_ID                      0x000u
-#define BRC_ID_VALUE                0x42520101u
+#define BRC_ID_VALUE                0x42520102u
 #define BRC_ID_CODE_SHIFT           16u
 #define BRC_ID_CODE_MASK            0xFFFF0000u
 #define BRC_ID_MAJOR_SHIFT          8u
@@ -40,7 +40,8 @@
 #define BRC_IRQ_UNCORRECTABLE       (1u << 5)
 #define BRC_IRQ_EXPIRED             (1u << 6)
 #define BRC_IRQ_APPLIED             (1u << 7)
-#define BRC_IRQ_ALL                 0x000000FFu
+#define BRC_IRQ_ADAPT_BOUND         (1u << 8)
+#define BRC_IRQ_ALL                 0x000001FFu
 
 /* Cycle counter */
 #define BRC_TIME                    0x018u
@@ -58,6 +59,24 @@
 #define BRC_REC_DATA2               0x02Cu
 #define BRC_REC_POP                 0x030u
 #define BRC_REC_DEPTH               16u
+
+/* Threshold controller state per profile */
+#define BRC_ADAPT_STATUS(p)         (0x040u + 0x8u * (p))
+#define BRC_ADAPT_STATUS_TAU_SHIFT  0u
+#define BRC_ADAPT_STATUS_TAU_MASK   0x0000000Fu
+#define BRC_ADAPT_STATUS_DIR_UP     (1u << 4)
+#define BRC_ADAPT_STATUS_AT_BOUND   (1u << 5)
+#define BRC_ADAPT_STATUS_PROBING    (1u << 6)
+#define BRC_ADAPT_STATUS_BOUND_SEEN (1u << 7)
+#define BRC_ADAPT_STATUS_COUNT_SHIFT 16u
+#define BRC_ADAPT_STATUS_COUNT_MASK 0x07FF0000u
+#define BRC_ADAPT_STATUS_RESET      0x00000012u
+
+#define BRC_ADAPT_FAILS(p)          (0x044u + 0x8u * (p))
+#define BRC_ADAPT_FAILS_FAILS_SHIFT 0u
+#define BRC_ADAPT_FAILS_FAILS_MASK  0x000007FFu
+#define BRC_ADAPT_FAILS_LAST_SHIFT  16u
+#define BRC_ADAPT_FAILS_LAST_MASK   0x07FF0000u
 
 /* Record fields as bit positions in the 80-bit record */
 #define BRC_REC_STREAM_LSB          0u
@@ -146,6 +165,22 @@
 #define BRC_PROF_REL_FIX_SHIFT(c)   (16u + 4u * (c))
 #define BRC_PROF_REL_FIX_MASK(c)    (0xFu << BRC_PROF_REL_FIX_SHIFT(c))
 #define BRC_PROF_REL_RESET          0xBA98FEDCu
+
+/* Threshold adaptation; a write to PROF_SOFT or PROF_ADAPT restarts the controller at APPLY */
+#define BRC_PROF_ADAPT              0x1Cu
+#define BRC_PROF_ADAPT_EN           (1u << 0)
+#define BRC_PROF_ADAPT_WIN_SHIFT    4u
+#define BRC_PROF_ADAPT_WIN_MASK     0x000000F0u
+#define BRC_PROF_ADAPT_WIN_MAX      10u
+#define BRC_PROF_ADAPT_PROBE_SHIFT  8u
+#define BRC_PROF_ADAPT_PROBE_MASK   0x00000700u
+#define BRC_PROF_ADAPT_TAU_MIN_SHIFT 16u
+#define BRC_PROF_ADAPT_TAU_MIN_MASK 0x000F0000u
+#define BRC_PROF_ADAPT_TAU_MAX_SHIFT 20u
+#define BRC_PROF_ADAPT_TAU_MAX_MASK 0x00F00000u
+#define BRC_PROF_ADAPT_HYST_SHIFT   24u
+#define BRC_PROF_ADAPT_HYST_MASK    0xFF000000u
+#define BRC_PROF_ADAPT_RESET        0x02F00260u
 
 /* Outcome counters; any write clears one */
 #define BRC_COUNTER(i)              (0x200u + 4u * (i))
