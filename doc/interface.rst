@@ -883,8 +883,10 @@ Events
 The controller of profile p sees one event for each word whose snapshot is
 profile p, in the cycle of the word's hard verdict. The verdict of a word is
 taken V cycles after the cycle in which the port accepts the word's last beat,
-with V = L + VERDICT_OFFSET and L as given under `Hard decoder timing`_. Verdicts come in
-input order, at most one a cycle.
+with V = L + 3 and L as given under `Hard decoder timing`_. A testbench can therefore place
+the verdict of each word from its own port timing, except for a word of at most 16 symbols,
+which the port can accept whole while its first row still waits for the hard decoder, so that
+its verdict comes later. Verdicts come in input order, at most one a cycle.
 
 The event counts when ADAPT_EN is set in the active profile and the word's
 snapshot threshold equals the controller's threshold in that cycle. Words
@@ -936,8 +938,10 @@ interrupt once until its next restart.
 
 A window that ends in the cycle of the verdict t_v changes τ at the end of
 that cycle. The next event compares with the new τ, and a word whose first
-beat is accepted in cycle t_v + STEP_OFFSET or later takes the new τ into its
-snapshot. A word accepted earlier keeps the threshold it took.
+beat is accepted in cycle t_v + 2 or later takes the new τ into its
+snapshot. A word accepted earlier keeps the threshold it took. A testbench can
+therefore run its model controller over the verdicts up to cycle c − 2 to find the
+threshold of a word whose first beat is accepted in cycle c.
 
 The controller of each profile reports its state in ADAPT_STATUS and
 ADAPT_FAILS. These are separate from the outcome counters, which count every
