@@ -279,7 +279,7 @@ module brc_hdd_pass2
 
   // Report the verdict with the snapshot it was decoded under. Length and profile words fail the
   // verdict but never count as failures.
-  assign adapt_valid_o = core_valid_i;
+  assign adapt_valid_o   = core_valid_i;
 
   always_comb begin
     adapt_evt_o.profile = c_profile_q;
@@ -375,9 +375,10 @@ module brc_hdd_pass2
   `BRC_ASSERT_KNOWN(a_p2_valid_known, p2_valid_o, clk_i, rst_ni)
   `BRC_ASSERT(a_verdict_known, verdict_valid_o |-> !$isunknown(verdict_o), clk_i, rst_ni)
   `BRC_ASSERT(a_adapt_known, adapt_valid_o |-> !$isunknown(adapt_evt_o), clk_i, rst_ni)
-  `BRC_ASSERT(a_adapt_fail_reason,
-              adapt_valid_o |-> adapt_evt_o.fail == (!verdict_o.ok && ((verdict_o.reason == REASON_NONE) || (verdict_o.reason == REASON_ERASURES))),
-              clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_adapt_fail_reason,
+      adapt_valid_o |-> adapt_evt_o.fail == (!verdict_o.ok && ((verdict_o.reason == REASON_NONE) || (verdict_o.reason == REASON_ERASURES))),
+      clk_i, rst_ni)
 
   `BRC_COVER(c_adjacent_words, start && b_valid_q, clk_i, rst_ni)
   `BRC_COVER(c_failed_word, core_valid_i && !verdict_ok, clk_i, rst_ni)

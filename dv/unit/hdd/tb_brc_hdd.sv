@@ -144,18 +144,18 @@ module tb_brc_hdd
 
   // Single-code runs
   int      run_codes;
-  int      run_n               [$];
-  int      run_k               [$];
+  int      run_n               [       $];
+  int      run_k               [       $];
 
   // Low in reset and in the first cycle after it
   bit      out_of_reset = 1'b0;
 
   // Word queues
-  hdd_word drive_q             [$];
-  hdd_word verdict_q           [$];
-  hdd_word store_q             [$];
-  hdd_word p2_q                [$];
-  hdd_word sent                [$];
+  hdd_word drive_q             [       $];
+  hdd_word verdict_q           [       $];
+  hdd_word store_q             [       $];
+  hdd_word p2_q                [       $];
+  hdd_word sent                [       $];
   hdd_word cur;
   int      cur_row;
 
@@ -176,10 +176,10 @@ module tb_brc_hdd
   int      lat_seen            [int];
 
   // Reliability cases seen in checked words, by own table or reset table
-  int      class_seen          [2]   [4];
-  int      unchecked_seen      [2];
-  int      near_full_seen      [2];
-  int      capped_seen         [2];
+  int      class_seen          [       2] [4];
+  int      unchecked_seen      [       2];
+  int      near_full_seen      [       2];
+  int      capped_seen         [       2];
   int      changed_seen = 0;
   int      unchanged_seen = 0;
   int      above_cap_seen = 0;
@@ -685,7 +685,8 @@ module tb_brc_hdd
   // Check the verdict and its adaptation event
   always @(posedge clk) begin
     if (rst_n && (adapt_valid !== verdict_valid)) begin
-      fail($sformatf("adaptation event valid %b with verdict valid %b", adapt_valid, verdict_valid));
+      fail($sformatf("adaptation event valid %b with verdict valid %b", adapt_valid, verdict_valid
+           ));
     end
     if (rst_n && verdict_valid && (verdict_q.size() > 0)) begin
       hdd_word w;
