@@ -481,8 +481,8 @@ module brc_csr
     end
   end
 
-  // Mark a profile whose threshold or adaptation fields are written. A write in the APPLY cycle
-  // marks for the next APPLY.
+  // Mark a profile whose threshold or adaptation fields are written. An APPLY clears the marks of
+  // the profiles it accepts, and a write in the APPLY cycle marks for the next APPLY.
   always_comb begin
     mark_set = '0;
     if (wr_en && addr_is_prof && !addr_is_active
@@ -491,7 +491,7 @@ module brc_csr
     end
   end
 
-  assign mark_d = (apply_fire ? '0 : mark_q) | mark_set;
+  assign mark_d = (apply_fire ? (mark_q & refused) : mark_q) | mark_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -779,7 +779,10 @@ module brc_csr
                 adapt_restart_o[p] |=> adapt_tau_i[p] == $past(shadow_q[p].erase_thresh), clk_i,
                 rst_ni)
     `BRC_ASSERT(a_status_tau, adapt_status_i[p].tau == adapt_tau_i[p], clk_i, rst_ni)
-    `BRC_ASSERT(a_marks_cleared, apply_fire && !mark_set[p] |=> !mark_q[p], clk_i, rst_ni)
+    `BRC_ASSERT(a_marks_cleared, apply_fire && !refused[p] && !mark_set[p] |=> !mark_q[p], clk_i,
+                rst_ni)
+    `BRC_ASSERT(a_refused_marked, apply_fire && refused[p] && mark_q[p] |=> mark_q[p], clk_i,
+                rst_ni)
     `BRC_COVER(c_apply_unmarked, apply_fire && !mark_q[p] && !refused[p], clk_i, rst_ni)
     `BRC_COVER(c_apply_restart, adapt_restart_o[p], clk_i, rst_ni)
     `BRC_COVER(c_mark_in_apply, apply_fire && mark_set[p], clk_i, rst_ni)

@@ -1361,6 +1361,7 @@ module tb_brc_csr #(
     logic [31:0] active_flags  [PROFILES];
     logic [31:0] shadow_flags  [PROFILES];
     logic [ 3:0] tau           [PROFILES];
+    logic        marked        [PROFILES];
     int          refusals;
     int          restart_count;
     $display("test: PROF_ADAPT fields and random APPLY rounds");
@@ -1371,15 +1372,15 @@ module tb_brc_csr #(
       shadow_flags[p] = (p == 0) ? FLAGS_RESET0 : 32'h0;
       active_flags[p] = shadow_flags[p];
       tau[p]          = TAU_RESET;
+      marked[p]       = 1'b0;
     end
     refusals = 0;
     restart_count = 0;
     for (int round = 0; round < ADAPT_ROUNDS; round++) begin
       logic           [3:0] candidate;
-      logic                 marked      [PROFILES];
       logic                 legal;
-      int                   want_list   [       $];
-      logic           [3:0] want_tau    [       $];
+      int                   want_list   [$];
+      logic           [3:0] want_tau    [$];
       logic                 any_refused;
       brc_adapt_cfg_t       cfg;
 
@@ -1387,7 +1388,6 @@ module tb_brc_csr #(
       for (int p = 0; p < PROFILES; p++) begin
         int lo;
         int hi;
-        marked[p] = 1'b0;
         if ($urandom_range(3, 0) != 0) begin
           lo = $urandom_range(15, 0);
           hi = ($urandom_range(4, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(15, lo);
@@ -1456,6 +1456,7 @@ module tb_brc_csr #(
             want_list.push_back(p);
             want_tau.push_back(candidate);
           end
+          marked[p] = 1'b0;
         end else begin
           active_flags[p] = active_flags[p] & ~32'h1;
           any_refused = 1'b1;
@@ -1645,16 +1646,23 @@ module tb_brc_csr #(
       expect_thresh(0, 4'd6);
       check("refused profile legal", 32'(profile_legal(profiles[0])), 32'h1);
 
-      // The mark is cleared, so a repeated APPLY of the same shadow restarts nothing
+      // The mark stays, so a repeated APPLY is refused again and a corrected shadow restarts
       apply_now();
+      expect_reg(STATUS, 32'h2);
       expect_restarts("repeated APPLY", '{}, '{});
       expect_thresh(0, 4'd6);
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_DEADLINE), 32'h0000_2EE0);
+      apb_write(prof_addr(PROF_SHADOW, 0, PREG_ADAPT), adapt_word(1'b1, 4, 1, 1, 9, 3));
+      apply_now();
+      expect_reg(STATUS, 32'h0);
+      expect_restarts("corrected shadow", '{0}, '{bad_thresh[c]});
+      expect_thresh(0, bad_thresh[c]);
       restore_profiles();
     end
 
     // An unmarked profile is checked with the controller's threshold, and a marked one with the
     // shadow's
-    $display("test: legality with the threshold the APPLY makes active");
+    $display("test: legality with the threshold the APPLY makes active, marks kept on refusal");
     apb_write(prof_addr(PROF_SHADOW, 1, PREG_CODE), PROF_RESET[PREG_CODE]);
     apb_write(prof_addr(PROF_SHADOW, 1, PREG_FLAGS), 32'h1);
     apb_write(prof_addr(PROF_SHADOW, 1, PREG_ADAPT), adapt_word(1'b1, 5, 2, 2, 6, 1));
@@ -1669,12 +1677,25 @@ module tb_brc_csr #(
     expect_thresh(1, 4'd4);
     expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_FLAGS), 32'h0);
     apply_now();
-    expect_reg(STATUS, 32'h0);
-    expect_restarts("unmarked with threshold 4", '{}, '{});
+    expect_reg(STATUS, 32'h2);
+    expect_restarts("still marked with threshold 9", '{}, '{});
     expect_thresh(1, 4'd4);
-    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_FLAGS), 32'h1);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_FLAGS), 32'h0);
     expect_reg(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0B00);
+
+    // An unmarked profile is checked with the controller's threshold, here outside the shadow
+    // range that a refused APPLY left in place
+    apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0600);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    expect_restarts("threshold 4 again", '{1}, '{4'd4});
     controller_step(1, 4'd6);
+    apb_write(prof_addr(PROF_SHADOW, 2, PREG_DEADLINE), 32'h0000_2EE1);
+    apply_now();
+    expect_reg(STATUS, 32'h0);
+    expect_restarts("unmarked with threshold 6", '{}, '{});
+    expect_thresh(1, 4'd6);
+    expect_reg(prof_addr(PROF_ACTIVE, 1, PREG_FLAGS), 32'h1);
     apb_write(prof_addr(PROF_SHADOW, 1, PREG_ADAPT), adapt_word(1'b1, 5, 2, 2, 5, 1));
     apb_write(prof_addr(PROF_SHADOW, 1, PREG_SOFT), PROF_RESET[PREG_SOFT] ^ 32'h0000_0100);
     apply_now();
