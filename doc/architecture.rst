@@ -39,10 +39,12 @@ Unit            Function
 brc_ingest      Accepts decoder beats, takes the profile snapshot and a store
                 slot, forms the symbol metrics and front-fills short codes
 brc_hdd         Syndromes, errors-and-erasures Berlekamp-Massey, an 8-parallel
-                verdict pass and a 4-parallel output pass
+                verdict pass and a 4-parallel output pass that writes each
+                symbol with its output reliability
 brc_sched       Job table, soft admission, deadlines and expiry, per-stream
                 release and completion records
-brc_obuf        Codeword store and output packing with the sideband
+brc_obuf        Codeword store (symbol, erasure flag and reliability) and
+                output packing with the sideband
 brc_sel         Picks the n − k least reliable positions and the η test
                 positions among them, four candidates a cycle
 brc_reenc       Re-encoding by erasure decoding and the coordinate transform
@@ -51,7 +53,8 @@ brc_interp      P backward-forward interpolation engines, each walking a
 brc_psel        One 18-lane root counter per engine, keeping the lowest
                 passing test vector
 brc_corr        Error values, erasure decoding of the unreliable positions,
-                checks, and the commit into the store
+                checks, and the commit into the store with the soft
+                reliabilities
 brc_combine     Four retained LLR slots added into a re-read of the same block
 brc_enc         Systematic encoder, four symbols a cycle
 brc_csr         APB registers, profiles, counters, records and interrupts
@@ -95,6 +98,21 @@ most 4,531 cycles a job at (458, 410), below the 5,075 cycles of Hardware
 Complexities of Algebraic Soft-decision Reed-Solomon Decoders and Comparisons,
 Section IV.B, and take a new job at most 4,556 cycles after the last. The
 units and their handshakes are described in the Soft-decision path design.
+
+Output reliability
+------------------
+
+Each symbol's output reliability is fixed when the word's outcome is known and
+is written into the codeword store beside the symbol, in a 60-bit row of four
+symbols, four erasure flags and four reliabilities. Pass 2 of brc_hdd writes
+every row from the verdict, the margin M and the error pattern, which are all
+known before its first row, and from r_i, which it recomputes from the LLRs in
+its word buffer or, in the build without LLRs, keeps beside the hard decisions.
+A soft commit rewrites the reliabilities of every row it writes. The output
+only reads the stored value and zeroes the lanes that it marks erased or
+invalid, so neither the hard-path latency nor the output rate changes. The
+table that maps a word's outcome to these values travels with the word's
+profile snapshot.
 
 Builds
 ------
