@@ -146,6 +146,7 @@ module brc_sched
   brc_outcome_e                    outcome_q           [OBUF_SLOTS];
   brc_reason_e                     reason_q            [OBUF_SLOTS];
   logic           [  ERRCNT_W-1:0] err_count_q         [OBUF_SLOTS];
+  logic           [  MARGIN_W-1:0] margin_q            [OBUF_SLOTS];
 
   // Stream lists
   slot_t                           list_head           [   STREAMS];
@@ -347,6 +348,7 @@ module brc_sched
     rel_d.slot           = JOB_W'(chosen_slot);
     rel_d.geom           = geom_q[chosen_slot];
     rel_d.out_parity     = out_parity_q[chosen_slot];
+    rel_d.side.margin    = margin_q[chosen_slot];
     rel_d.side.err_count = err_count_q[chosen_slot];
     rel_d.side.path      = '{combined: combined_q[chosen_slot], soft_dec: job_soft[chosen_slot]};
     rel_d.side.reason    = reason_q[chosen_slot];
@@ -443,6 +445,7 @@ module brc_sched
       outcome_q[verdict_slot]   <= verdict_outcome;
       reason_q[verdict_slot]    <= verdict_reason;
       err_count_q[verdict_slot] <= verdict_i.err_count;
+      margin_q[verdict_slot]    <= verdict_i.margin;
     end
     if (soft_done_valid) begin
       outcome_q[soft_done_slot]   <= soft_done_outcome;
@@ -487,6 +490,7 @@ module brc_sched
       .slot_outcome_i      (outcome_q),
       .slot_reason_i       (reason_q),
       .slot_err_count_i    (err_count_q),
+      .slot_margin_i       (margin_q),
       .slot_combined_i     (combined_q),
       .slot_soft_i         (job_soft),
       .slot_failed_i       (job_failed),
@@ -509,6 +513,8 @@ module brc_sched
     logic                         cand_soft_en;
     logic         [    ETA_W-1:0] cand_eta;
     logic         [ BUDGET_W-1:0] cand_budget;
+    rel_t                         cand_rel_keep;
+    rel_t                         cand_rel_fix;
     logic                         pass_valid;
 
     // Register the candidate with its word data
@@ -523,6 +529,8 @@ module brc_sched
         .take_budget_i      (slot_desc_i.profile.soft_budget),
         .take_deadline_i    (slot_desc_i.profile.deadline),
         .take_guard_i       (slot_desc_i.profile.expire_guard),
+        .take_rel_keep_i    (slot_desc_i.profile.rel.soft_keep),
+        .take_rel_fix_i     (slot_desc_i.profile.rel.soft_fix),
         .take_valid_i       (take_q),
         .take_slot_i        (take_slot_q),
         .verdict_valid_i    (verdict_valid_i),
@@ -540,6 +548,8 @@ module brc_sched
         .cand_soft_en_o     (cand_soft_en),
         .cand_eta_o         (cand_eta),
         .cand_budget_o      (cand_budget),
+        .cand_rel_keep_o    (cand_rel_keep),
+        .cand_rel_fix_o     (cand_rel_fix),
         .pass_valid_o       (pass_valid)
     );
 
@@ -558,6 +568,8 @@ module brc_sched
         .cand_soft_en_i      (cand_soft_en),
         .cand_eta_i          (cand_eta),
         .cand_budget_i       (cand_budget),
+        .cand_rel_keep_i     (cand_rel_keep),
+        .cand_rel_fix_i      (cand_rel_fix),
         .pass_valid_i        (pass_valid),
         .pass_job_i          (cand_job),
         .ug_i                (urgency_g),
@@ -708,6 +720,10 @@ module brc_sched
   `BRC_ASSERT(a_verdict_gen, !verdict_valid_i || (job_gen[verdict_slot] == verdict_i.job.gen),
               clk_i, rst_ni)
 
+  // Only a word that passed the hard verdict has a margin, and a soft result keeps it at zero
+  `BRC_ASSERT(a_verdict_margin, !verdict_valid_i || verdict_i.ok || (verdict_i.margin == '0),
+              clk_i, rst_ni)
+
   // Release
   `BRC_ASSERT(a_rel_order, !rel_fire || (slot_seq_q[rel_slot] == release_seq_q[rel_stream]), clk_i,
               rst_ni)
@@ -738,6 +754,7 @@ module brc_sched
   `BRC_COVER(c_take_back_to_back, take_q && slot_take_i, clk_i, rst_ni)
   `BRC_COVER(c_rel_backpressure, rel_valid_o && !rel_ready_i, clk_i, rst_ni)
   `BRC_COVER(c_all_busy, !slot_avail_o, clk_i, rst_ni)
+  `BRC_COVER(c_rel_margin, rel_fire && (rel_o.side.margin != '0), clk_i, rst_ni)
 
   // Checks that the proof tools do not read
 `ifndef FORMAL

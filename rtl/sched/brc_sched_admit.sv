@@ -21,6 +21,8 @@ module brc_sched_admit
     input logic                         cand_soft_en_i,
     input logic         [    ETA_W-1:0] cand_eta_i,
     input logic         [ BUDGET_W-1:0] cand_budget_i,
+    input rel_t                         cand_rel_keep_i,
+    input rel_t                         cand_rel_fix_i,
 
     // Verdict that needs no admission decision
     input logic         pass_valid_i,
@@ -156,6 +158,8 @@ module brc_sched_admit
     a1.info.rho = cand_rho_i[PAR_W-1:0];
     a1.info.points = PTS_W'(a1_points);
     a1.info.eta_job = ({2'b00, cand_eta_i} < a1_points) ? cand_eta_i : ETA_W'(a1_points);
+    a1.info.rel_keep = cand_rel_keep_i;
+    a1.info.rel_fix = cand_rel_fix_i;
     a1.stream = cand_stream_i;
     a1.budget = cand_budget_i;
     a1.allowed = cand_soft_en_i && (a1_rho_limit <= (ERASCNT_W + 1)'(cand_geom_i.parity));

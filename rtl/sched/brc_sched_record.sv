@@ -42,6 +42,7 @@ module brc_sched_record
     input brc_outcome_e                  slot_outcome_i  [OBUF_SLOTS],
     input brc_reason_e                   slot_reason_i   [OBUF_SLOTS],
     input logic         [  ERRCNT_W-1:0] slot_err_count_i[OBUF_SLOTS],
+    input logic         [  MARGIN_W-1:0] slot_margin_i   [OBUF_SLOTS],
     input logic                          slot_combined_i [OBUF_SLOTS],
     input logic         [OBUF_SLOTS-1:0] slot_soft_i,
     input logic         [OBUF_SLOTS-1:0] slot_failed_i,
@@ -149,6 +150,7 @@ module brc_sched_record
     };
     done_record.tv_index = done_tv_index;
     done_record.err_count = slot_err_count_i[done_slot_i];
+    done_record.margin = slot_margin_i[done_slot_i];
     done_record.erasures = erasures_q[done_slot_i];
     if (retained_q[done_slot_i] && !done_soft_corrected) begin
       done_record.retained    = 1'b1;
@@ -213,5 +215,12 @@ module brc_sched_record
       a_record_retained,
       !record_valid_o || !record_o.retained || !record_o.path.soft_dec || (record_o.outcome != OUTCOME_CORRECTED),
       clk_i, rst_ni)
+
+  // Records come only from words without a passing hard verdict, whose margin is zero. The proofs
+  // leave this check out, because from an arbitrary start state nothing ties a kept margin to its
+  // verdict.
+`ifndef FORMAL
+  `BRC_ASSERT(a_record_margin, !record_valid_o || (record_o.margin == '0), clk_i, rst_ni)
+`endif
 
 endmodule : brc_sched_record

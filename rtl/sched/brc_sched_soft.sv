@@ -22,6 +22,8 @@ module brc_sched_soft
     input logic                         cand_soft_en_i,
     input logic         [    ETA_W-1:0] cand_eta_i,
     input logic         [ BUDGET_W-1:0] cand_budget_i,
+    input rel_t                         cand_rel_keep_i,
+    input rel_t                         cand_rel_fix_i,
 
     // Verdict that needs no admission decision, in the slot a candidate would take
     input logic         pass_valid_i,
@@ -206,6 +208,8 @@ module brc_sched_soft
       .cand_soft_en_i  (cand_soft_en_i),
       .cand_eta_i      (cand_eta_i),
       .cand_budget_i   (cand_budget_i),
+      .cand_rel_keep_i (cand_rel_keep_i),
+      .cand_rel_fix_i  (cand_rel_fix_i),
       .pass_valid_i    (pass_valid_i),
       .pass_job_i      (pass_job_i),
       .ug_i            (ug_i),

@@ -383,6 +383,7 @@ module brc_sched_formal
   `SCHED_ASSUME(
       m_verdict_ended,
       !verdict_valid_i || ((verdict_i.job.id < JOB_W'(OBUF_SLOTS)) && (state_q[verdict_slot] == SHADOW_ENDED) && (job_q[verdict_slot] == verdict_i.job)))
+  `SCHED_ASSUME(m_verdict_margin, !verdict_valid_i || verdict_i.ok || (verdict_i.margin == '0))
 
   // Finish a released word once, after its release cycle
   `SCHED_ASSUME(

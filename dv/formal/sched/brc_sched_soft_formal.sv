@@ -751,6 +751,7 @@ module brc_sched_soft_formal
       m_verdict_reason,
       !verdict_valid_i || (verdict_i.ok ? (verdict_i.reason == REASON_NONE) : (verdict_i.reason <= REASON_ERASURES)))
   `SOFT_ASSUME(m_verdict_count, !verdict_valid_i || verdict_i.ok || (verdict_i.err_count == '0))
+  `SOFT_ASSUME(m_verdict_margin, !verdict_valid_i || verdict_i.ok || (verdict_i.margin == '0))
 
   // Finish a released word once, after its release cycle
   `SOFT_ASSUME(

@@ -126,6 +126,9 @@ module tb_brc_sched_formal;
       verdict_valid = 1'b1;
       verdict.job   = slot_job[slot];
     end
+    if (!verdict.ok) begin
+      verdict.margin = '0;
+    end
 
     rel_ready     = chance(ready_pct);
 

@@ -63,6 +63,7 @@ module tb_brc_sched;
     brc_reason_e reason;
     int          err_count;
     int          erasures;
+    int          margin;
   } word_t;
 
   typedef struct {
@@ -72,6 +73,7 @@ module tb_brc_sched;
     brc_reason_e  reason;
     int           err_count;
     int           erasures;
+    int           margin;
   } verdict_req_t;
 
   typedef struct {
@@ -203,6 +205,7 @@ module tb_brc_sched;
   longint       edge_count;
   int unsigned  errors;
   int unsigned  releases;
+  int unsigned  margin_releases;
   int unsigned  records;
   int unsigned  finals;
   int unsigned  decisions;
@@ -388,6 +391,10 @@ module tb_brc_sched;
       side.reason  = (words[word].reason == REASON_NONE) ? REASON_NOT_ADMITTED : words[word].reason;
     end
     side.err_count = ERRCNT_W'(words[word].err_count);
+    side.margin    = words[word].ok ? MARGIN_W'(words[word].margin) : '0;
+    if (side.margin != '0) begin
+      margin_releases++;
+    end
     if (rel.side != side) begin
       fail($sformatf("word %0d sideband %p, expected %p", word, rel.side, side));
     end
@@ -581,6 +588,7 @@ module tb_brc_sched;
     words[word].reason    = verdict.reason;
     words[word].err_count = int'(verdict.err_count);
     words[word].erasures  = int'(verdict.erasures);
+    words[word].margin    = int'(verdict.margin);
   endtask
 
   // Every candidate gets one refusal, in verdict order, while soft decoding is off
@@ -628,6 +636,7 @@ module tb_brc_sched;
     expected.path = '{combined: words[word].combined, soft_dec: 1'b0};
     expected.err_count = ERRCNT_W'(words[word].err_count);
     expected.erasures = ERASCNT_W'(words[word].erasures);
+    expected.margin = words[word].ok ? MARGIN_W'(words[word].margin) : '0;
     begin
       time_t age;
       age = words[word].done_time - words[word].end_stamp;
@@ -768,6 +777,9 @@ module tb_brc_sched;
         default: request.reason = REASON_NONE;
       endcase
     end
+
+    // Margin that the corrections leave, taken from no random draw so each seed keeps its words
+    request.margin = request.ok ? 48 - 2 * request.err_count : 0;
     verdict_queue.push_back(request);
   endtask
 
@@ -808,6 +820,7 @@ module tb_brc_sched;
         verdict.reason    <= request.reason;
         verdict.err_count <= ERRCNT_W'(request.err_count);
         verdict.erasures  <= ERASCNT_W'(request.erasures);
+        verdict.margin    <= MARGIN_W'(request.margin);
       end
     end
   endtask
@@ -821,6 +834,7 @@ module tb_brc_sched;
     request.reason    = reason;
     request.err_count = err_count;
     request.erasures  = 3;
+    request.margin    = ok ? 2 * err_count + 1 : 0;
     verdict_queue.push_back(request);
     while (verdict_queue.size() != 0) begin
       @(posedge clk);
@@ -1331,6 +1345,7 @@ module tb_brc_sched;
     final_checks();
     $display("tb_brc_sched: %0d words, %0d releases, %0d records, %0d final events", words.size(),
              releases, records, finals);
+    $display("tb_brc_sched: %0d releases with a nonzero margin", margin_releases);
     $display("tb_brc_sched: %0d decisions checked, %0d with more than one eligible stream",
              decisions, contested);
     $display("tb_brc_sched: %0d allocations met a release of the same stream", same_cycle_take);

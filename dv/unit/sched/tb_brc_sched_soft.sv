@@ -53,6 +53,7 @@ module tb_brc_sched_soft;
     brc_reason_e   reason;
     int            rho;
     int            hard_err;
+    int            margin;
     bit            candidate;
     int            expect_admit;
     bit            decided;
@@ -241,6 +242,7 @@ module tb_brc_sched_soft;
 
   // Figures
   int unsigned admitted_count;
+  int unsigned corr_start_count;
   int unsigned refused_count;
   int unsigned corrected_count;
   int unsigned failed_count;
@@ -596,7 +598,9 @@ module tb_brc_sched_soft;
           if ((int'(admit.info.n) != int'(words[word].profile.n))
               || (int'(admit.info.rho) != words[word].rho) || (int'(admit.info.points) != points)
               || (int'(admit.info.eta_job) != ((int'(words[word].profile.eta) < points) ?
-                  int'(words[word].profile.eta) : points))) begin
+                  int'(words[word].profile.eta) : points))
+              || (admit.info.rel_keep != words[word].profile.rel.soft_keep)
+              || (admit.info.rel_fix != words[word].profile.rel.soft_fix)) begin
             fail($sformatf("job description %p of word %0d", admit.info, word));
           end
           if (!words[word].profile.soft_en || (points < 2)) begin
@@ -762,6 +766,16 @@ module tb_brc_sched_soft;
       if ((word < 0) || corr_busy) begin
         fail("corrector start while busy or for an unknown job");
       end else begin
+        if ((corr_start.rel_keep != words[word].profile.rel.soft_keep)
+            || (corr_start.rel_fix != words[word].profile.rel.soft_fix)) begin
+          fail($sformatf(
+               "corrector start of word %0d with reliabilities %0d and %0d",
+               word,
+               corr_start.rel_keep,
+               corr_start.rel_fix
+               ));
+        end
+        corr_start_count++;
         corr_busy = 1'b1;
         corr_job = corr_start.job;
         corr_due = edge_count + longint'(correction_time(words[word].profile, words[word].rho));
@@ -855,6 +869,7 @@ module tb_brc_sched_soft;
     if (words[word].ok) begin
       side.outcome = (words[word].hard_err == 0) ? OUTCOME_CLEAN : OUTCOME_CORRECTED;
       side.reason  = REASON_NONE;
+      side.margin  = MARGIN_W'(words[word].margin);
     end else if (!words[word].candidate) begin
       side.reason = words[word].reason;
     end else if (!words[word].admitted) begin
@@ -946,6 +961,7 @@ module tb_brc_sched_soft;
     expected.reason = words[word].side.reason;
     expected.path = words[word].side.path;
     expected.err_count = words[word].side.err_count;
+    expected.margin = words[word].side.margin;
     expected.erasures = ERASCNT_W'(words[word].rho);
     expected.tv_index  = (words[word].side.path.soft_dec
                           && (words[word].side.outcome == OUTCOME_CORRECTED)) ?
@@ -1024,6 +1040,7 @@ module tb_brc_sched_soft;
         verdict.reason    <= words[word].reason;
         verdict.err_count <= ERRCNT_W'(words[word].hard_err);
         verdict.erasures  <= ERASCNT_W'(words[word].rho);
+        verdict.margin    <= MARGIN_W'(words[word].margin);
         words[word].judged       = 1'b1;
         words[word].verdict_edge = edge_count + 1;
         words[word].verdict_time = time_now + 1'b1;
@@ -1131,6 +1148,10 @@ module tb_brc_sched_soft;
                              int rho, plan_e plan, int expect_admit, output int word,
                              input int gap = 0);
     word_t entry;
+
+    // Give every word its own soft reliabilities, so a job that takes another word's shows
+    profile.rel.soft_keep = REL_W'(3 * words.size() + 1);
+    profile.rel.soft_fix  = REL_W'(5 * words.size() + 2);
     take_desc            <= '0;
     take_desc.stream     <= STREAM_W'(stream);
     take_desc.tag        <= TAG_W'($urandom);
@@ -1161,6 +1182,7 @@ module tb_brc_sched_soft;
     entry.reason = reason;
     entry.rho = rho;
     entry.hard_err = ok ? $urandom_range(20) : 0;
+    entry.margin = ok ? 48 - 2 * entry.hard_err : 0;
     entry.candidate = !ok && (reason == REASON_NONE);
     entry.expect_admit = expect_admit;
     entry.plan = plan;
@@ -2109,6 +2131,8 @@ module tb_brc_sched_soft;
 
     $display("tb_brc_sched_soft: %0d words, %0d admitted, %0d refused", words.size(),
              admitted_count, refused_count);
+    $display("tb_brc_sched_soft: %0d corrector starts with their own word's reliabilities",
+             corr_start_count);
     $display(
         "tb_brc_sched_soft: soft outcomes: %0d corrected, %0d failed, %0d integrity, %0d expired",
         corrected_count, failed_count, integrity_count, expired_count);
