@@ -615,6 +615,8 @@ module brc_corr
       .rows_i        (rows),
       .fill_i        (fill),
       .parity_i      (job_q.parity),
+      .rel_keep_i    (job_q.rel_keep),
+      .rel_fix_i     (job_q.rel_fix),
       .lookup_valid_o(lookup_valid),
       .lookup_addr_o (lookup_addr),
       .lookup_i      (lookup),

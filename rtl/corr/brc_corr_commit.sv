@@ -14,6 +14,8 @@ module brc_corr_commit
     input logic [ROWCNT_W-1:0] rows_i,
     input logic [  FILL_W-1:0] fill_i,
     input logic [   PAR_W-1:0] parity_i,
+    input rel_t                rel_keep_i,
+    input rel_t                rel_fix_i,
 
     // Change lookup, values one cycle after the address
     output logic             lookup_valid_o,
@@ -48,6 +50,8 @@ module brc_corr_commit
   logic           [  JOB_W-1:0] slot_q;
   logic           [ FILL_W-1:0] fill_q;
   logic           [  PAR_W-1:0] parity_q;
+  rel_t                         rel_keep_q;
+  rel_t                         rel_fix_q;
   logic                         read_last;
 
   // Merge stage
@@ -96,6 +100,8 @@ module brc_corr_commit
       slot_q     <= '0;
       fill_q     <= '0;
       parity_q   <= '0;
+      rel_keep_q <= '0;
+      rel_fix_q  <= '0;
     end else begin
       reading_q <= reading_d;
       row_q     <= row_d;
@@ -104,6 +110,8 @@ module brc_corr_commit
         slot_q     <= slot_i;
         fill_q     <= fill_i;
         parity_q   <= parity_i;
+        rel_keep_q <= rel_keep_i;
+        rel_fix_q  <= rel_fix_i;
       end
     end
   end
@@ -130,12 +138,13 @@ module brc_corr_commit
     end
   end
 
-  // Apply the changes, clear the erasure flags and keep fill lanes zero
+  // Apply the changes, clear the erasure flags, rank each symbol and keep fill lanes zero
   always_comb begin
     merge_row_data = '0;
     for (int l = 0; l < LANES; l++) begin
       if (!(merge_first_q && FILL_W'(l) < fill_q)) begin
         merge_row_data.sym[l] = cm_rd_data_i.sym[l] ^ lookup_i[l];
+        merge_row_data.rel[l] = (lookup_i[l] != '0) ? rel_fix_q : rel_keep_q;
       end
     end
   end
@@ -161,6 +170,10 @@ module brc_corr_commit
 
   assign cm_wr_valid_o = wr_valid_q;
   assign cm_wr_o       = wr_q;
+
+  // Every written symbol is ranked again, so the reliabilities read back are not needed
+  logic unused_rd_rel;
+  assign unused_rd_rel = ^cm_rd_data_i.rel;
 
   // Horner step over the written row, lane 0 highest
   always_comb begin
@@ -215,6 +228,36 @@ module brc_corr_commit
   `BRC_ASSERT_KNOWN(a_wr_known, cm_wr_valid_o, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_rd_data_known, merge_valid_q ? cm_rd_data_i.sym : '0, clk_i, rst_ni)
   `BRC_COVER(c_integrity_fault, check_q && !syn_zero, clk_i, rst_ni)
+
+  // Reliabilities of the written rows
+`ifndef BRC_NO_ASSERT
+  logic [LANES-1:0] merge_data_lane;
+  logic [LANES-1:0] merge_changed;
+  logic [LANES-1:0] wr_data_lane;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      merge_data_lane[l] = !(merge_first_q && FILL_W'(l) < fill_q);
+      merge_changed[l]   = lookup_i[l] != '0;
+      wr_data_lane[l]    = !(wr_first_q && FILL_W'(l) < fill_q);
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_rel_check
+    `BRC_ASSERT(a_wr_rel,
+                cm_wr_valid_o && wr_data_lane[l] |->
+                    (cm_wr_o.data.rel[l] == rel_keep_q) || (cm_wr_o.data.rel[l] == rel_fix_q),
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_wr_fill_rel, cm_wr_valid_o && !wr_data_lane[l] |-> cm_wr_o.data.rel[l] == '0,
+                clk_i, rst_ni)
+  end
+
+  `BRC_COVER(
+      c_rel_mixed_row,
+      merge_valid_q && ((merge_data_lane & merge_changed) != '0) && ((merge_data_lane & ~merge_changed) != '0),
+      clk_i, rst_ni)
+  `BRC_COVER(c_rel_fill_row, merge_valid_q && (merge_data_lane != '1), clk_i, rst_ni)
+`endif
   `BRC_COVER(c_erasures_cleared, merge_valid_q && cm_rd_data_i.erased != '0, clk_i, rst_ni)
 
 endmodule : brc_corr_commit

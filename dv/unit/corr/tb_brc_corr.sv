@@ -172,6 +172,8 @@ module tb_brc_corr
   int               latency_count = 0;
   longint           latency_sum = 0;
   int               corrections_max = 0;
+  int               rel_fixed = 0;
+  int               rel_kept = 0;
   int               result_latency = 600;
 
   function automatic void fail(input string msg);
@@ -501,6 +503,11 @@ module tb_brc_corr
       j.info.points = PTS_W'(j.points);
       j.info.eta_job = ETA_W'(eta_job);
 
+      // Soft reliabilities away from the reset table and different in every job, set without a
+      // random draw so that each seed keeps its words
+      j.info.rel_keep = rel_t'(5 * index + 2);
+      j.info.rel_fix = rel_t'(5 * index + 3 + index % 15);
+
       // A failing job takes another index whose vector the reference rejects
       j.tv_index = tv_index;
       if (kind == KIND_FAIL) begin
@@ -545,12 +552,14 @@ module tb_brc_corr
         for (int i = 0; i < 512; i++) j.expect_word[i] = out[i];
       end
 
-      // Store slot holds the hard word with its erasure flags
+      // Store slot holds the hard word with its erasure flags, and reliabilities that the commit
+      // must replace, fill lanes included
       for (int r = 0; r < ROWS; r++) begin
         j.store[r] = '0;
         for (int l = 0; l < LANES; l++) begin
           int p;
           p = LANES * (j.rows - 1 - r) + LANES - 1 - l;
+          j.store[r].rel[l] = rel_t'(r + 4 * l + 1);
           if (r < j.rows && p < j.n) begin
             j.store[r].sym[l] = sym_t'(j.hard[p]);
             j.store[r].erased[l] = j.erased[p] != 0;
@@ -715,7 +724,8 @@ module tb_brc_corr
     dec.q0 = '0;
   endtask
 
-  // Check the written slot against the model's word
+  // Check the written slot against the model's word, and each symbol's reliability against its
+  // own change
   function automatic void check_slot(input corr_job j);
     for (int r = 0; r < j.rows; r++) begin
       if (written[r] != 1)
@@ -725,6 +735,7 @@ module tb_brc_corr
       for (int l = 0; l < LANES; l++) begin
         int p;
         int expect_sym;
+        int expect_rel;
         p = LANES * (j.rows - 1 - r) + LANES - 1 - l;
         expect_sym = (p < j.n) ? j.expect_word[p] : 0;
         if (int'(slot_mem[j.info.job.id][r].sym[l]) != expect_sym) begin
@@ -734,6 +745,24 @@ module tb_brc_corr
                p,
                slot_mem[j.info.job.id][r].sym[l],
                expect_sym
+               ));
+        end
+        if (p >= j.n) begin
+          expect_rel = 0;
+        end else if (j.expect_word[p] != j.hard[p]) begin
+          expect_rel = int'(j.info.rel_fix);
+          rel_fixed++;
+        end else begin
+          expect_rel = int'(j.info.rel_keep);
+          rel_kept++;
+        end
+        if (int'(slot_mem[j.info.job.id][r].rel[l]) != expect_rel) begin
+          fail($sformatf(
+               "job %0d: reliability of position %0d is %0d, expected %0d",
+               j.index,
+               p,
+               slot_mem[j.info.job.id][r].rel[l],
+               expect_rel
                ));
         end
       end
@@ -970,6 +999,8 @@ module tb_brc_corr
         kind_count[KIND_ABORT_HOLD], kind_count[KIND_CORRUPT], kind_count[KIND_RESET],
         kind_count[KIND_CHECK_FAULT], kind_count[KIND_BURST], kind_count[KIND_LATE]);
     $display("tb_brc_corr: most corrections in R %0d", corrections_max);
+    $display("tb_brc_corr: committed reliabilities checked on %0d changed and %0d kept symbols",
+             rel_fixed, rel_kept);
     if (latency_count != 0) begin
       $display(
           "tb_brc_corr: start to commit done at (%0d,%0d): max %0d, mean %0d cycles over %0d jobs (T_corr %0d at rho 0)",
