@@ -277,9 +277,10 @@ module brc_combine
 
   // Unused fields
   logic unused_inputs;
-  assign unused_inputs = ^{verdict_i.err_count, verdict_i.erasures, p2_i.metric, p2_i.sop,
-                           admit_i.info.rec, admit_i.info.n, admit_i.info.parity, admit_i.info.rho,
-                           admit_i.info.points, admit_i.info.eta_job, word_full, word_count};
+  assign unused_inputs = ^{verdict_i.err_count, verdict_i.erasures, verdict_i.margin, p2_i.metric,
+                           p2_i.sop, admit_i.info.rec, admit_i.info.n, admit_i.info.parity,
+                           admit_i.info.rho, admit_i.info.points, admit_i.info.eta_job,
+                           admit_i.info.rel_keep, admit_i.info.rel_fix, word_full, word_count};
 
   // Check word and verdict order
   `BRC_ASSERT(a_verdict_has_word, verdict_valid_i |-> !word_empty, clk_i, rst_ni)

@@ -449,7 +449,7 @@ module brc_psel
 
   // Unused job fields
   logic unused_job_fields;
-  assign unused_job_fields = ^{job_i.rec, job_i.parity, job_i.rho};
+  assign unused_job_fields = ^{job_i.rec, job_i.parity, job_i.rho, job_i.rel_keep, job_i.rel_fix};
 
   // Jobs and snapshots
   `BRC_ASSERT(a_start_one_waiting, job_start_i |-> !waiting_q.live || waiting_drop, clk_i, rst_ni)
