@@ -1298,3 +1298,97 @@ void brc_model_combine(int n, const int *retained, const int *reread, int *sum)
         sum[t] = value;
     }
 }
+
+/* Output reliability */
+
+#define REL_MAX 15
+#define REL_CLASS_MAX 3
+
+static int rel_table_legal(const int *table)
+{
+    int j;
+
+    for (j = 0; j < BRC_MODEL_REL_TABLE_LEN; j++) {
+        if (table[j] < 0 || table[j] > REL_MAX) {
+            return 0;
+        }
+    }
+    return 1;
+}
+
+int brc_model_reliability(int n, int k, int kind, int rho, const int *hard, const int *rel,
+                          const int *erased_in, const int *erased_out, const int *word,
+                          const int *table, int *rel_out, int *margin)
+{
+    int par = n - k;
+    int errors = 0;
+    int rule;
+    int changed;
+    int channel;
+    int i;
+
+    for (i = 0; i < N_MAX; i++) {
+        rel_out[i] = 0;
+    }
+    *margin = 0;
+    if (n < 1 || n > N_MAX || rho < 0 || !rel_table_legal(table)) {
+        return -1;
+    }
+    if (kind != BRC_MODEL_REL_UNCORRECTABLE && !code_legal(n, k)) {
+        return -1;
+    }
+
+    /* Word rule, with the margin of a hard-path word */
+    switch (kind) {
+    case BRC_MODEL_REL_HARD:
+        if (rho > par) {
+            return -1;
+        }
+        for (i = 0; i < n; i++) {
+            if (!erased_in[i] && (word[i] & SYM_MASK) != (hard[i] & SYM_MASK)) {
+                errors++;
+            }
+        }
+        *margin = par - rho - 2 * errors;
+        if (*margin < 0) {
+            *margin = 0;
+            return -1;
+        }
+        if (rho == par && errors == 0) {
+            rule = BRC_MODEL_RULE_UNCHECKED;
+        } else {
+            rule = (*margin / 2 > REL_CLASS_MAX) ? REL_CLASS_MAX : *margin / 2;
+        }
+        break;
+    case BRC_MODEL_REL_SOFT:
+        rule = BRC_MODEL_RULE_SOFT;
+        break;
+    case BRC_MODEL_REL_UNCORRECTABLE:
+        rule = BRC_MODEL_RULE_UNCORRECTABLE;
+        break;
+    default:
+        return -1;
+    }
+
+    /* Symbols erased on the output carry 0 whatever the word */
+    for (i = 0; i < n; i++) {
+        if (erased_out[i]) {
+            continue;
+        }
+        changed = (word[i] & SYM_MASK) != (hard[i] & SYM_MASK);
+        channel = rel[i] < table[BRC_MODEL_REL_UNC_CAP] ? rel[i] : table[BRC_MODEL_REL_UNC_CAP];
+        switch (rule) {
+        case BRC_MODEL_RULE_SOFT:
+            rel_out[i] = table[changed ? BRC_MODEL_REL_SOFT_FIX : BRC_MODEL_REL_SOFT_KEEP];
+            break;
+        case BRC_MODEL_RULE_UNCHECKED:
+        case BRC_MODEL_RULE_UNCORRECTABLE:
+            rel_out[i] = channel;
+            break;
+        default:
+            rel_out[i] = table[(changed ? BRC_MODEL_REL_FIX : BRC_MODEL_REL_KEEP) + rule];
+            break;
+        }
+    }
+    return rule;
+}

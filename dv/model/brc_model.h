@@ -24,6 +24,24 @@ extern "C" {
 #define BRC_MODEL_CHANNEL_AWGN 0
 #define BRC_MODEL_CHANNEL_BURST 1
 
+/* How a word was decoded, for its output reliability */
+#define BRC_MODEL_REL_HARD 0
+#define BRC_MODEL_REL_SOFT 1
+#define BRC_MODEL_REL_UNCORRECTABLE 2
+
+/* Reliability table: REL_KEEP[0..3], REL_FIX[0..3], REL_SOFT_KEEP, REL_SOFT_FIX, UNC_CAP */
+#define BRC_MODEL_REL_KEEP 0
+#define BRC_MODEL_REL_FIX 4
+#define BRC_MODEL_REL_SOFT_KEEP 8
+#define BRC_MODEL_REL_SOFT_FIX 9
+#define BRC_MODEL_REL_UNC_CAP 10
+#define BRC_MODEL_REL_TABLE_LEN 11
+
+/* Word rules of the reliability table. A hard-path word's rule is its class, 0 to 3. */
+#define BRC_MODEL_RULE_UNCHECKED 4
+#define BRC_MODEL_RULE_SOFT 5
+#define BRC_MODEL_RULE_UNCORRECTABLE 6
+
 /* Symbol arrays hold position i at index i; LLR arrays hold bit b of position i at 10*i+b. */
 int brc_model_encode(int n, int k, const int *msg, int *cw);
 void brc_model_metrics(int n, int thresh, const int *llr, int *hard, int *rel, int *weak,
@@ -42,6 +60,11 @@ int brc_model_soft_latency_out(int n, int k, int eta_job, int rho, int p, int ou
 int brc_model_channel(int seed, int kind, int snr_centi_db, int burst_param, int n, int k,
                       const int *cw, int *llr);
 void brc_model_combine(int n, const int *retained, const int *reread, int *sum);
+
+/* Output reliability of every position and the margin M. Returns the word rule, or -1. */
+int brc_model_reliability(int n, int k, int kind, int rho, const int *hard, const int *rel,
+                          const int *erased_in, const int *erased_out, const int *word,
+                          const int *table, int *rel_out, int *margin);
 
 /* Soft-path internals for unit testbenches */
 int brc_model_eta_job(int n, int k, int eta, int rho);

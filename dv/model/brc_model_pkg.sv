@@ -17,6 +17,24 @@ package brc_model_pkg;
   localparam int MODEL_CHANNEL_AWGN = 0;
   localparam int MODEL_CHANNEL_BURST = 1;
 
+  // How a word was decoded, for its output reliability
+  localparam int MODEL_REL_HARD = 0;
+  localparam int MODEL_REL_SOFT = 1;
+  localparam int MODEL_REL_UNCORRECTABLE = 2;
+
+  // Reliability table entries
+  localparam int MODEL_REL_KEEP = 0;
+  localparam int MODEL_REL_FIX = 4;
+  localparam int MODEL_REL_SOFT_KEEP = 8;
+  localparam int MODEL_REL_SOFT_FIX = 9;
+  localparam int MODEL_REL_UNC_CAP = 10;
+  localparam int MODEL_REL_TABLE_LEN = 11;
+
+  // Word rules, of which a hard-path word's is its class 0 to 3
+  localparam int MODEL_RULE_UNCHECKED = 4;
+  localparam int MODEL_RULE_SOFT = 5;
+  localparam int MODEL_RULE_UNCORRECTABLE = 6;
+
   // Encoder, metrics and syndromes
   import "DPI-C" function int brc_model_encode(
     input  int n,
@@ -128,6 +146,22 @@ package brc_model_pkg;
     input  int retained[5120],
     input  int reread[5120],
     output int sum[5120]
+  );
+
+  // Output reliability and margin
+  import "DPI-C" function int brc_model_reliability(
+    input  int n,
+    input  int k,
+    input  int kind,
+    input  int rho,
+    input  int hard[512],
+    input  int rel[512],
+    input  int erased_in[512],
+    input  int erased_out[512],
+    input  int word[512],
+    input  int rel_table[11],
+    output int rel_out[512],
+    output int margin
   );
 
   // Soft-path internals

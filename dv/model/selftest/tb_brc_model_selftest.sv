@@ -498,6 +498,175 @@ module tb_brc_model_selftest;
     if (brc_model_corr_latency(458, 410, 49) != -1) fail("corrector bound with rho above n - k");
   endtask
 
+
+  // Word of n symbols 16 + i with no erasures, and all expected reliabilities 0
+  function automatic void rel_case_start(input int n, output int word[512],
+                                         output int erased_in[512], output int erased_out[512],
+                                         output int exp_rel[512]);
+    for (int i = 0; i < 512; i++) begin
+      word[i] = i < n ? 16 + i : 0;
+      erased_in[i] = 0;
+      erased_out[i] = 0;
+      exp_rel[i] = 0;
+    end
+  endfunction
+
+  // Compare one word's reliabilities with values worked out by hand
+  function automatic void check_rel_word(input string name, input int n, input int k,
+                                         input int kind, input int rho, input int word[512],
+                                         input int erased_in[512], input int erased_out[512],
+                                         input int exp_rule, input int exp_margin,
+                                         input int exp_rel[512]);
+    int hard[512];
+    int rel[512];
+    int rel_table[11];
+    int rel_out[512];
+    int margin;
+    int rule;
+    for (int i = 0; i < 512; i++) begin
+      hard[i] = i < n ? 16 + i : 0;
+      rel[i] = i < n ? i % 16 : 0;
+    end
+    rel_table = '{1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 6};
+    rule = brc_model_reliability(n, k, kind, rho, hard, rel, erased_in, erased_out, word,
+                                 rel_table, rel_out, margin);
+    if (rule != exp_rule || margin != exp_margin) begin
+      fail($sformatf("reliability %s: rule %0d margin %0d, expected %0d and %0d", name, rule,
+                     margin, exp_rule, exp_margin));
+    end
+    for (int i = 0; i < 512; i++) begin
+      if (rel_out[i] != exp_rel[i]) begin
+        fail($sformatf("reliability %s: position %0d gives %0d, expected %0d", name, i,
+                       rel_out[i], exp_rel[i]));
+      end
+    end
+  endfunction
+
+  // Output reliability of each word rule on (12, 8) and (20, 12), with the table
+  // REL_KEEP 1 2 3 4, REL_FIX 5 6 7 9, REL_SOFT_KEEP 10, REL_SOFT_FIX 11, UNC_CAP 6
+  task automatic check_reliability();
+    int word[512];
+    int erased_in[512];
+    int erased_out[512];
+    int exp_rel[512];
+    int hard[512];
+    int rel[512];
+    int rel_table[11];
+    int rel_out[512];
+    int margin;
+
+    $display("[selftest] output reliability");
+
+    // Clean, M = 4, class 2
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    for (int i = 0; i < 12; i++) exp_rel[i] = 3;
+    check_rel_word("clean", 12, 8, MODEL_REL_HARD, 0, word, erased_in, erased_out, 2, 4, exp_rel);
+
+    // One error, M = 2, class 1
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    word[3] ^= 'h155;
+    for (int i = 0; i < 12; i++) exp_rel[i] = 2;
+    exp_rel[3] = 6;
+    check_rel_word("one error", 12, 8, MODEL_REL_HARD, 0, word, erased_in, erased_out, 1, 2,
+                   exp_rel);
+
+    // One erasure changed and one error, M = 1, class 0
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    erased_in[7] = 1;
+    word[7] ^= 1;
+    word[0] ^= 'h3FF;
+    for (int i = 0; i < 12; i++) exp_rel[i] = 1;
+    exp_rel[7] = 5;
+    exp_rel[0] = 5;
+    check_rel_word("erasure and error", 12, 8, MODEL_REL_HARD, 1, word, erased_in, erased_out, 0,
+                   1, exp_rel);
+
+    // Three erasures, one of them changed, rho = n - k - 1, M = 1, class 0
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    erased_in[1] = 1;
+    erased_in[2] = 1;
+    erased_in[3] = 1;
+    word[2] ^= 'h20;
+    for (int i = 0; i < 12; i++) exp_rel[i] = 1;
+    exp_rel[2] = 5;
+    check_rel_word("rho n-k-1", 12, 8, MODEL_REL_HARD, 3, word, erased_in, erased_out, 0, 1,
+                   exp_rel);
+
+    // Two errors, M = 0, class 0
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    word[4] ^= 2;
+    word[11] ^= 4;
+    for (int i = 0; i < 12; i++) exp_rel[i] = 1;
+    exp_rel[4] = 5;
+    exp_rel[11] = 5;
+    check_rel_word("two errors", 12, 8, MODEL_REL_HARD, 0, word, erased_in, erased_out, 0, 0,
+                   exp_rel);
+
+    // Unchecked: rho = n - k and no error, so the lanes take min(r_i, UNC_CAP) and M is 0
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    for (int i = 8; i < 12; i++) erased_in[i] = 1;
+    word[9] ^= 'h100;
+    for (int i = 0; i < 12; i++) exp_rel[i] = i < 6 ? i : 6;
+    check_rel_word("unchecked", 12, 8, MODEL_REL_HARD, 4, word, erased_in, erased_out,
+                   MODEL_RULE_UNCHECKED, 0, exp_rel);
+
+    // Class 3 on a longer code: one erasure changed, M = 7
+    rel_case_start(20, word, erased_in, erased_out, exp_rel);
+    erased_in[0] = 1;
+    word[0] ^= 8;
+    for (int i = 0; i < 20; i++) exp_rel[i] = 4;
+    exp_rel[0] = 9;
+    check_rel_word("class 3", 20, 12, MODEL_REL_HARD, 1, word, erased_in, erased_out, 3, 7,
+                   exp_rel);
+
+    // Soft corrected: the soft entries, whatever the margin
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    erased_in[0] = 1;
+    word[4] ^= 1;
+    word[5] ^= 'h200;
+    for (int i = 0; i < 12; i++) exp_rel[i] = 10;
+    exp_rel[4] = 11;
+    exp_rel[5] = 11;
+    check_rel_word("soft", 12, 8, MODEL_REL_SOFT, 1, word, erased_in, erased_out,
+                   MODEL_RULE_SOFT, 0, exp_rel);
+
+    // Uncorrectable: received erasures 0, the others min(r_i, UNC_CAP)
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    erased_in[2] = 1;
+    erased_in[6] = 1;
+    erased_out[2] = 1;
+    erased_out[6] = 1;
+    for (int i = 0; i < 12; i++) exp_rel[i] = i < 6 ? i : 6;
+    exp_rel[2] = 0;
+    exp_rel[6] = 0;
+    check_rel_word("uncorrectable", 12, 8, MODEL_REL_UNCORRECTABLE, 2, word, erased_in,
+                   erased_out, MODEL_RULE_UNCORRECTABLE, 0, exp_rel);
+
+    // Every symbol erased on the output, as with reason integrity
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    for (int i = 0; i < 12; i++) erased_out[i] = 1;
+    check_rel_word("all erased", 12, 8, MODEL_REL_UNCORRECTABLE, 0, word, erased_in, erased_out,
+                   MODEL_RULE_UNCORRECTABLE, 0, exp_rel);
+
+    // Check refusals: a hard word beyond its radius and a table entry above 15
+    rel_case_start(12, word, erased_in, erased_out, exp_rel);
+    word[1] ^= 1;
+    word[2] ^= 1;
+    word[3] ^= 1;
+    check_rel_word("beyond radius", 12, 8, MODEL_REL_HARD, 0, word, erased_in, erased_out, -1, 0,
+                   exp_rel);
+
+    for (int i = 0; i < 512; i++) begin
+      hard[i] = 0;
+      rel[i] = 0;
+    end
+    rel_table = '{1, 2, 3, 4, 5, 6, 7, 9, 10, 16, 6};
+    if (brc_model_reliability(12, 8, MODEL_REL_SOFT, 0, hard, rel, erased_in, erased_out, hard,
+                              rel_table, rel_out, margin) != -1) begin
+      fail("reliability table entry 16 accepted");
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -521,6 +690,7 @@ module tb_brc_model_selftest;
     check_latency();
     check_latency_terms();
     check_corr_latency();
+    check_reliability();
 
     if (failures == 0) begin
       $display("PASS");
