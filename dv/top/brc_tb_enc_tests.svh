@@ -241,6 +241,7 @@ task automatic enc_program(brc_tb_profile_t want[PROFILES], string where, bit ex
     apb.write(base + PROF_CODE, code_reg(want[p]));
     apb.write(base + PROF_SOFT, soft_reg(want[p]));
     apb.write(base + PROF_FLAGS, flags_reg(want[p]));
+    write_rel_shadow(p, want[p]);
     if (tb_profile_legal(want[p])) begin
       next[p] = active_of(want[p]);
     end else begin
@@ -617,6 +618,7 @@ task automatic test_enc_apply();
     apb.write(REG_SHADOW + REG_PROFILE_STRIDE * p + PROF_CODE, code_reg(next[p]));
     apb.write(REG_SHADOW + REG_PROFILE_STRIDE * p + PROF_SOFT, soft_reg(next[p]));
     apb.write(REG_SHADOW + REG_PROFILE_STRIDE * p + PROF_FLAGS, flags_reg(next[p]));
+    write_rel_shadow(p, next[p]);
   end
   apb.write(REG_IRQ_STATUS, 32'hFF);
   apb.write(REG_IRQ_ENABLE, 1 << IRQ_APPLIED);
@@ -748,6 +750,7 @@ task automatic enc_apply_race(int offset);
   apb.write(base + PROF_CODE, code_reg(next[0]));
   apb.write(base + PROF_SOFT, soft_reg(next[0]));
   apb.write(base + PROF_FLAGS, flags_reg(next[0]));
+  write_rel_shadow(0, next[0]);
   apb.write(REG_IRQ_STATUS, 32'hFF);
   apb.write(REG_IRQ_ENABLE, 1 << IRQ_APPLIED);
   wait_cycles(2);

@@ -139,6 +139,7 @@ task automatic mix_apply_case(string name, int anchor, int offset, int stagger,
   apb.write(REG_SHADOW + REG_PROFILE_STRIDE + PROF_CODE, code_reg(new_prof));
   apb.write(REG_SHADOW + REG_PROFILE_STRIDE + PROF_SOFT, soft_reg(new_prof));
   apb.write(REG_SHADOW + REG_PROFILE_STRIDE + PROF_FLAGS, flags_reg(new_prof));
+  write_rel_shadow(1, new_prof);
   apb.write(REG_IRQ_STATUS, 32'hFF);
   apb.write(REG_IRQ_ENABLE, 1 << IRQ_APPLIED);
   enc_wait_ready(name);
@@ -1112,6 +1113,7 @@ function automatic void mix_check_record(brc_record_t record);
   if (int'(record.latency) < w.latency + 1)
     sb.fail($sformatf("mixed_random: %s: record latency %0d below output latency %0d plus one",
                       w.describe(), record.latency, w.latency));
+  check_record_margin(record, w);
   mix_records_read++;
 endfunction
 

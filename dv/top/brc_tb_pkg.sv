@@ -7,6 +7,10 @@ package brc_tb_pkg;
   // Cycle count, advanced by the testbench top at every rising edge
   longint tb_cycle = 0;
 
+  // Checks of the output reliability, the margin and the release 1.1 registers. The testbench
+  // top clears this with +no_rel_checks to run a release 1.0 design.
+  bit rel_checks = 1'b1;
+
   // Register map
   localparam int REG_ID = 'h000;
   localparam int REG_BUILD = 'h004;
@@ -29,6 +33,7 @@ package brc_tb_pkg;
   localparam int PROF_GUARD = 'h0C;
   localparam int PROF_BUDGET = 'h10;
   localparam int PROF_FLAGS = 'h14;
+  localparam int PROF_REL = 'h18;
 
   // Outcome counters
   localparam int CNT_HARD_CLEAN = 0;
@@ -56,6 +61,20 @@ package brc_tb_pkg;
   localparam int COV_IRQ = 2;
   localparam int COV_URGENCY = 3;
   localparam int COV_RACE = 4;
+  localparam int COV_LANE_REL = 5;
+  localparam int COV_WORD_REL = 6;
+
+  // Rule behind an output lane's reliability, with REL_KEEP[c] and REL_FIX[c] at their base plus c
+  localparam int REL_LANE_KEEP = 0;
+  localparam int REL_LANE_FIX = 4;
+  localparam int REL_LANE_SOFT_KEEP = 8;
+  localparam int REL_LANE_SOFT_FIX = 9;
+  localparam int REL_LANE_CAPPED_BELOW = 10;
+  localparam int REL_LANE_CAPPED_AT = 11;
+  localparam int REL_LANE_ERASED = 12;
+  localparam int REL_LANE_INVALID = 13;
+  localparam int REL_LANE_RULES = 14;
+  localparam int REL_WORD_RULES = 7;
 
   // Stream urgency cases at a word's join
   localparam int URG_JOIN_EMPTY = 0;
@@ -110,6 +129,11 @@ package brc_tb_pkg;
     bit soft_en;
     bit retain;
     bit out_parity;
+    int rel_keep[REL_CLASSES];
+    int rel_fix[REL_CLASSES];
+    int rel_soft_keep;
+    int rel_soft_fix;
+    int unc_cap;
   } brc_tb_profile_t;
 
   function automatic brc_tb_profile_t tb_profile_of(brc_profile_t p);
@@ -125,7 +149,26 @@ package brc_tb_pkg;
     t.soft_en = p.soft_en;
     t.retain = p.retain;
     t.out_parity = p.out_parity;
+    for (int c = 0; c < REL_CLASSES; c++) begin
+      t.rel_keep[c] = int'(p.rel.keep[c]);
+      t.rel_fix[c]  = int'(p.rel.fix[c]);
+    end
+    t.rel_soft_keep = int'(p.rel.soft_keep);
+    t.rel_soft_fix = int'(p.rel.soft_fix);
+    t.unc_cap = int'(p.rel.unc_cap);
     return t;
+  endfunction
+
+  // Reliability table in the model's order
+  function automatic void rel_table_of(brc_tb_profile_t p,
+                                       output int rel_table[MODEL_REL_TABLE_LEN]);
+    for (int c = 0; c < REL_CLASSES; c++) begin
+      rel_table[MODEL_REL_KEEP+c] = p.rel_keep[c];
+      rel_table[MODEL_REL_FIX+c]  = p.rel_fix[c];
+    end
+    rel_table[MODEL_REL_SOFT_KEEP] = p.rel_soft_keep;
+    rel_table[MODEL_REL_SOFT_FIX] = p.rel_soft_fix;
+    rel_table[MODEL_REL_UNC_CAP] = p.unc_cap;
   endfunction
 
   // Check profile limits
@@ -190,6 +233,7 @@ package brc_tb_pkg;
     bit cw_is_codeword;
     int rx_hard[512];
     int rx_erased[512];
+    int rx_rel[512];
 
     // Soft path: possible outcomes, the model's soft decode and what the test requires
     bit soft_possible;
@@ -218,6 +262,9 @@ package brc_tb_pkg;
     bit exp_era[$];
     bit exp_soft;
     int exp_tv;
+    int exp_rel[$];
+    int exp_margin;
+    int exp_rel_rule;
     brc_out_word out;
 
     // Timing
@@ -258,6 +305,8 @@ package brc_tb_pkg;
       wire_own = 0;
       exp_soft = 0;
       exp_tv = 0;
+      exp_margin = 0;
+      exp_rel_rule = -1;
       out = null;
       t_first_in = -1;
       t_last_in = -1;
@@ -270,6 +319,7 @@ package brc_tb_pkg;
       foreach (model_word[i]) model_word[i] = 0;
       foreach (rx_hard[i]) rx_hard[i] = 0;
       foreach (rx_erased[i]) rx_erased[i] = 0;
+      foreach (rx_rel[i]) rx_rel[i] = 0;
       foreach (soft_word[i]) soft_word[i] = 0;
       foreach (wire_llr[i]) wire_llr[i] = 0;
     endfunction
@@ -302,6 +352,45 @@ package brc_tb_pkg;
           exp_era.push_back(all_erased || rx_erased[i] != 0);
         else exp_era.push_back(1'b0);
       end
+    endfunction
+
+    // Erasure flag of a position on the output
+    function bit erased_on_output(int pos);
+      if (exp_outcome != OUTCOME_UNCORRECTABLE) return 0;
+      return exp_reason inside {REASON_PROFILE, REASON_INTEGRITY} || rx_erased[pos] != 0;
+    endfunction
+
+    // Expected reliabilities in wire order and the margin, from the model and the word's own
+    // profile snapshot, once the outcome is settled
+    function void set_expected_rel();
+      int erased_out[512];
+      int rel_table[MODEL_REL_TABLE_LEN];
+      int rel_out[512];
+      int kind;
+      int lowest;
+      if (exp_outcome == OUTCOME_UNCORRECTABLE) kind = MODEL_REL_UNCORRECTABLE;
+      else if (exp_soft) kind = MODEL_REL_SOFT;
+      else kind = MODEL_REL_HARD;
+      foreach (erased_out[i]) erased_out[i] = (i < n) ? int'(erased_on_output(i)) : 0;
+      rel_table_of(prof, rel_table);
+      exp_rel_rule = brc_model_reliability(n, k, kind, exp_rho, rx_hard, rx_rel, rx_erased,
+                                           erased_out, model_word, rel_table, rel_out, exp_margin);
+      lowest = prof.out_parity ? 0 : (n - k);
+      exp_rel.delete();
+      for (int i = n - 1; i >= lowest; i--) exp_rel.push_back(rel_out[i]);
+    endfunction
+
+    // Rule behind the expected reliability of a position, for the cover points
+    function int lane_rule(int pos);
+      bit changed;
+      if (erased_on_output(pos)) return REL_LANE_ERASED;
+      changed = model_word[pos] != rx_hard[pos];
+      case (exp_rel_rule)
+        MODEL_RULE_SOFT: return changed ? REL_LANE_SOFT_FIX : REL_LANE_SOFT_KEEP;
+        MODEL_RULE_UNCHECKED, MODEL_RULE_UNCORRECTABLE:
+        return (rx_rel[pos] < prof.unc_cap) ? REL_LANE_CAPPED_BELOW : REL_LANE_CAPPED_AT;
+        default: return (changed ? REL_LANE_FIX : REL_LANE_KEEP) + exp_rel_rule;
+      endcase
     endfunction
 
     // Run the model's soft decoder once, on first use
@@ -343,6 +432,8 @@ package brc_tb_pkg;
   class brc_out_word;
     int sym[$];
     bit era[$];
+    int rel[$];
+    int invalid_lanes;
     brc_out_side_t side;
     int beats;
     longint t_first;
@@ -351,6 +442,7 @@ package brc_tb_pkg;
 
     function new();
       beats = 0;
+      invalid_lanes = 0;
       side = '0;
       t_first = -1;
       t_last = -1;
@@ -385,6 +477,8 @@ package brc_tb_pkg;
     int urgency;
     int race;
     int soft_path;
+    int lane_rel;
+    int word_rel;
 
     // Plain tallies, printed at the end because not every simulator reports covergroups
     int hit_err[25];
@@ -401,6 +495,8 @@ package brc_tb_pkg;
     int hit_urgency[URG_CASES];
     int hit_race[RACES];
     int hit_soft[8];
+    int hit_lane_rel[REL_LANE_RULES];
+    int hit_word_rel[REL_WORD_RULES];
 
     covergroup cg;
       cp_err: coverpoint err_count iff (kind == COV_WORD) {bins count[] = {[0 : 24]};}
@@ -463,6 +559,33 @@ package brc_tb_pkg;
         bins w1c_set = {RACE_W1C_SET};
         bins clear_increment = {RACE_CLEAR_INCREMENT};
       }
+
+      // Table entry behind an output lane's reliability
+      cp_lane_rel: coverpoint lane_rel iff (kind == COV_LANE_REL) {
+        bins rel_keep0 = {REL_LANE_KEEP};
+        bins rel_keep1 = {REL_LANE_KEEP + 1};
+        bins rel_keep2 = {REL_LANE_KEEP + 2};
+        bins rel_keep3 = {REL_LANE_KEEP + 3};
+        bins rel_fix0 = {REL_LANE_FIX};
+        bins rel_fix1 = {REL_LANE_FIX + 1};
+        bins rel_fix2 = {REL_LANE_FIX + 2};
+        bins rel_fix3 = {REL_LANE_FIX + 3};
+        bins rel_soft_keep = {REL_LANE_SOFT_KEEP};
+        bins rel_soft_fix = {REL_LANE_SOFT_FIX};
+        bins rel_capped_below = {REL_LANE_CAPPED_BELOW};
+        bins rel_capped_at = {REL_LANE_CAPPED_AT};
+        bins rel_erased = {REL_LANE_ERASED};
+        bins rel_invalid = {REL_LANE_INVALID};
+      }
+      cp_word_rel: coverpoint word_rel iff (kind == COV_WORD_REL) {
+        bins hard_class0 = {0};
+        bins hard_class1 = {1};
+        bins hard_class2 = {2};
+        bins hard_class3 = {3};
+        bins unchecked = {MODEL_RULE_UNCHECKED};
+        bins soft_corrected = {MODEL_RULE_SOFT};
+        bins uncorrectable = {MODEL_RULE_UNCORRECTABLE};
+      }
     endgroup
 
     function new();
@@ -477,6 +600,8 @@ package brc_tb_pkg;
       foreach (hit_urgency[i]) hit_urgency[i] = 0;
       foreach (hit_race[i]) hit_race[i] = 0;
       foreach (hit_soft[i]) hit_soft[i] = 0;
+      foreach (hit_lane_rel[i]) hit_lane_rel[i] = 0;
+      foreach (hit_word_rel[i]) hit_word_rel[i] = 0;
       kind = COV_WORD;
       hit_era_exact48 = 0;
       hit_era_over = 0;
@@ -508,6 +633,26 @@ package brc_tb_pkg;
       hit_fill[fill]++;
       if (saw_backpressure) hit_backpressure++;
       hit_shape[shape]++;
+    endfunction
+
+    // Word rule once, and each lane rule once per word that shows it
+    function void sample_rel(brc_word w, brc_out_word o);
+      int lanes[REL_LANE_RULES];
+      if (w.exp_rel_rule < 0) return;
+      kind = COV_WORD_REL;
+      word_rel = w.exp_rel_rule;
+      cg.sample();
+      hit_word_rel[word_rel]++;
+      foreach (lanes[r]) lanes[r] = 0;
+      for (int j = 0; j < w.exp_rel.size(); j++) lanes[w.lane_rule(w.n-1-j)]++;
+      lanes[REL_LANE_INVALID] = o.invalid_lanes;
+      kind = COV_LANE_REL;
+      foreach (lanes[r]) begin
+        if (lanes[r] == 0) continue;
+        lane_rel = r;
+        cg.sample();
+        hit_lane_rel[r] += lanes[r];
+      end
     endfunction
 
     function void sample_records(bit saw_drop);
@@ -584,6 +729,22 @@ package brc_tb_pkg;
           "cover: same cycle pop and push (empty %0d, partial %0d, full %0d), W1C and set %0d, clear and increment %0d",
           hit_race[RACE_POP_PUSH_EMPTY], hit_race[RACE_POP_PUSH], hit_race[RACE_POP_PUSH_FULL],
           hit_race[RACE_W1C_SET], hit_race[RACE_CLEAR_INCREMENT]);
+      $display(
+          "cover: reliability words class 0..3 %0d %0d %0d %0d, unchecked %0d, soft corrected %0d, uncorrectable %0d",
+          hit_word_rel[0], hit_word_rel[1], hit_word_rel[2], hit_word_rel[3],
+          hit_word_rel[MODEL_RULE_UNCHECKED], hit_word_rel[MODEL_RULE_SOFT],
+          hit_word_rel[MODEL_RULE_UNCORRECTABLE]);
+      $display(
+          "cover: reliability lanes keep 0..3 %0d %0d %0d %0d, fix 0..3 %0d %0d %0d %0d, soft keep %0d, soft fix %0d",
+          hit_lane_rel[REL_LANE_KEEP], hit_lane_rel[REL_LANE_KEEP+1],
+          hit_lane_rel[REL_LANE_KEEP+2], hit_lane_rel[REL_LANE_KEEP+3],
+          hit_lane_rel[REL_LANE_FIX], hit_lane_rel[REL_LANE_FIX+1], hit_lane_rel[REL_LANE_FIX+2],
+          hit_lane_rel[REL_LANE_FIX+3], hit_lane_rel[REL_LANE_SOFT_KEEP],
+          hit_lane_rel[REL_LANE_SOFT_FIX]);
+      $display(
+          "cover: reliability lanes capped below %0d, at the cap %0d, erased %0d, invalid %0d",
+          hit_lane_rel[REL_LANE_CAPPED_BELOW], hit_lane_rel[REL_LANE_CAPPED_AT],
+          hit_lane_rel[REL_LANE_ERASED], hit_lane_rel[REL_LANE_INVALID]);
     endfunction
   endclass
 
@@ -862,6 +1023,7 @@ package brc_tb_pkg;
       w.model_word = word_out;
       w.rx_hard = hard;
       w.rx_erased = erased;
+      w.rx_rel = rel;
       w.set_expected(word_out, all_erased);
     endfunction
   endclass
@@ -1056,6 +1218,33 @@ package brc_tb_pkg;
              ));
     endfunction
 
+    // Every lane's reliability and the sideband margin against the model
+    function void check_reliability(brc_word w, brc_out_word o, string where);
+      int mismatches;
+      if (w.exp_rel_rule < 0) begin
+        fail($sformatf("%s: model refused the reliability of the expected result", where));
+        return;
+      end
+      if (int'(o.side.margin) != w.exp_margin)
+        fail($sformatf("%s: margin %0d, expected %0d", where, o.side.margin, w.exp_margin));
+      mismatches = 0;
+      for (int j = 0; j < o.rel.size() && j < w.exp_rel.size(); j++) begin
+        if (o.rel[j] != w.exp_rel[j]) begin
+          mismatches++;
+          if (mismatches <= max_report)
+            fail($sformatf(
+                 "%s: position %0d reliability %0d, expected %0d",
+                 where,
+                 w.n - 1 - j,
+                 o.rel[j],
+                 w.exp_rel[j]
+                 ));
+        end
+      end
+      if (mismatches > max_report)
+        fail($sformatf("%s: %0d reliability mismatches", where, mismatches));
+    endfunction
+
     function void check(brc_out_word o);
       brc_word w;
       int stream;
@@ -1148,6 +1337,13 @@ package brc_tb_pkg;
         end
       end
       if (mismatches > max_report) fail($sformatf("%s: %0d symbol mismatches", where, mismatches));
+
+      // Reliabilities follow the rule even where the data may be anything
+      w.set_expected_rel();
+      if (rel_checks) begin
+        check_reliability(w, o, where);
+        cov.sample_rel(w, o);
+      end
 
       // Corrected and clean words are codewords
       if (w.exp_outcome != OUTCOME_UNCORRECTABLE && o.side.outcome != OUTCOME_UNCORRECTABLE) begin
@@ -1423,6 +1619,7 @@ package brc_tb_pkg;
     // Take every accepted beat; a word ends at tlast
     task automatic collect();
       brc_dec_out_tuser_t user;
+      brc_out_side_t side;
       int valid_lanes;
       bit prefix;
       forever begin
@@ -1438,11 +1635,13 @@ package brc_tb_pkg;
         if (!(vif.tvalid && vif.tready)) continue;
         beats++;
         user = vif.tuser;
+        side = user.side;
+        if (!rel_checks) side.margin = '0;
         if (current == null) begin
           current = new();
-          current.side = user.side;
+          current.side = side;
           current.t_first = tb_cycle;
-        end else if (user.side != current.side && current.format_error == "") begin
+        end else if (side != current.side && current.format_error == "") begin
           current.format_error = $sformatf("sideband changed at beat %0d", current.beats);
         end
         current.beats++;
@@ -1456,9 +1655,18 @@ package brc_tb_pkg;
               );
             current.sym.push_back(int'(vif.tdata[SYM_W*lane+:SYM_W]));
             current.era.push_back(user.lane_erased[lane]);
+            current.rel.push_back(int'(user.lane_rel[lane]));
             valid_lanes++;
           end else begin
             prefix = 0;
+            current.invalid_lanes++;
+            if (rel_checks && user.lane_rel[lane] != '0 && current.format_error == "")
+              current.format_error = $sformatf(
+                  "invalid lane %0d carries reliability %0d at beat %0d",
+                  lane,
+                  user.lane_rel[lane],
+                  current.beats - 1
+              );
             if ((vif.tdata[SYM_W*lane+:SYM_W] != '0 || user.lane_erased[lane]) &&
                 current.format_error == "")
               current.format_error = $sformatf(

@@ -397,6 +397,7 @@ function automatic void reg_check_retained_record(brc_record_t record, brc_word 
             record.retain_slot,
             slot
             ));
+  check_record_margin(record, w);
 endfunction
 
 // Pop every record the model holds; retained words carry their slot

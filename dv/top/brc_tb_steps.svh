@@ -34,13 +34,34 @@ function automatic int code_reg(brc_tb_profile_t prof);
 endfunction
 
 function automatic int soft_reg(brc_tb_profile_t prof);
-  return (prof.eta & 'hF) | ((prof.thresh & 'hF) << 8);
+  return (prof.eta & 'hF) | ((prof.thresh & 'hF) << 8) | ((prof.rel_soft_keep & 'hF) << 12) |
+        ((prof.rel_soft_fix & 'hF) << 16) | ((prof.unc_cap & 'hF) << 20);
+endfunction
+
+function automatic int rel_reg(brc_tb_profile_t prof);
+  int value;
+  value = 0;
+  for (int c = 0; c < REL_CLASSES; c++) begin
+    value |= (prof.rel_keep[c] & 'hF) << (4 * c);
+    value |= (prof.rel_fix[c] & 'hF) << (16 + 4 * c);
+  end
+  return value;
+endfunction
+
+// Bits of PROF_SOFT that the block keeps; a release 1.0 block has no reliability fields
+function automatic int soft_reg_mask();
+  return rel_checks ? 'h00FF_FF0F : 'h0000_0F0F;
 endfunction
 
 function automatic int flags_reg(brc_tb_profile_t prof);
   return int'(prof.enable) | (int'(prof.soft_en) << 1) | (int'(prof.retain) << 2) |
         (int'(prof.out_parity) << 3);
 endfunction
+
+// Write the reliability table of a profile's shadow copy, which a release 1.0 block lacks
+task automatic write_rel_shadow(int profile, brc_tb_profile_t prof);
+  if (rel_checks) apb.write(REG_SHADOW + REG_PROFILE_STRIDE * profile + PROF_REL, rel_reg(prof));
+endtask
 
 // Write a profile's shadow copy
 task automatic write_shadow(int profile, brc_tb_profile_t prof);
@@ -52,6 +73,7 @@ task automatic write_shadow(int profile, brc_tb_profile_t prof);
   apb.write(base + PROF_GUARD, prof.guard);
   apb.write(base + PROF_BUDGET, prof.budget);
   apb.write(base + PROF_FLAGS, flags_reg(prof));
+  write_rel_shadow(profile, prof);
 endtask
 
 // Active copy as the build and the limits make it
@@ -71,11 +93,15 @@ task automatic check_profile_regs(int base, brc_tb_profile_t prof, string what, 
   apb.read(base + PROF_CODE, value);
   if ((value & 'h03FF_03FF) != code_reg(prof)) same = 0;
   apb.read(base + PROF_SOFT, value);
-  if ((value & 'h0F0F) != soft_reg(prof)) same = 0;
+  if ((value & soft_reg_mask()) != (soft_reg(prof) & soft_reg_mask())) same = 0;
   apb.read(base + PROF_DEADLINE, value);
   if (value != prof.deadline) same = 0;
   apb.read(base + PROF_FLAGS, value);
   if ((value & 'hF) != flags_reg(prof)) same = 0;
+  if (rel_checks) begin
+    apb.read(base + PROF_REL, value);
+    if (value != rel_reg(prof)) same = 0;
+  end
 endtask
 
 // Shadow write, APPLY, then wait for the active copy
@@ -136,7 +162,7 @@ task automatic show_identity();
            SOFT_EN, COMBINE_EN);
   expected = (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
         (int'(COMBINE_EN) << 17);
-  if (id != 32'h4252_0100) sb.fail($sformatf("ID reads 0x%08h", id));
+  if (id != (rel_checks ? 32'h4252_0101 : 32'h4252_0100)) sb.fail($sformatf("ID reads 0x%08h", id));
   if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
 endtask
 
@@ -248,6 +274,7 @@ task automatic check_records();
     if (w.exp_reason != REASON_PROFILE && int'(record.erasures) != w.exp_rho)
       sb.fail($sformatf(
               "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
+    check_record_margin(record, w);
   end
   apb.read(REG_REC_STATUS, status);
   if ((status & 'hFF) != 0) sb.fail($sformatf("REC_STATUS 0x%08h after popping", status));
@@ -480,6 +507,13 @@ task automatic read_record(output brc_record_t record);
   record = bits[RECORD_W-1:0];
 endtask
 
+// Margin of a record against the word's M, which is zero for every word that makes a record
+function automatic void check_record_margin(brc_record_t record, brc_word w);
+  if (rel_checks && int'(record.margin) != w.exp_margin)
+    sb.fail($sformatf(
+            "%s: record margin %0d, expected %0d", w.describe(), record.margin, w.exp_margin));
+endfunction
+
 // Compare one record with its word
 function automatic void check_record(brc_record_t record, brc_word w);
   int low;
@@ -516,6 +550,7 @@ function automatic void check_record(brc_record_t record, brc_word w);
   if (w.exp_reason != REASON_PROFILE && int'(record.erasures) != w.exp_rho)
     sb.fail($sformatf(
             "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
+  check_record_margin(record, w);
 
   // The slot is freed the cycle after the last output beat; without parity output pass 2
   // may still be writing parity rows then, which the hard-path bound covers
