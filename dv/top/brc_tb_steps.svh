@@ -34,8 +34,8 @@ function automatic int code_reg(brc_tb_profile_t prof);
 endfunction
 
 function automatic int soft_reg(brc_tb_profile_t prof);
-  return (prof.eta & 'hF) | ((prof.thresh & 'hF) << 8) | ((prof.rel_soft_keep & 'hF) << 12) |
-        ((prof.rel_soft_fix & 'hF) << 16) | ((prof.unc_cap & 'hF) << 20);
+  return ((prof.eta & 'hF) | ((prof.thresh & 'hF) << 8) | ((prof.rel_soft_keep & 'hF) << 12) |
+          ((prof.rel_soft_fix & 'hF) << 16) | ((prof.unc_cap & 'hF) << 20)) & soft_reg_mask();
 endfunction
 
 function automatic int rel_reg(brc_tb_profile_t prof);
@@ -48,7 +48,7 @@ function automatic int rel_reg(brc_tb_profile_t prof);
   return value;
 endfunction
 
-// Bits of PROF_SOFT that the block keeps; a release 1.0 block has no reliability fields
+// Bits of PROF_SOFT that the block keeps. A release 1.0 block has no reliability fields.
 function automatic int soft_reg_mask();
   return rel_checks ? 'h00FF_FF0F : 'h0000_0F0F;
 endfunction
@@ -93,7 +93,7 @@ task automatic check_profile_regs(int base, brc_tb_profile_t prof, string what, 
   apb.read(base + PROF_CODE, value);
   if ((value & 'h03FF_03FF) != code_reg(prof)) same = 0;
   apb.read(base + PROF_SOFT, value);
-  if ((value & soft_reg_mask()) != (soft_reg(prof) & soft_reg_mask())) same = 0;
+  if ((value & soft_reg_mask()) != soft_reg(prof)) same = 0;
   apb.read(base + PROF_DEADLINE, value);
   if (value != prof.deadline) same = 0;
   apb.read(base + PROF_FLAGS, value);
