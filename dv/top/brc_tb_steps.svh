@@ -162,7 +162,8 @@ task automatic show_identity();
            SOFT_EN, COMBINE_EN);
   expected = (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
         (int'(COMBINE_EN) << 17);
-  if (id != (rel_checks ? 32'h4252_0101 : 32'h4252_0100)) sb.fail($sformatf("ID reads 0x%08h", id));
+  if (id != (rel_checks ? 32'h4252_0101 : 32'h4252_0100))
+    sb.fail($sformatf("ID reads 0x%08h", id));
   if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
 endtask
 
