@@ -196,6 +196,7 @@ module tb_brc_top;
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
   `include "brc_tb_mixed_tests.svh"
+  `include "brc_tb_rel_tests.svh"
 
   `BRC_TB_TEST("hard_b2b", test_hard_b2b(0))
   `BRC_TB_TEST("hard_parity", test_hard_b2b(1))
@@ -234,6 +235,11 @@ module tb_brc_top;
   `BRC_TB_TEST("soft_dr20_b", test_soft_dr20_b())
   `BRC_TB_TEST("soft_budget_sweep", test_soft_budget_sweep())
   `BRC_TB_TEST("soft_mixed_profiles", test_soft_mixed_profiles())
+  `BRC_TB_TEST("rel_hard_classes", test_rel_hard_classes())
+  `BRC_TB_TEST("rel_soft_mix", test_rel_soft_mix())
+  `BRC_TB_TEST("rel_events", test_rel_events())
+  `BRC_TB_TEST("rel_table_rewrite", test_rel_table_rewrite())
+  `BRC_TB_TEST("rel_regs", test_rel_regs())
 
   // ------------------------------------------------------------------------
   // Test sequence
