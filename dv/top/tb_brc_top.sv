@@ -196,6 +196,7 @@ module tb_brc_top;
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
   `include "brc_tb_mixed_tests.svh"
+  `include "brc_tb_rel_tests.svh"
 
   `BRC_TB_TEST("hard_b2b", test_hard_b2b(0))
   `BRC_TB_TEST("hard_parity", test_hard_b2b(1))
@@ -234,6 +235,11 @@ module tb_brc_top;
   `BRC_TB_TEST("soft_dr20_b", test_soft_dr20_b())
   `BRC_TB_TEST("soft_budget_sweep", test_soft_budget_sweep())
   `BRC_TB_TEST("soft_mixed_profiles", test_soft_mixed_profiles())
+  `BRC_TB_TEST("rel_hard_classes", test_rel_hard_classes())
+  `BRC_TB_TEST("rel_soft_mix", test_rel_soft_mix())
+  `BRC_TB_TEST("rel_events", test_rel_events())
+  `BRC_TB_TEST("rel_table_rewrite", test_rel_table_rewrite())
+  `BRC_TB_TEST("rel_regs", test_rel_regs())
 
   // ------------------------------------------------------------------------
   // Test sequence
@@ -263,8 +269,10 @@ module tb_brc_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "hard_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($test$plusargs("no_rel_checks")) rel_checks = 1'b0;
     $display("tb_brc_top: test %s seed %0d, P %0d OBUF_SLOTS %0d SOFT_EN %0d COMBINE_EN %0d",
              test_name, seed, P, OBUF_SLOTS, SOFT_EN, COMBINE_EN);
+    if (!rel_checks) $display("tb_brc_top: reliability, margin and release 1.1 checks off");
 
     rng = new(longint'(seed));
     cov = new();
