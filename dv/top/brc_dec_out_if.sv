@@ -38,17 +38,13 @@ interface brc_dec_out_if
   ))
   else $error("m_dec: beat changed before it was accepted");
 
-  // Invalid and erased lanes carry reliability 0, unless +no_rel_checks runs a release 1.0
-  // design
-  bit rel_checks;
-  initial rel_checks = !$test$plusargs("no_rel_checks");
-
+  // Invalid and erased lanes carry reliability 0
   brc_dec_out_tuser_t user;
   assign user = brc_dec_out_tuser_t'(tuser);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_rel_zero :
-    assert property (@(posedge clk) disable iff (!rst_n || !rel_checks)
+    assert property (@(posedge clk) disable iff (!rst_n)
         tvalid && (!user.lane_valid[lane] || user.lane_erased[lane]) |-> user.lane_rel[lane] == '0)
     else
       $error("m_dec: lane %0d invalid or erased with reliability %0d", lane, user.lane_rel[lane]);

@@ -150,7 +150,7 @@ task automatic test_hard_mix();
   bit same;
   longint stalls_before;
 
-  unmapped = '{'h01C, 'h034, 'h118, 'h11C, 'h1F8, 'h1FC, 'h230, 'h2FC, 'h340, 'hFFC};
+  unmapped = '{'h01C, 'h034, 'h11C, 'h1FC, 'h230, 'h2FC, 'h340, 'hFFC};
 
   prof = stim.prof[0];
   prof.enable = 1;
@@ -181,11 +181,11 @@ task automatic test_hard_mix();
 
   // Low address bits are ignored, and writes to read-only registers are dropped quietly
   apb.read(REG_ID + 2, value);
-  if (value != 32'h4252_0100) sb.fail($sformatf("ID read at offset 2 gives 0x%08h", value));
+  if (value != TB_ID_VALUE) sb.fail($sformatf("ID read at offset 2 gives 0x%08h", value));
   apb.write(REG_ID, 0);
   apb.write(REG_BUILD, 0);
   apb.read(REG_ID, value);
-  if (value != 32'h4252_0100) sb.fail($sformatf("ID reads 0x%08h after a write", value));
+  if (value != TB_ID_VALUE) sb.fail($sformatf("ID reads 0x%08h after a write", value));
 
   // TIME counts cycles
   apb.read(REG_TIME, time_before);

@@ -7,9 +7,8 @@ package brc_tb_pkg;
   // Cycle count, advanced by the testbench top at every rising edge
   longint tb_cycle = 0;
 
-  // Checks of the output reliability, the margin and the release 1.1 registers. The testbench
-  // top clears this with +no_rel_checks to run a release 1.0 design.
-  bit rel_checks = 1'b1;
+  // ID register of this release
+  localparam int TB_ID_VALUE = 'h4252_0101;
 
   // Register map
   localparam int REG_ID = 'h000;
@@ -1340,10 +1339,8 @@ package brc_tb_pkg;
 
       // Reliabilities follow the rule even where the data may be anything
       w.set_expected_rel();
-      if (rel_checks) begin
-        check_reliability(w, o, where);
-        cov.sample_rel(w, o);
-      end
+      check_reliability(w, o, where);
+      cov.sample_rel(w, o);
 
       // Corrected and clean words are codewords
       if (w.exp_outcome != OUTCOME_UNCORRECTABLE && o.side.outcome != OUTCOME_UNCORRECTABLE) begin
@@ -1636,7 +1633,6 @@ package brc_tb_pkg;
         beats++;
         user = vif.tuser;
         side = user.side;
-        if (!rel_checks) side.margin = '0;
         if (current == null) begin
           current = new();
           current.side = side;
@@ -1660,7 +1656,7 @@ package brc_tb_pkg;
           end else begin
             prefix = 0;
             current.invalid_lanes++;
-            if (rel_checks && user.lane_rel[lane] != '0 && current.format_error == "")
+            if (user.lane_rel[lane] != '0 && current.format_error == "")
               current.format_error = $sformatf(
                   "invalid lane %0d carries reliability %0d at beat %0d",
                   lane,

@@ -1,15 +1,16 @@
 // Register scenarios
 
-localparam int REG_PROFILE_REGS = 6;
+localparam int REG_PROFILE_REGS = 7;
 localparam int REG_PROFILE_MASK[REG_PROFILE_REGS] = '{
     'h03FF_03FF,
-    'h0000_0F0F,
+    'h00FF_FF0F,
     'h000F_FFFF,
     'h0000_FFFF,
     'h0000_FFFF,
-    'h0000_000F
+    'h0000_000F,
+    'hFFFF_FFFF
 };
-localparam int REG_ID_VALUE = 'h4252_0100;
+localparam int REG_ID_VALUE = TB_ID_VALUE;
 localparam int REG_REC_DATA_WORDS = 3;
 localparam int REG_TIME_MASK = 'h00FF_FFFF;
 localparam int REG_SLOT_REFUSED = 31;
@@ -41,7 +42,8 @@ function automatic int reg_profile_word(brc_tb_profile_t prof, int index);
     2: return prof.deadline;
     3: return prof.guard;
     4: return prof.budget;
-    default: return flags_reg(prof);
+    5: return flags_reg(prof);
+    default: return rel_reg(prof);
   endcase
 endfunction
 
@@ -58,6 +60,13 @@ function automatic brc_tb_profile_t reg_profile_of(int regs[REG_PROFILE_REGS]);
   prof.soft_en = (regs[5] >> 1) & 1;
   prof.retain = (regs[5] >> 2) & 1;
   prof.out_parity = (regs[5] >> 3) & 1;
+  prof.rel_soft_keep = (regs[1] >> 12) & 'hF;
+  prof.rel_soft_fix = (regs[1] >> 16) & 'hF;
+  prof.unc_cap = (regs[1] >> 20) & 'hF;
+  for (int c = 0; c < REL_CLASSES; c++) begin
+    prof.rel_keep[c] = (regs[6] >> (4 * c)) & 'hF;
+    prof.rel_fix[c]  = (regs[6] >> (16 + 4 * c)) & 'hF;
+  end
   return prof;
 endfunction
 
@@ -260,12 +269,10 @@ endtask
 function automatic void reg_unmapped(ref int addrs[$]);
   addrs = '{'h01C, 'h01D, 'h034, 'h038, 'h03C, 'h040, 'h0FC, 'h230, 'h233, 'h234, 'h2FC};
   for (int p = 0; p < PROFILES; p++) begin
-    addrs.push_back(REG_SHADOW + REG_PROFILE_STRIDE * p + 'h18);
     addrs.push_back(REG_SHADOW + REG_PROFILE_STRIDE * p + 'h1C);
-    addrs.push_back(REG_ACTIVE + REG_PROFILE_STRIDE * p + 'h18);
     addrs.push_back(REG_ACTIVE + REG_PROFILE_STRIDE * p + 'h1C);
   end
-  addrs.push_back(REG_SHADOW + 'h1A);
+  addrs.push_back(REG_SHADOW + 'h1E);
   if (COMBINE_EN) begin
     addrs.push_back('h340);
     addrs.push_back('h344);
@@ -298,6 +305,7 @@ endtask
 function automatic brc_tb_profile_t reg_make_profile(
     int n, int k, int eta, int thresh, int deadline, int guard, int budget, int flags);
   brc_tb_profile_t prof;
+  prof = tb_profile_of(PROFILE_RESET_OFF);
   prof.n = n;
   prof.k = k;
   prof.eta = eta;

@@ -48,9 +48,9 @@ function automatic int rel_reg(brc_tb_profile_t prof);
   return value;
 endfunction
 
-// Bits of PROF_SOFT that the block keeps. A release 1.0 block has no reliability fields.
+// Bits of PROF_SOFT that the block keeps
 function automatic int soft_reg_mask();
-  return rel_checks ? 'h00FF_FF0F : 'h0000_0F0F;
+  return 'h00FF_FF0F;
 endfunction
 
 function automatic int flags_reg(brc_tb_profile_t prof);
@@ -58,9 +58,9 @@ function automatic int flags_reg(brc_tb_profile_t prof);
         (int'(prof.out_parity) << 3);
 endfunction
 
-// Write the reliability table of a profile's shadow copy, which a release 1.0 block lacks
+// Write the reliability table of a profile's shadow copy
 task automatic write_rel_shadow(int profile, brc_tb_profile_t prof);
-  if (rel_checks) apb.write(REG_SHADOW + REG_PROFILE_STRIDE * profile + PROF_REL, rel_reg(prof));
+  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * profile + PROF_REL, rel_reg(prof));
 endtask
 
 // Write a profile's shadow copy
@@ -98,10 +98,8 @@ task automatic check_profile_regs(int base, brc_tb_profile_t prof, string what, 
   if (value != prof.deadline) same = 0;
   apb.read(base + PROF_FLAGS, value);
   if ((value & 'hF) != flags_reg(prof)) same = 0;
-  if (rel_checks) begin
-    apb.read(base + PROF_REL, value);
-    if (value != rel_reg(prof)) same = 0;
-  end
+  apb.read(base + PROF_REL, value);
+  if (value != rel_reg(prof)) same = 0;
 endtask
 
 // Shadow write, APPLY, then wait for the active copy
@@ -162,7 +160,7 @@ task automatic show_identity();
            SOFT_EN, COMBINE_EN);
   expected = (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
         (int'(COMBINE_EN) << 17);
-  if (id != (rel_checks ? 32'h4252_0101 : 32'h4252_0100))
+  if (id != TB_ID_VALUE)
     sb.fail($sformatf("ID reads 0x%08h", id));
   if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
 endtask
@@ -510,7 +508,7 @@ endtask
 
 // Margin of a record against the word's M, which is zero for every word that makes a record
 function automatic void check_record_margin(brc_record_t record, brc_word w);
-  if (rel_checks && int'(record.margin) != w.exp_margin)
+  if (int'(record.margin) != w.exp_margin)
     sb.fail($sformatf(
             "%s: record margin %0d, expected %0d", w.describe(), record.margin, w.exp_margin));
 endfunction

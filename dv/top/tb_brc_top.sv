@@ -269,10 +269,8 @@ module tb_brc_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "hard_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    if ($test$plusargs("no_rel_checks")) rel_checks = 1'b0;
     $display("tb_brc_top: test %s seed %0d, P %0d OBUF_SLOTS %0d SOFT_EN %0d COMBINE_EN %0d",
              test_name, seed, P, OBUF_SLOTS, SOFT_EN, COMBINE_EN);
-    if (!rel_checks) $display("tb_brc_top: reliability, margin and release 1.1 checks off");
 
     rng = new(longint'(seed));
     cov = new();
