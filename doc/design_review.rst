@@ -376,6 +376,49 @@ reviewed in the same way.
        −4, −3, −1 and 0 cycles from Ug − 3), sched_soft_dispatch_corr (a
        waiting job starts with K + C one cycle below and at Ug − 3, and
        expires one cycle above)
+   * - DR-27
+     - (458, 410), ρ = 0, η = 10. A word that reaches the soft path failed the
+       hard verdict, and its chosen index t* is the lowest that passes, so
+       vector t* − 1 failed. Because neighbouring vectors differ in one
+       symbol, the result lies exactly ⌊N/2⌋ from vector t*, so M = N mod 2
+       and every soft result would fall in class 0 of the hard table. The
+       margin tells nothing about a soft result.
+     - medium
+     - Soft results have their own entries, REL_SOFT_KEEP and REL_SOFT_FIX,
+       which the commit writes into every row. M on the output and in the
+       record is the hard path's margin, zero for soft results.
+     - top_rel_soft_mix (soft-corrected words among hard words of every
+       class, with soft failed, expired, not admitted and erasures words, every
+       lane checked against the model), top_rel_events and
+       top_rel_table_rewrite (combined and rewritten-table soft results),
+       corr_basic and corr_512 (every committed row against the corrector
+       testbench's own changes), cover bins rel_soft_keep, rel_soft_fix and
+       soft_corrected
+   * - DR-28
+     - (458, 410). A burst erases 48 symbols and one more symbol is wrong
+       with a single weak bit. Berlekamp-Massey spends all 48 steps on
+       erasures, Forney fills them, and the verdict passes whatever the other
+       410 symbols hold. The word is wrong in 49 places, yet e = 0 and M = 0
+       would rank its symbols above every uncorrectable one.
+     - medium
+     - A word that passes the hard verdict with ρ = n − k and e = 0 is
+       unchecked. Its outcome stays clean or corrected, but its lanes take
+       min(r_i, UNC_CAP) like an uncorrectable word.
+     - top_rel_hard_classes and its hard-only builds (ρ = n − k with e = 0,
+       also with erased symbols that differ from their hard decisions, and
+       ρ = n − k − 1 with e = 0), hdd_rel and hdd_rel_nollr, model_selftest,
+       cover bin unchecked
+   * - DR-34
+     - REL_KEEP and REL_FIX take 32 bits, and with REL_SOFT_KEEP,
+       REL_SOFT_FIX and UNC_CAP the table does not fit one register. The
+       profile block had two free words, and threshold adaptation needs one of
+       them.
+     - low
+     - PROF_REL at +0x18 holds REL_KEEP and REL_FIX, and PROF_SOFT bits 23:12
+       hold the soft entries and UNC_CAP. The register header and the
+       interface specification carry the layout.
+     - top_rel_regs and its hard-only builds (reset, shadow and active copy,
+       APPLY, refused APPLY), top_reg_map, csr_basic
 
 Register block
 --------------

@@ -809,6 +809,8 @@ Bits        Field          Meaning
 ==========  =============  ===================================================
 
 Record bit 32·w + b is bit b of REC_DATAw. Bits 31:16 of REC_DATA2 read 0.
+Because a record is written only for a word without a passing hard verdict,
+its margin field reads 0 in every record.
 
 Combining
 ---------
