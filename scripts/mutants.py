@@ -38,6 +38,9 @@ SKIP_LINE = re.compile(
     r"[A-Za-z_][A-Za-z0-9_]*\s*#?\s*\($|[A-Za-z_][A-Za-z0-9_]*\s+u_)"
 )
 
+TYPED_DECLARATION = re.compile(
+    r"^[A-Za-z_]\w*_[te](\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*(,|;)$"
+)
 GENERATE_HEADER = re.compile(r"^(end\s+else\s+)?if\s*\(.*\)\s*begin\s*:\s*g_\w+$")
 CONSTANT_LIST = re.compile(r"^['{}\d,_\s]+$")
 
@@ -230,14 +233,35 @@ def candidate_lines(unit):
         depth = 0
         in_process = False
         in_assertion = False
+        assertion_parens = 0
         in_function = False
+        in_typedef = False
+        check_depth = 0
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             stripped = text.strip()
-            # Skip elaboration-time code and constant tables
+            # Skip simulation-only checking code
+            if check_depth == 0 and re.match(r"^`ifndef\s+(SYNTHESIS|BRC_NO_ASSERT)\b", stripped):
+                check_depth = 1
+                continue
+            if check_depth:
+                if re.match(r"^`if(n?def)?\b", stripped):
+                    check_depth += 1
+                elif stripped.startswith("`endif"):
+                    check_depth -= 1
+                continue
+            # Declarations of named types, as the plain declarations that SKIP_LINE names
+            if TYPED_DECLARATION.match(stripped):
+                continue
+            # Skip elaboration-time code, type declarations and constant tables
             if re.match(r"^(function|task)\b", stripped):
                 in_function = True
             if in_function:
                 in_function = not re.match(r"^end(function|task)\b", stripped)
+                continue
+            if re.match(r"^typedef\s+(struct|union|enum)\b", stripped):
+                in_typedef = True
+            if in_typedef:
+                in_typedef = not stripped.startswith("}")
                 continue
             if GENERATE_HEADER.match(stripped) or CONSTANT_LIST.match(stripped):
                 continue
@@ -246,11 +270,15 @@ def candidate_lines(unit):
                 depth = 0
             if in_process:
                 depth += len(re.findall(r"\bbegin\b", stripped)) - len(re.findall(r"\bend\b", stripped))
-            if stripped.startswith("`BRC_"):
-                in_assertion = not stripped.endswith(")")
-                continue
+            # Skip assertions and cover points to their closing parenthesis
+            if stripped.startswith("`BRC_") or re.match(
+                r"^([A-Za-z_]\w*\s*:\s*)?(assert|assume|cover)\s+property\b", stripped
+            ):
+                in_assertion = True
+                assertion_parens = 0
             if in_assertion:
-                in_assertion = not stripped.endswith(")")
+                assertion_parens += stripped.count("(") - stripped.count(")")
+                in_assertion = assertion_parens > 0
                 continue
             if SKIP_LINE.match(text) and not re.match(r"^\s*(if|end\s+else\s+if)\b", text):
                 if in_process and depth <= 0 and not stripped.startswith("always"):
