@@ -8,7 +8,7 @@ package brc_tb_pkg;
   longint tb_cycle = 0;
 
   // ID register of this release
-  localparam int TB_ID_VALUE = 'h4252_0101;
+  localparam int TB_ID_VALUE = 'h4252_0102;
 
   // Register map
   localparam int REG_ID = 'h000;
@@ -21,6 +21,9 @@ package brc_tb_pkg;
   localparam int REG_REC_STATUS = 'h020;
   localparam int REG_REC_DATA0 = 'h024;
   localparam int REG_REC_POP = 'h030;
+  localparam int REG_ADAPT_STATUS = 'h040;
+  localparam int REG_ADAPT_FAILS = 'h044;
+  localparam int REG_ADAPT_STRIDE = 'h8;
   localparam int REG_SHADOW = 'h100;
   localparam int REG_ACTIVE = 'h180;
   localparam int REG_PROFILE_STRIDE = 'h20;
@@ -33,6 +36,7 @@ package brc_tb_pkg;
   localparam int PROF_BUDGET = 'h10;
   localparam int PROF_FLAGS = 'h14;
   localparam int PROF_REL = 'h18;
+  localparam int PROF_ADAPT = 'h1C;
 
   // Outcome counters
   localparam int CNT_HARD_CLEAN = 0;
@@ -50,6 +54,14 @@ package brc_tb_pkg;
   localparam int COUNTERS = 12;
 
   localparam int HARD_LATENCY_MAX = 256;
+
+  // Threshold adaptation: a verdict comes L + ADAPT_VERDICT_OFFSET cycles after the last beat,
+  // except for words of up to ADAPT_SHORT_WORD symbols, and a step reaches first beats
+  // ADAPT_STEP_OFFSET cycles after its verdict
+  localparam int ADAPT_VERDICT_OFFSET = 3;
+  localparam int ADAPT_STEP_OFFSET = 2;
+  localparam int ADAPT_SHORT_WORD = 16;
+  localparam int ADAPT_SETTLE_CYCLES = 4;
   localparam int REC_DEPTH = 16;
   localparam int REC_PUSH_AFTER_FREE = 2;
   localparam int RESET_APB_DONE_EDGE = 4;
@@ -62,6 +74,19 @@ package brc_tb_pkg;
   localparam int COV_RACE = 4;
   localparam int COV_LANE_REL = 5;
   localparam int COV_WORD_REL = 6;
+  localparam int COV_ADAPT = 7;
+
+  // Window ends and threshold events of the controllers
+  localparam int ADAPT_COV_KEEP = 0;
+  localparam int ADAPT_COV_STEP_BACK = 1;
+  localparam int ADAPT_COV_PROBE = 2;
+  localparam int ADAPT_COV_HELD_NO_FAIL = 3;
+  localparam int ADAPT_COV_REVERSE_MIN = 4;
+  localparam int ADAPT_COV_REVERSE_MAX = 5;
+  localparam int ADAPT_COV_AT_MIN = 6;
+  localparam int ADAPT_COV_AT_MAX = 7;
+  localparam int ADAPT_COV_IRQ = 8;
+  localparam int ADAPT_COV_CASES = 9;
 
   // Rule behind an output lane's reliability, with REL_KEEP[c] and REL_FIX[c] at their base plus c
   localparam int REL_LANE_KEEP = 0;
@@ -133,6 +158,12 @@ package brc_tb_pkg;
     int rel_soft_keep;
     int rel_soft_fix;
     int unc_cap;
+    bit adapt_en;
+    int win;
+    int probe;
+    int hyst;
+    int tau_min;
+    int tau_max;
   } brc_tb_profile_t;
 
   function automatic brc_tb_profile_t tb_profile_of(brc_profile_t p);
@@ -155,6 +186,12 @@ package brc_tb_pkg;
     t.rel_soft_keep = int'(p.rel.soft_keep);
     t.rel_soft_fix = int'(p.rel.soft_fix);
     t.unc_cap = int'(p.rel.unc_cap);
+    t.adapt_en = p.adapt.adapt_en;
+    t.win = int'(p.adapt.win);
+    t.probe = int'(p.adapt.probe);
+    t.hyst = int'(p.adapt.hyst);
+    t.tau_min = int'(p.adapt.tau_min);
+    t.tau_max = int'(p.adapt.tau_max);
     return t;
   endfunction
 
@@ -175,7 +212,14 @@ package brc_tb_pkg;
     int parity;
     parity = p.n - p.k;
     return p.n <= N_MAX && p.k < p.n && parity >= 2 && parity <= PAR_MAX && p.k >= parity &&
-        p.eta >= 1 && p.eta <= ETA_MAX && p.eta <= parity;
+        p.eta >= 1 && p.eta <= ETA_MAX && p.eta <= parity && p.win <= WIN_MAX &&
+        p.tau_min <= p.tau_max &&
+        (!p.adapt_en || (p.thresh >= p.tau_min && p.thresh <= p.tau_max));
+  endfunction
+
+  // Cycles from a word's last beat to its hard verdict
+  function automatic int verdict_delay(int n, int k);
+    return (n - k) + (((n + 3) / 4) + 1) / 2 + 6 + ADAPT_VERDICT_OFFSET;
   endfunction
 
   function automatic int ceil4(int value);
@@ -478,6 +522,7 @@ package brc_tb_pkg;
     int soft_path;
     int lane_rel;
     int word_rel;
+    int adapt;
 
     // Plain tallies, printed at the end because not every simulator reports covergroups
     int hit_err[25];
@@ -496,6 +541,7 @@ package brc_tb_pkg;
     int hit_soft[8];
     int hit_lane_rel[REL_LANE_RULES];
     int hit_word_rel[REL_WORD_RULES];
+    int hit_adapt[ADAPT_COV_CASES];
 
     covergroup cg;
       cp_err: coverpoint err_count iff (kind == COV_WORD) {bins count[] = {[0 : 24]};}
@@ -585,6 +631,17 @@ package brc_tb_pkg;
         bins soft_corrected = {MODEL_RULE_SOFT};
         bins uncorrectable = {MODEL_RULE_UNCORRECTABLE};
       }
+      cp_adapt: coverpoint adapt iff (kind == COV_ADAPT) {
+        bins keep = {ADAPT_COV_KEEP};
+        bins step_back = {ADAPT_COV_STEP_BACK};
+        bins probe = {ADAPT_COV_PROBE};
+        bins held_no_failure = {ADAPT_COV_HELD_NO_FAIL};
+        bins reverse_at_min = {ADAPT_COV_REVERSE_MIN};
+        bins reverse_at_max = {ADAPT_COV_REVERSE_MAX};
+        bins step_to_min = {ADAPT_COV_AT_MIN};
+        bins step_to_max = {ADAPT_COV_AT_MAX};
+        bins bound_irq = {ADAPT_COV_IRQ};
+      }
     endgroup
 
     function new();
@@ -601,6 +658,7 @@ package brc_tb_pkg;
       foreach (hit_soft[i]) hit_soft[i] = 0;
       foreach (hit_lane_rel[i]) hit_lane_rel[i] = 0;
       foreach (hit_word_rel[i]) hit_word_rel[i] = 0;
+      foreach (hit_adapt[i]) hit_adapt[i] = 0;
       kind = COV_WORD;
       hit_era_exact48 = 0;
       hit_era_over = 0;
@@ -675,6 +733,13 @@ package brc_tb_pkg;
       hit_urgency[urgency_case]++;
     endfunction
 
+    function void sample_adapt(int adapt_case);
+      kind = COV_ADAPT;
+      adapt = adapt_case;
+      cg.sample();
+      hit_adapt[adapt_case]++;
+    endfunction
+
     function void sample_race(int race_case);
       kind = COV_RACE;
       race = race_case;
@@ -744,12 +809,22 @@ package brc_tb_pkg;
           "cover: reliability lanes capped below %0d, at the cap %0d, erased %0d, invalid %0d",
           hit_lane_rel[REL_LANE_CAPPED_BELOW], hit_lane_rel[REL_LANE_CAPPED_AT],
           hit_lane_rel[REL_LANE_ERASED], hit_lane_rel[REL_LANE_INVALID]);
+      $display(
+          "cover: adaptation keep %0d, step back %0d, probe %0d, held without failure %0d, reverse at min %0d, at max %0d",
+          hit_adapt[ADAPT_COV_KEEP], hit_adapt[ADAPT_COV_STEP_BACK], hit_adapt[ADAPT_COV_PROBE],
+          hit_adapt[ADAPT_COV_HELD_NO_FAIL], hit_adapt[ADAPT_COV_REVERSE_MIN],
+          hit_adapt[ADAPT_COV_REVERSE_MAX]);
+      $display("cover: adaptation step to min %0d, step to max %0d, bound interrupt %0d",
+               hit_adapt[ADAPT_COV_AT_MIN], hit_adapt[ADAPT_COV_AT_MAX], hit_adapt[ADAPT_COV_IRQ]);
     endfunction
   endclass
 
   // Stimulus and expected values
+  typedef class brc_adapt;
+
   class brc_stim;
     brc_rng rng;
+    brc_adapt adapt;
     brc_tb_profile_t prof[PROFILES];
     int next_id;
     int next_tag;
@@ -760,6 +835,7 @@ package brc_tb_pkg;
       next_id = 0;
       next_tag = 0;
       soft_build = 0;
+      adapt = null;
       reset_profiles();
     endfunction
 
@@ -780,6 +856,7 @@ package brc_tb_pkg;
       w.stream = stream;
       w.profile = profile;
       w.prof = prof[profile];
+      if (adapt != null && w.prof.adapt_en) w.prof.thresh = adapt.current_tau(profile);
       w.n = w.prof.n;
       w.k = w.prof.k;
       foreach (msg[i]) msg[i] = (i < w.k) ? rng.range(0, 1023) : 0;
@@ -927,6 +1004,19 @@ package brc_tb_pkg;
       w.llr = llr;
       w.inj_errors = symbol_errors;
       w.inj_erasures = -1;
+    endfunction
+
+    // LLRs from the model's adaptation channel; word seeds follow on so that the model can count
+    // the failures of a fixed threshold over the same words
+    function void adapt_channel(brc_word w, int setting, int seed);
+      int llr[5120];
+      int symbol_errors;
+      symbol_errors = brc_model_adapt_channel(seed, setting, w.n, w.k, w.cw, llr);
+      if (symbol_errors < 0) $display("ERROR: model refused adaptation channel %0d", setting);
+      w.llr = llr;
+      w.inj_errors = symbol_errors;
+      w.inj_erasures = -1;
+      predict(w);
     endfunction
 
     // Re-read of a retained word: the wire keeps the word's own LLRs and the decoder sees their
@@ -1414,6 +1504,7 @@ package brc_tb_pkg;
     bit busy;
     bit random_tail_user;
     int drive_count;
+    brc_adapt adapt;
 
     function new(virtual brc_dec_in_if vif, brc_rng rng, brc_scoreboard sb);
       this.vif = vif;
@@ -1427,6 +1518,7 @@ package brc_tb_pkg;
       busy = 0;
       random_tail_user = 0;
       drive_count = 0;
+      adapt = null;
     endfunction
 
     function void idle();
@@ -1540,10 +1632,12 @@ package brc_tb_pkg;
         end
         if (beat == 0) begin
           w.t_first_in = taken_at;
+          if (adapt != null) adapt.first_beat(w, taken_at);
           sb.expect_word(w);
         end
         sent += count;
         if (count > 0 && sent == symbols) w.t_last_in = taken_at;
+        if (last && adapt != null) adapt.last_beat(w, taken_at);
       end
       release_bus();
       busy = 0;
@@ -1689,6 +1783,268 @@ package brc_tb_pkg;
   endclass
 
   // APB4 requester
+  // Threshold controllers of the profiles, followed from the ports and the register writes.
+  // The model's controller p is profile p's.
+  class brc_adapt;
+    brc_stim stim;
+    brc_cov cov;
+    brc_scoreboard sb;
+
+    // Register view: shadow fields, marks, a pending APPLY and whether each input is between words
+    brc_tb_profile_t shadow[PROFILES];
+    brc_tb_profile_t active[PROFILES];
+    bit marked[PROFILES];
+    bit apply_pending;
+    bit dec_between;
+    bit enc_between;
+
+    // A first beat accepted in cycle from_cycle[p][i] or later takes threshold tau_at[p][i]
+    longint from_cycle[PROFILES][$];
+    int tau_at[PROFILES][$];
+
+    // Verdicts to come, in cycle order, and the last one taken of each profile
+    longint verdict_at[$];
+    brc_word verdict_word[$];
+    longint last_verdict[PROFILES];
+
+    // IRQ_STATUS bit 8 as the controllers set it and W1C clears it
+    bit bound_irq;
+    int events;
+    int counted;
+    int steps;
+    int bounds;
+
+    // Verdicts and hard failures of each profile since the start
+    int profile_verdicts[PROFILES];
+    int profile_failures[PROFILES];
+
+    function new(brc_stim stim, brc_cov cov, brc_scoreboard sb);
+      this.stim = stim;
+      this.cov = cov;
+      this.sb = sb;
+      events = 0;
+      counted = 0;
+      steps = 0;
+      bounds = 0;
+      foreach (profile_verdicts[p]) profile_verdicts[p] = 0;
+      foreach (profile_failures[p]) profile_failures[p] = 0;
+      reset();
+    endfunction
+
+    // A reset restarts every controller with the reset profiles, ADAPT_EN clear
+    function void reset();
+      for (int p = 0; p < PROFILES; p++) begin
+        shadow[p] = tb_profile_of(p == 0 ? PROFILE_RESET0 : PROFILE_RESET_OFF);
+        marked[p] = 0;
+        last_verdict[p] = -1;
+        from_cycle[p].delete();
+        tau_at[p].delete();
+        restart(p, shadow[p], -1);
+      end
+      apply_pending = 0;
+      dec_between = 1;
+      enc_between = 1;
+      verdict_at.delete();
+      verdict_word.delete();
+      bound_irq = 0;
+    endfunction
+
+    // Restart a controller in cycle t; first beats from t + 1 on take its threshold
+    function void restart(int p, brc_tb_profile_t prof, longint t);
+      brc_model_adapt_restart(p, prof.adapt_en, prof.thresh, prof.win, prof.probe, prof.hyst,
+                              prof.tau_min, prof.tau_max);
+      active[p] = prof;
+      while (from_cycle[p].size() > 0 && from_cycle[p][$] > t) begin
+        void'(from_cycle[p].pop_back());
+        void'(tau_at[p].pop_back());
+      end
+      from_cycle[p].push_back(t + 1);
+      tau_at[p].push_back(prof.thresh);
+    endfunction
+
+    function int model_tau(int p);
+      int state[9];
+      brc_model_adapt_state(p, state[0], state[1], state[2], state[3], state[4], state[5],
+                            state[6], state[7], state[8]);
+      return state[0];
+    endfunction
+
+    // Latest threshold of a profile, for building words ahead of their first beat
+    function int current_tau(int p);
+      return tau_at[p][$];
+    endfunction
+
+    // One clock cycle of the ports: an APPLY sees the state at the start of the cycle, then the
+    // cycle's register write and beats land
+    function void on_cycle(longint t, bit in_reset, bit write, int addr, int data, bit dec_beat,
+                           bit dec_last, bit enc_beat, bit enc_last);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      if (apply_pending && dec_between && enc_between) apply(t);
+      if (write) write_reg(addr, data);
+      if (dec_beat) dec_between = dec_last;
+      if (enc_beat) enc_between = enc_last;
+    endfunction
+
+    function void write_reg(int addr, int data);
+      int p;
+      int offset;
+      addr = addr & ~3;
+      if (addr == REG_CTRL && data[0]) apply_pending = 1;
+      if (addr == REG_IRQ_STATUS && data[IRQ_ADAPT_BOUND]) bound_irq = 0;
+      if (addr < REG_SHADOW || addr >= REG_SHADOW + PROFILES * REG_PROFILE_STRIDE) return;
+      p = (addr - REG_SHADOW) / REG_PROFILE_STRIDE;
+      offset = (addr - REG_SHADOW) % REG_PROFILE_STRIDE;
+      case (offset)
+        PROF_CODE: begin
+          shadow[p].n = data & 'h3FF;
+          shadow[p].k = (data >> 16) & 'h3FF;
+        end
+        PROF_SOFT: begin
+          shadow[p].eta = data & 'hF;
+          shadow[p].thresh = (data >> 8) & 'hF;
+          marked[p] = 1;
+        end
+        PROF_ADAPT: begin
+          shadow[p].adapt_en = data[0];
+          shadow[p].win = (data >> 4) & 'hF;
+          shadow[p].probe = (data >> 8) & 'h7;
+          shadow[p].tau_min = (data >> 16) & 'hF;
+          shadow[p].tau_max = (data >> 20) & 'hF;
+          shadow[p].hyst = (data >> 24) & 'hFF;
+          marked[p] = 1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // APPLY in cycle t: marked, legal profiles restart with the shadow threshold; an unmarked
+    // profile keeps its controller's threshold, and a refused one keeps everything
+    function void apply(longint t);
+      brc_tb_profile_t next;
+      advance(t);
+      for (int p = 0; p < PROFILES; p++) begin
+        next = shadow[p];
+        if (!marked[p]) next.thresh = model_tau(p);
+        if (!tb_profile_legal(next)) continue;
+        if (marked[p]) begin
+          restart(p, next, t);
+        end else if (!same_adapt(next, active[p])) begin
+          sb.fail($sformatf(
+                  "profile %0d: adaptation fields change without a restart, which the testbench does not follow",
+                  p));
+        end
+      end
+      foreach (marked[p]) marked[p] = 0;
+      apply_pending = 0;
+    endfunction
+
+    function bit same_adapt(brc_tb_profile_t a, brc_tb_profile_t b);
+      return a.adapt_en == b.adapt_en && a.win == b.win && a.probe == b.probe &&
+          a.hyst == b.hyst && a.tau_min == b.tau_min && a.tau_max == b.tau_max;
+    endfunction
+
+    // Threshold of a word whose first beat is accepted in cycle t
+    function int snapshot(int p, longint t);
+      advance(t);
+      while (from_cycle[p].size() > 1 && from_cycle[p][1] <= t) begin
+        void'(from_cycle[p].pop_front());
+        void'(tau_at[p].pop_front());
+      end
+      return tau_at[p][0];
+    endfunction
+
+    // First beat: the word takes its profile's threshold and is predicted again if it moved
+    function void first_beat(brc_word w, longint t);
+      int tau;
+      tau = snapshot(w.profile, t);
+      if (tau == w.prof.thresh) return;
+      w.prof.thresh = tau;
+      stim.predict(w);
+    endfunction
+
+    // Last beat: the verdict follows at a fixed delay set by the word's code
+    function void last_beat(brc_word w, longint t);
+      longint at;
+      int index;
+      at = t + verdict_delay(w.n, w.k);
+      index = verdict_at.size();
+      while (index > 0 && verdict_at[index-1] > at) index--;
+      verdict_at.insert(index, at);
+      verdict_word.insert(index, w);
+    endfunction
+
+    // No verdict of the profile is due, and the last one has had time to reach the registers
+    function bit settled(int p, longint t);
+      advance(t);
+      foreach (verdict_word[i]) if (verdict_word[i].profile == p) return 0;
+      return last_verdict[p] < t - ADAPT_SETTLE_CYCLES;
+    endfunction
+
+    // Feed every verdict up to cycle t to its controller
+    function void advance(longint t);
+      while (verdict_at.size() > 0 && verdict_at[0] <= t) begin
+        verdict(verdict_word.pop_front(), verdict_at.pop_front());
+      end
+    endfunction
+
+    function void verdict(brc_word w, longint t);
+      int prior[9];
+      int state[9];
+      int result;
+      int p;
+      bit fail;
+      p = w.profile;
+      last_verdict[p] = t;
+      fail = w.model_rc == MODEL_FAILED || w.model_rc == MODEL_TOO_MANY_ERASURES;
+      brc_model_adapt_state(p, prior[0], prior[1], prior[2], prior[3], prior[4], prior[5],
+                            prior[6], prior[7], prior[8]);
+      result = brc_model_adapt_event(p, w.prof.thresh, int'(fail));
+      brc_model_adapt_state(p, state[0], state[1], state[2], state[3], state[4], state[5],
+                            state[6], state[7], state[8]);
+      events++;
+      profile_verdicts[p]++;
+      if (fail) profile_failures[p]++;
+      if (result & MODEL_ADAPT_COUNTED) counted++;
+      if (result & MODEL_ADAPT_CHANGED) begin
+        steps++;
+        if (w.n <= ADAPT_SHORT_WORD)
+          sb.fail($sformatf(
+                  "%s: threshold step on a word of %0d symbols, whose verdict cycle is not placed",
+                  w.describe(), w.n));
+        from_cycle[p].push_back(t + ADAPT_STEP_OFFSET);
+        tau_at[p].push_back(state[0]);
+        $display("[%0d] adapt: profile %0d threshold %0d -> %0d state window of %0d failures",
+                 t, p, prior[0], state[0], state[4]);
+      end
+      if (result & MODEL_ADAPT_BOUND) begin
+        bounds++;
+        bound_irq = 1;
+      end
+      sample(p, result, prior, state);
+    endfunction
+
+    // Classify a window end for the cover points
+    function void sample(int p, int result, int prior[9], int state[9]);
+      int held_windows;
+      if (!(result & MODEL_ADAPT_COUNTED) || state[2] != 0) return;
+      held_windows = 1 << active[p].probe;
+      if (prior[7]) begin
+        cov.sample_adapt(state[0] == prior[0] ? ADAPT_COV_KEEP : ADAPT_COV_STEP_BACK);
+      end else if (prior[6] == held_windows - 1) begin
+        if (state[4] == 0) cov.sample_adapt(ADAPT_COV_HELD_NO_FAIL);
+        else if (state[0] == prior[0])
+          cov.sample_adapt(prior[1] ? ADAPT_COV_REVERSE_MAX : ADAPT_COV_REVERSE_MIN);
+        else cov.sample_adapt(ADAPT_COV_PROBE);
+      end
+      if (state[0] != prior[0] && state[0] == active[p].tau_min) cov.sample_adapt(ADAPT_COV_AT_MIN);
+      if (state[0] != prior[0] && state[0] == active[p].tau_max) cov.sample_adapt(ADAPT_COV_AT_MAX);
+      if (result & MODEL_ADAPT_BOUND) cov.sample_adapt(ADAPT_COV_IRQ);
+    endfunction
+  endclass
+
   class brc_apb_drv;
     virtual brc_apb_if vif;
     brc_scoreboard sb;

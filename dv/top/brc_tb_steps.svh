@@ -53,6 +53,11 @@ function automatic int soft_reg_mask();
   return 'h00FF_FF0F;
 endfunction
 
+function automatic int adapt_reg(brc_tb_profile_t prof);
+  return int'(prof.adapt_en) | ((prof.win & 'hF) << 4) | ((prof.probe & 'h7) << 8) |
+        ((prof.tau_min & 'hF) << 16) | ((prof.tau_max & 'hF) << 20) | ((prof.hyst & 'hFF) << 24);
+endfunction
+
 function automatic int flags_reg(brc_tb_profile_t prof);
   return int'(prof.enable) | (int'(prof.soft_en) << 1) | (int'(prof.retain) << 2) |
         (int'(prof.out_parity) << 3);
@@ -74,6 +79,7 @@ task automatic write_shadow(int profile, brc_tb_profile_t prof);
   apb.write(base + PROF_BUDGET, prof.budget);
   apb.write(base + PROF_FLAGS, flags_reg(prof));
   write_rel_shadow(profile, prof);
+  apb.write(base + PROF_ADAPT, adapt_reg(prof));
 endtask
 
 // Active copy as the build and the limits make it
@@ -89,17 +95,29 @@ endfunction
 // Compare one register set of a profile
 task automatic check_profile_regs(int base, brc_tb_profile_t prof, string what, output bit same);
   int value;
+  int mask;
+  int profile;
   same = 1;
   apb.read(base + PROF_CODE, value);
   if ((value & 'h03FF_03FF) != code_reg(prof)) same = 0;
+
+  // An adapting active threshold is the controller's, which moves while verdicts come in
+  mask = soft_reg_mask();
+  profile = (base - REG_ACTIVE) / REG_PROFILE_STRIDE;
+  if (what == "active" && prof.adapt_en) begin
+    if (adapt.settled(profile, tb_cycle)) prof.thresh = adapt.model_tau(profile);
+    else mask &= ~'h0F00;
+  end
   apb.read(base + PROF_SOFT, value);
-  if ((value & soft_reg_mask()) != soft_reg(prof)) same = 0;
+  if ((value & mask) != (soft_reg(prof) & mask)) same = 0;
   apb.read(base + PROF_DEADLINE, value);
   if (value != prof.deadline) same = 0;
   apb.read(base + PROF_FLAGS, value);
   if ((value & 'hF) != flags_reg(prof)) same = 0;
   apb.read(base + PROF_REL, value);
   if (value != rel_reg(prof)) same = 0;
+  apb.read(base + PROF_ADAPT, value);
+  if (value != adapt_reg(prof)) same = 0;
 endtask
 
 // Shadow write, APPLY, then wait for the active copy
@@ -163,6 +181,42 @@ task automatic show_identity();
   if (id != TB_ID_VALUE)
     sb.fail($sformatf("ID reads 0x%08h", id));
   if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
+endtask
+
+// Controller state of every profile against the model, once the verdicts have settled
+task automatic check_adapt_status();
+  int status;
+  int fails;
+  int irq_status;
+  int state[9];
+  int expected;
+  int at_bound;
+  for (int p = 0; p < PROFILES; p++) begin
+    if (!adapt.settled(p, tb_cycle)) begin
+      sb.fail($sformatf("profile %0d: verdicts still due at the end of the test", p));
+      continue;
+    end
+    brc_model_adapt_state(p, state[0], state[1], state[2], state[3], state[4], state[5], state[6],
+                          state[7], state[8]);
+    at_bound = state[0] == adapt.active[p].tau_min || state[0] == adapt.active[p].tau_max;
+    expected = state[0] | (state[1] << 4) | (at_bound << 5) | (state[7] << 6) | (state[8] << 7) |
+        (state[2] << 16);
+    apb.read(REG_ADAPT_STATUS + REG_ADAPT_STRIDE * p, status);
+    if (status != expected)
+      sb.fail($sformatf("profile %0d: ADAPT_STATUS reads 0x%08h, model 0x%08h", p, status,
+                        expected));
+    expected = state[3] | (state[4] << 16);
+    apb.read(REG_ADAPT_FAILS + REG_ADAPT_STRIDE * p, fails);
+    if (fails != expected)
+      sb.fail($sformatf("profile %0d: ADAPT_FAILS reads 0x%08h, model 0x%08h", p, fails,
+                        expected));
+  end
+  apb.read(REG_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_ADAPT_BOUND] != adapt.bound_irq)
+    sb.fail($sformatf("IRQ_STATUS bound bit %0d, model %0d", irq_status[IRQ_ADAPT_BOUND],
+                      adapt.bound_irq));
+  $display("[%0d] adaptation: %0d verdicts, %0d counted, %0d threshold changes, %0d bound interrupts",
+           tb_cycle, adapt.events, adapt.counted, adapt.steps, adapt.bounds);
 endtask
 
 // Active profiles must be the reset values
@@ -472,6 +526,35 @@ function automatic brc_word missing_last_word(int stream, int profile, int extra
   stim.inject(w, 1, 2);
   stim.predict(w);
   return w;
+endfunction
+
+// Word of the model's adaptation channel, on the given word seed
+function automatic brc_word adapt_word(int stream, int profile, int setting, int seed);
+  brc_word w;
+  w = stim.new_word(stream, profile);
+  stim.adapt_channel(w, setting, seed);
+  return w;
+endfunction
+
+// Fewest hard failures of any fixed threshold over words of the adaptation channel
+function automatic int best_fixed_failures(int setting, int n, int k, int first_seed, int words,
+                                           output int best_tau);
+  int failures;
+  int best;
+  string line;
+  best = words + 1;
+  best_tau = -1;
+  line = "";
+  for (int tau = 0; tau < 16; tau++) begin
+    failures = brc_model_adapt_failures(setting, n, k, first_seed, words, tau);
+    line = {line, $sformatf(" %0d:%0d", tau, failures)};
+    if (failures >= 0 && failures < best) begin
+      best = failures;
+      best_tau = tau;
+    end
+  end
+  $display("[%0d] fixed thresholds, failures of %0d words:%s", tb_cycle, words, line);
+  return best;
 endfunction
 
 // Within the hard decoder's reach, clean a fifth of the time

@@ -93,6 +93,7 @@ module tb_brc_top;
   brc_det_bfm det;
   brc_out_bfm out;
   brc_apb_drv apb;
+  brc_adapt adapt;
 
   // Clock and cycle count
   initial begin
@@ -118,6 +119,18 @@ module tb_brc_top;
       $display("trace: input tlast at %0d", tb_cycle);
     if (trace_ends && rst_n && out_if.tvalid && out_if.tready && out_if.tlast)
       $display("trace: output tlast at %0d", tb_cycle);
+  end
+
+  // Follow the threshold controllers from the ports and the register writes
+  always @(posedge clk) begin
+    if (adapt != null) begin
+      adapt.on_cycle(tb_cycle, rst_n !== 1'b1,
+                     apb_if.psel === 1'b1 && apb_if.penable === 1'b1 && apb_if.pready === 1'b1 &&
+                         apb_if.pwrite === 1'b1 && apb_if.pstrb != '0,
+                     int'(apb_if.paddr), int'(apb_if.pwdata),
+                     in_if.tvalid === 1'b1 && in_if.tready === 1'b1, in_if.tlast === 1'b1,
+                     s_enc_tvalid === 1'b1 && s_enc_tready === 1'b1, s_enc_tlast === 1'b1);
+    end
   end
 
   // Check outputs low in reset
@@ -280,6 +293,9 @@ module tb_brc_top;
     det = new(in_if, rng, sb);
     out = new(out_if, rng, sb);
     apb = new(apb_if, sb);
+    adapt = new(stim, cov, sb);
+    stim.adapt = adapt;
+    det.adapt = adapt;
     fork
       out.drive_ready();
       out.collect();
@@ -299,6 +315,7 @@ module tb_brc_top;
     end
 
     check_counters();
+    check_adapt_status();
     cov.report();
     if (sb.compared == 0) sb.fail("no word was checked");
     if (sb.errors == 0) begin
