@@ -61,7 +61,15 @@ package brc_tb_pkg;
   localparam int ADAPT_VERDICT_OFFSET = 3;
   localparam int ADAPT_STEP_OFFSET = 2;
   localparam int ADAPT_SHORT_WORD = 16;
+
+  // The testbench follows profile p with model controller ADAPT_CTL_BASE + p, so that a test
+  // can keep controllers 0 to 3 of its own
+  localparam int ADAPT_CTL_BASE = 4;
+
+  // Cycles after a verdict before the testbench compares the controller's registers, because
+  // a step reaches the registers a cycle after the verdict and the read samples earlier
   localparam int ADAPT_SETTLE_CYCLES = 4;
+
   localparam int REC_DEPTH = 16;
   localparam int REC_PUSH_AFTER_FREE = 2;
   localparam int RESET_APB_DONE_EDGE = 4;
@@ -1851,8 +1859,8 @@ package brc_tb_pkg;
 
     // Restart a controller in cycle t; first beats from t + 1 on take its threshold
     function void restart(int p, brc_tb_profile_t prof, longint t);
-      brc_model_adapt_restart(p, prof.adapt_en, prof.thresh, prof.win, prof.probe, prof.hyst,
-                              prof.tau_min, prof.tau_max);
+      brc_model_adapt_restart(ADAPT_CTL_BASE + p, prof.adapt_en, prof.thresh, prof.win,
+                              prof.probe, prof.hyst, prof.tau_min, prof.tau_max);
       active[p] = prof;
       while (from_cycle[p].size() > 0 && from_cycle[p][$] > t) begin
         void'(from_cycle[p].pop_back());
@@ -1864,8 +1872,8 @@ package brc_tb_pkg;
 
     function int model_tau(int p);
       int state[9];
-      brc_model_adapt_state(p, state[0], state[1], state[2], state[3], state[4], state[5],
-                            state[6], state[7], state[8]);
+      brc_model_adapt_state(ADAPT_CTL_BASE + p, state[0], state[1], state[2], state[3], state[4],
+                            state[5], state[6], state[7], state[8]);
       return state[0];
     endfunction
 
@@ -1999,11 +2007,11 @@ package brc_tb_pkg;
       p = w.profile;
       last_verdict[p] = t;
       fail = w.model_rc == MODEL_FAILED || w.model_rc == MODEL_TOO_MANY_ERASURES;
-      brc_model_adapt_state(p, prior[0], prior[1], prior[2], prior[3], prior[4], prior[5],
-                            prior[6], prior[7], prior[8]);
-      result = brc_model_adapt_event(p, w.prof.thresh, int'(fail));
-      brc_model_adapt_state(p, state[0], state[1], state[2], state[3], state[4], state[5],
-                            state[6], state[7], state[8]);
+      brc_model_adapt_state(ADAPT_CTL_BASE + p, prior[0], prior[1], prior[2], prior[3], prior[4],
+                            prior[5], prior[6], prior[7], prior[8]);
+      result = brc_model_adapt_event(ADAPT_CTL_BASE + p, w.prof.thresh, int'(fail));
+      brc_model_adapt_state(ADAPT_CTL_BASE + p, state[0], state[1], state[2], state[3], state[4],
+                            state[5], state[6], state[7], state[8]);
       events++;
       profile_verdicts[p]++;
       if (fail) profile_failures[p]++;

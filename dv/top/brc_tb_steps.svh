@@ -196,8 +196,8 @@ task automatic check_adapt_status();
       sb.fail($sformatf("profile %0d: verdicts still due at the end of the test", p));
       continue;
     end
-    brc_model_adapt_state(p, state[0], state[1], state[2], state[3], state[4], state[5], state[6],
-                          state[7], state[8]);
+    brc_model_adapt_state(ADAPT_CTL_BASE + p, state[0], state[1], state[2], state[3], state[4],
+                          state[5], state[6], state[7], state[8]);
     at_bound = state[0] == adapt.active[p].tau_min || state[0] == adapt.active[p].tau_max;
     expected = state[0] | (state[1] << 4) | (at_bound << 5) | (state[7] << 6) | (state[8] << 7) |
         (state[2] << 16);
@@ -529,7 +529,7 @@ function automatic brc_word missing_last_word(int stream, int profile, int extra
 endfunction
 
 // Word of the model's adaptation channel, on the given word seed
-function automatic brc_word adapt_word(int stream, int profile, int setting, int seed);
+function automatic brc_word adapt_channel_word(int stream, int profile, int setting, int seed);
   brc_word w;
   w = stim.new_word(stream, profile);
   stim.adapt_channel(w, setting, seed);
