@@ -949,15 +949,18 @@ APPLY and restarts
 A write to PROF_SOFT or PROF_ADAPT of a profile marks the profile. An APPLY
 copies every field of every shadow profile to the active set as before, except
 the erase threshold of an unmarked profile, which keeps the controller's
-value. For each marked profile the APPLY copies the shadow threshold and
-restarts the controller. The APPLY then clears every mark. A write in the very
+value. For each marked profile that the APPLY accepts it copies the shadow
+threshold, restarts the controller and clears the mark. A write in the very
 cycle in which an APPLY takes effect marks the profile for the next APPLY.
 
 A profile is refused at APPLY when it breaks the profile limits, when TAU_MIN
 > TAU_MAX or WIN > 10, or when ADAPT_EN is set and the threshold that the
 APPLY would make active lies outside [TAU_MIN, TAU_MAX]. A refused profile
 keeps its active fields, threshold and controller state, and its ENABLE is
-cleared, as under `Profiles and APPLY`_. Its mark is cleared.
+cleared, as under `Profiles and APPLY`_. Its mark stays set, so the APPLY that
+later accepts the corrected shadow copies its threshold and restarts its
+controller. The adaptation fields of an active profile therefore change only
+together with a restart.
 
 When a window ends in the cycle in which an APPLY takes effect, the APPLY wins
 for a marked profile (the step is discarded and the controller restarts). For
