@@ -934,10 +934,12 @@ TAU_MAX by a step, or DIR reverses at a bound, and BOUND_SEEN is clear.
 BOUND_SEEN is then set, so a controller that stays near a bound raises the
 interrupt once until its next restart.
 
-A window that ends in the cycle of the verdict t_v changes τ at the end of
-that cycle. The next event compares with the new τ, and a word whose first
-beat is accepted in cycle t_v + STEP_OFFSET or later takes the new τ into its
-snapshot. A word accepted earlier keeps the threshold it took.
+The controller takes the event of a verdict in cycle t_v one cycle later, in
+cycle t_v + 1, and a window that ends with that event changes τ at the end of
+cycle t_v + 1. Verdicts are at least four cycles apart, so the next event
+compares with the new τ. A word whose first beat is accepted in cycle
+t_v + STEP_OFFSET or later takes the new τ into its snapshot, and a word
+accepted earlier keeps the threshold it took.
 
 The controller of each profile reports its state in ADAPT_STATUS and
 ADAPT_FAILS. These are separate from the outcome counters, which count every
@@ -962,7 +964,7 @@ later accepts the corrected shadow copies its threshold and restarts its
 controller. The adaptation fields of an active profile therefore change only
 together with a restart.
 
-When a window ends in the cycle in which an APPLY takes effect, the APPLY wins
+When a window ends (cycle t_v + 1) in the cycle in which an APPLY takes effect, the APPLY wins
 for a marked profile (the step is discarded and the controller restarts). For
 an unmarked profile the step is taken.
 
