@@ -881,10 +881,13 @@ Events
 ~~~~~~
 
 The controller of profile p sees one event for each word whose snapshot is
-profile p, in the cycle of the word's hard verdict. The verdict of a word is
-taken V cycles after the cycle in which the port accepts the word's last beat,
-with V = L + VERDICT_OFFSET and L as given under `Hard decoder timing`_. Verdicts come in
-input order, at most one a cycle.
+profile p, in the cycle of the word's hard verdict. The verdict of a word of
+17 or more symbols is taken V = L + 3 cycles after the cycle in which the port
+accepts its last beat, with L as given under `Hard decoder timing`_, so a
+testbench can place each verdict from its own port timing. A word of 16
+symbols or fewer can be accepted whole while its first row still waits for
+the hard decoder, and its verdict then comes later than L + 3. Verdicts come
+in input order and at least four cycles apart.
 
 The event counts when ADAPT_EN is set in the active profile and the word's
 snapshot threshold equals the controller's threshold in that cycle. Words
@@ -937,9 +940,11 @@ interrupt once until its next restart.
 The controller takes the event of a verdict in cycle t_v one cycle later, in
 cycle t_v + 1, and a window that ends with that event changes τ at the end of
 cycle t_v + 1. Verdicts are at least four cycles apart, so the next event
-compares with the new τ. A word whose first beat is accepted in cycle
-t_v + STEP_OFFSET or later takes the new τ into its snapshot, and a word
-accepted earlier keeps the threshold it took.
+compares with the new τ. A word whose first beat is accepted in cycle t_v + 2
+or later takes the new τ into its snapshot, and a word accepted earlier keeps
+the threshold it took. A testbench can therefore run its model controller over
+the verdicts up to cycle c − 2 to find the threshold of a word whose first
+beat is accepted in cycle c.
 
 The controller of each profile reports its state in ADAPT_STATUS and
 ADAPT_FAILS. These are separate from the outcome counters, which count every
