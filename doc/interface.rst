@@ -883,12 +883,13 @@ Events
 ~~~~~~
 
 The controller of profile p sees one event for each word whose snapshot is
-profile p, in the cycle of the word's hard verdict. The verdict of a word is
-taken V cycles after the cycle in which the port accepts the word's last beat,
-with V = L + 3 and L as given under `Hard decoder timing`_. A testbench can therefore place
-the verdict of each word from its own port timing, except for a word of at most 16 symbols,
-which the port can accept whole while its first row still waits for the hard decoder, so that
-its verdict comes later. Verdicts come in input order, at most one a cycle.
+profile p, in the cycle of the word's hard verdict. The verdict of a word of
+17 or more symbols is taken V = L + 3 cycles after the cycle in which the port
+accepts its last beat, with L as given under `Hard decoder timing`_, so a
+testbench can place each verdict from its own port timing. A word of 16
+symbols or fewer can be accepted whole while its first row still waits for
+the hard decoder, and its verdict then comes later than L + 3. Verdicts come
+in input order and at least four cycles apart.
 
 The event counts when ADAPT_EN is set in the active profile and the word's
 snapshot threshold equals the controller's threshold in that cycle. Words
@@ -938,12 +939,14 @@ TAU_MAX by a step, or DIR reverses at a bound, and BOUND_SEEN is clear.
 BOUND_SEEN is then set, so a controller that stays near a bound raises the
 interrupt once until its next restart.
 
-A window that ends in the cycle of the verdict t_v changes τ at the end of
-that cycle. The next event compares with the new τ, and a word whose first
-beat is accepted in cycle t_v + 2 or later takes the new τ into its
-snapshot. A word accepted earlier keeps the threshold it took. A testbench can
-therefore run its model controller over the verdicts up to cycle c − 2 to find the
-threshold of a word whose first beat is accepted in cycle c.
+The controller takes the event of a verdict in cycle t_v one cycle later, in
+cycle t_v + 1, and a window that ends with that event changes τ at the end of
+cycle t_v + 1. Verdicts are at least four cycles apart, so the next event
+compares with the new τ. A word whose first beat is accepted in cycle t_v + 2
+or later takes the new τ into its snapshot, and a word accepted earlier keeps
+the threshold it took. A testbench can therefore run its model controller over
+the verdicts up to cycle c − 2 to find the threshold of a word whose first
+beat is accepted in cycle c.
 
 The controller of each profile reports its state in ADAPT_STATUS and
 ADAPT_FAILS. These are separate from the outcome counters, which count every
@@ -955,17 +958,20 @@ APPLY and restarts
 A write to PROF_SOFT or PROF_ADAPT of a profile marks the profile. An APPLY
 copies every field of every shadow profile to the active set as before, except
 the erase threshold of an unmarked profile, which keeps the controller's
-value. For each marked profile the APPLY copies the shadow threshold and
-restarts the controller. The APPLY then clears every mark. A write in the very
+value. For each marked profile that the APPLY accepts it copies the shadow
+threshold, restarts the controller and clears the mark. A write in the very
 cycle in which an APPLY takes effect marks the profile for the next APPLY.
 
 A profile is refused at APPLY when it breaks the profile limits, when TAU_MIN
 > TAU_MAX or WIN > 10, or when ADAPT_EN is set and the threshold that the
 APPLY would make active lies outside [TAU_MIN, TAU_MAX]. A refused profile
 keeps its active fields, threshold and controller state, and its ENABLE is
-cleared, as under `Profiles and APPLY`_. Its mark is cleared.
+cleared, as under `Profiles and APPLY`_. Its mark stays set, so the APPLY that
+later accepts the corrected shadow copies its threshold and restarts its
+controller. The adaptation fields of an active profile therefore change only
+together with a restart.
 
-When a window ends in the cycle in which an APPLY takes effect, the APPLY wins
+When a window ends (cycle t_v + 1) in the cycle in which an APPLY takes effect, the APPLY wins
 for a marked profile (the step is discarded and the controller restarts). For
 an unmarked profile the step is taken.
 
