@@ -196,6 +196,7 @@ module tb_brc_top;
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
   `include "brc_tb_mixed_tests.svh"
+  `include "brc_tb_adapt_tests.svh"
 
   `BRC_TB_TEST("hard_b2b", test_hard_b2b(0))
   `BRC_TB_TEST("hard_parity", test_hard_b2b(1))
@@ -234,6 +235,17 @@ module tb_brc_top;
   `BRC_TB_TEST("soft_dr20_b", test_soft_dr20_b())
   `BRC_TB_TEST("soft_budget_sweep", test_soft_budget_sweep())
   `BRC_TB_TEST("soft_mixed_profiles", test_soft_mixed_profiles())
+  `BRC_TB_TEST("adapt_best_min", test_adapt_best_min())
+  `BRC_TB_TEST("adapt_best_max", test_adapt_best_max())
+  `BRC_TB_TEST("adapt_cliff", test_adapt_cliff())
+  `BRC_TB_TEST("adapt_apply_other", test_adapt_apply_other())
+  `BRC_TB_TEST("adapt_apply_own", test_adapt_apply_own())
+  `BRC_TB_TEST("adapt_bound_irq", test_adapt_bound_irq())
+  `BRC_TB_TEST("adapt_empty_range", test_adapt_empty_range())
+  `BRC_TB_TEST("adapt_two_profiles", test_adapt_two_profiles())
+  `BRC_TB_TEST("adapt_step_apply", test_adapt_step_apply())
+  `BRC_TB_TEST("adapt_reset_mid", test_adapt_reset_mid())
+  `BRC_TB_TEST("adapt_regs", test_adapt_regs())
 
   // ------------------------------------------------------------------------
   // Test sequence

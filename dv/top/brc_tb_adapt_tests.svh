@@ -1,0 +1,1051 @@
+// Threshold adaptation scenarios
+
+localparam int ADAPT_REG_STATUS = 'h040;
+localparam int ADAPT_REG_FAILS = 'h044;
+localparam int ADAPT_REG_STRIDE = 'h8;
+localparam int ADAPT_PROF_REG = 'h1C;
+localparam int ADAPT_PROF_MASK = 'hFFFF_07F1;
+localparam int ADAPT_PROF_RESET = 'h02F0_0260;
+localparam int ADAPT_STATUS_RESET = 'h0000_0012;
+localparam int ADAPT_ID_VALUE = 'h4252_0102;
+localparam int ADAPT_RESET_THRESH = 2;
+
+// Verdict V = L + 3 cycles after a word's last beat, and a step taken by first beats from two
+// cycles after its verdict (Threshold adaptation, Events and Controller)
+localparam int ADAPT_VERDICT_OFFSET = 3;
+localparam int ADAPT_STEP_OFFSET = 2;
+
+// Code of the adaptation runs: back-to-back words every 30 cycles, verdict 45 cycles plus the
+// offset after the last beat, so that a few words are in flight at every step
+localparam int ADAPT_N = 120;
+localparam int ADAPT_K = 96;
+
+// Best threshold of the valley channel, and the first threshold past the cliff of the other
+localparam int ADAPT_BEST = MODEL_ADAPT_VALLEY;
+localparam int ADAPT_CLIFF = MODEL_ADAPT_CLIFF;
+localparam int ADAPT_BEST_THRESH = 4;
+localparam int ADAPT_CLIFF_THRESH = 6;
+
+typedef struct {
+  bit en;
+  int win;
+  int probe;
+  int hyst;
+  int tau_min;
+  int tau_max;
+} adapt_cfg_t;
+
+// One verdict on its way to the controller
+typedef struct {
+  int profile;
+  int thresh;
+  bit fail;
+  longint at;
+  int word_id;
+} adapt_event_t;
+
+// Threshold that first beats take from a cycle on
+typedef struct {
+  longint from;
+  int tau;
+} adapt_mark_t;
+
+// Controller state of the model, per profile
+typedef struct {
+  int tau;
+  int dir_up;
+  int count;
+  int fails;
+  int last;
+  int held;
+  int windows;
+  int probing;
+  int bound_seen;
+} adapt_state_t;
+
+adapt_event_t adapt_events[$];
+adapt_mark_t adapt_timeline[PROFILES][$];
+adapt_cfg_t adapt_active_cfg[PROFILES];
+adapt_cfg_t adapt_shadow_cfg[PROFILES];
+brc_tb_profile_t adapt_shadow[PROFILES];
+bit adapt_marked[PROFILES];
+
+// Run history from the model: the threshold after each counted event, and bound raises
+int adapt_trace_tau[PROFILES][$];
+int adapt_trace_probing[PROFILES][$];
+longint adapt_bound_at[PROFILES][$];
+int adapt_steps[PROFILES];
+
+// Verdicts over a run, and the channel seeds of its words
+int adapt_seed_first;
+int adapt_seed_next;
+int adapt_run_words;
+int adapt_run_fails;
+brc_word adapt_run[$];
+
+// ------------------------------------------------------------------------
+// Register fields
+
+function automatic int adapt_reg_of(adapt_cfg_t cfg);
+  return int'(cfg.en) | ((cfg.win & 'hF) << 4) | ((cfg.probe & 'h7) << 8) |
+      ((cfg.tau_min & 'hF) << 16) | ((cfg.tau_max & 'hF) << 20) | ((cfg.hyst & 'hFF) << 24);
+endfunction
+
+function automatic adapt_cfg_t adapt_cfg_of(int value);
+  adapt_cfg_t cfg;
+  cfg.en = value[0];
+  cfg.win = (value >> 4) & 'hF;
+  cfg.probe = (value >> 8) & 'h7;
+  cfg.tau_min = (value >> 16) & 'hF;
+  cfg.tau_max = (value >> 20) & 'hF;
+  cfg.hyst = (value >> 24) & 'hFF;
+  return cfg;
+endfunction
+
+function automatic adapt_cfg_t adapt_cfg(bit en, int win, int probe, int hyst, int tau_min,
+                                         int tau_max);
+  adapt_cfg_t cfg;
+  cfg.en = en;
+  cfg.win = win;
+  cfg.probe = probe;
+  cfg.hyst = hyst;
+  cfg.tau_min = tau_min;
+  cfg.tau_max = tau_max;
+  return cfg;
+endfunction
+
+function automatic int adapt_status_addr(int profile);
+  return ADAPT_REG_STATUS + ADAPT_REG_STRIDE * profile;
+endfunction
+
+function automatic int adapt_fails_addr(int profile);
+  return ADAPT_REG_FAILS + ADAPT_REG_STRIDE * profile;
+endfunction
+
+function automatic int adapt_prof_addr(bit active, int profile);
+  return (active ? REG_ACTIVE : REG_SHADOW) + REG_PROFILE_STRIDE * profile + ADAPT_PROF_REG;
+endfunction
+
+// Profile limits with the threshold that the APPLY would make active
+function automatic bit adapt_legal(brc_tb_profile_t prof, adapt_cfg_t cfg, int thresh);
+  int parity;
+  parity = prof.n - prof.k;
+  return prof.n <= N_MAX && prof.k < prof.n && parity >= 2 && parity <= PAR_MAX &&
+      prof.k >= parity && prof.eta >= 1 && prof.eta <= ETA_MAX && prof.eta <= parity &&
+      cfg.win <= WIN_MAX && cfg.tau_min <= cfg.tau_max &&
+      (!cfg.en || (thresh >= cfg.tau_min && thresh <= cfg.tau_max));
+endfunction
+
+// Hard-path profile of the adaptation runs
+function automatic brc_tb_profile_t adapt_profile(int thresh, int n = ADAPT_N, int k = ADAPT_K);
+  brc_tb_profile_t prof;
+  prof = stim.prof[0];
+  prof.n = n;
+  prof.k = k;
+  prof.eta = 6;
+  prof.thresh = thresh;
+  prof.deadline = 12000;
+  prof.guard = 600;
+  prof.soft_en = 0;
+  prof.retain = 0;
+  prof.out_parity = 0;
+  prof.enable = 1;
+  return prof;
+endfunction
+
+// ------------------------------------------------------------------------
+// Model of the controllers and of the threshold each first beat takes
+
+function automatic bit adapt_same(adapt_state_t a, adapt_state_t b);
+  return a.tau == b.tau && a.dir_up == b.dir_up && a.count == b.count && a.fails == b.fails &&
+      a.last == b.last && a.held == b.held && a.windows == b.windows && a.probing == b.probing &&
+      a.bound_seen == b.bound_seen;
+endfunction
+
+function automatic adapt_state_t adapt_state(int profile);
+  adapt_state_t s;
+  brc_model_adapt_state(profile, s.tau, s.dir_up, s.count, s.fails, s.last, s.held, s.windows,
+                        s.probing, s.bound_seen);
+  return s;
+endfunction
+
+function automatic void adapt_restart(int profile, adapt_cfg_t cfg, int tau, longint at);
+  adapt_mark_t mark;
+  brc_model_adapt_restart(profile, cfg.en, tau, cfg.win, cfg.probe, cfg.hyst, cfg.tau_min,
+                          cfg.tau_max);
+  adapt_active_cfg[profile] = cfg;
+  mark.from = at + 1;
+  mark.tau = tau;
+  adapt_timeline[profile].push_back(mark);
+endfunction
+
+// Reset state: every controller off at threshold 2, no verdict pending
+function automatic void adapt_model_reset(longint at);
+  adapt_cfg_t cfg;
+  adapt_events.delete();
+  cfg = adapt_cfg_of(ADAPT_PROF_RESET);
+  for (int p = 0; p < PROFILES; p++) begin
+    adapt_timeline[p].delete();
+    adapt_trace_tau[p].delete();
+    adapt_trace_probing[p].delete();
+    adapt_bound_at[p].delete();
+    adapt_steps[p] = 0;
+    adapt_shadow_cfg[p] = cfg;
+    adapt_shadow[p] = stim.prof[p];
+    adapt_marked[p] = 0;
+    adapt_restart(p, cfg, ADAPT_RESET_THRESH, at);
+  end
+endfunction
+
+// Verdict cycle of a word: V = L + VERDICT_OFFSET after its last beat
+function automatic int adapt_verdict_delay(int n, int k);
+  return (n - k) + (ceil4(n) + 1) / 2 + 6 + ADAPT_VERDICT_OFFSET;
+endfunction
+
+// Feed the model every verdict up to and including a cycle, in cycle order
+function automatic void adapt_advance(longint upto);
+  adapt_event_t e;
+  adapt_state_t earlier;
+  adapt_state_t later;
+  adapt_mark_t mark;
+  int flags;
+  while (adapt_events.size() > 0 && adapt_events[0].at <= upto) begin
+    e = adapt_events.pop_front();
+    earlier = adapt_state(e.profile);
+    flags = brc_model_adapt_event(e.profile, e.thresh, e.fail);
+    later = adapt_state(e.profile);
+    if (flags[2]) begin
+      adapt_trace_tau[e.profile].push_back(later.tau);
+      adapt_trace_probing[e.profile].push_back(later.probing);
+    end
+    if (flags[0]) begin
+      mark.from = e.at + ADAPT_STEP_OFFSET;
+      mark.tau = later.tau;
+      adapt_timeline[e.profile].push_back(mark);
+      adapt_steps[e.profile]++;
+      $display("[%0d] adapt: profile %0d threshold %0d -> %0d at verdict %0d (word %0d), %s",
+               tb_cycle, e.profile, earlier.tau, later.tau, e.at, e.word_id,
+               later.probing ? "probing" : "held");
+    end
+    if (flags[1]) begin
+      adapt_bound_at[e.profile].push_back(e.at);
+      $display("[%0d] adapt: profile %0d bound interrupt at verdict %0d, threshold %0d", tb_cycle,
+               e.profile, e.at, later.tau);
+    end
+  end
+endfunction
+
+// Threshold that a first beat accepted in the given cycle takes. The latest entry already
+// visible wins, because a restart supersedes a step that becomes visible after it.
+function automatic int adapt_snapshot(int profile, longint at);
+  for (int i = adapt_timeline[profile].size() - 1; i >= 0; i--)
+    if (adapt_timeline[profile][i].from <= at) return adapt_timeline[profile][i].tau;
+  return ADAPT_RESET_THRESH;
+endfunction
+
+// ------------------------------------------------------------------------
+// Stimulus
+
+// Word of a profile on an adaptation channel of the model. Seeds run on from the first of the
+// run, so that the model can count the failures of a fixed threshold over the same words.
+function automatic brc_word adapt_word(int stream, int profile, int setting);
+  brc_word w;
+  int llr[5120];
+  w = stim.new_word(stream, profile);
+  w.inj_errors = brc_model_adapt_channel(adapt_seed_next, setting, w.n, w.k, w.cw, llr);
+  w.inj_erasures = -1;
+  w.llr = llr;
+  adapt_seed_next++;
+  return w;
+endfunction
+
+// ------------------------------------------------------------------------
+// Sending and checking
+
+// Verdicts of words of different codes can arrive out of input order
+function automatic void adapt_queue_event(adapt_event_t e);
+  int index;
+  index = adapt_events.size();
+  while (index > 0 && adapt_events[index-1].at > e.at) index--;
+  adapt_events.insert(index, e);
+endfunction
+
+// Send one word, then predict it with the threshold of its first beat and queue its verdict
+task automatic adapt_send(brc_word w);
+  adapt_event_t e;
+  int thresh;
+  det.send(w);
+  if (w.t_first_in < 0 || w.t_last_in < 0) return;
+  adapt_advance(w.t_first_in);
+  thresh = adapt_snapshot(w.profile, w.t_first_in);
+  w.prof.thresh = thresh;
+  stim.predict(w);
+  e.profile = w.profile;
+  e.thresh = thresh;
+  e.fail = w.exp_outcome == OUTCOME_UNCORRECTABLE &&
+      (w.exp_reason inside {REASON_NOT_ADMITTED, REASON_ERASURES});
+  e.at = w.t_last_in + adapt_verdict_delay(w.n, w.k);
+  e.word_id = w.id;
+  adapt_queue_event(e);
+  adapt_run_words++;
+  if (e.fail) adapt_run_fails++;
+  adapt_run.push_back(w);
+endtask
+
+task automatic adapt_send_all(brc_word words[$]);
+  foreach (words[i]) begin
+    if (det.abort) break;
+    adapt_send(words[i]);
+    if (i % 64 == 63) $display("[%0d] adapt: sent %0d of %0d words", tb_cycle, i + 1, words.size());
+  end
+endtask
+
+// Wait until every queued verdict has reached the controllers and raised its interrupt, then
+// bring the model there
+task automatic adapt_settle(int extra = 16);
+  longint last;
+  last = tb_cycle;
+  foreach (adapt_events[i]) if (adapt_events[i].at > last) last = adapt_events[i].at;
+  wait_edge(last + extra);
+  adapt_advance(tb_cycle);
+endtask
+
+// ADAPT_STATUS, ADAPT_FAILS and the active threshold against the model
+task automatic adapt_check_status(int profile, string where);
+  adapt_state_t s;
+  adapt_cfg_t cfg;
+  int status;
+  int fails;
+  int active_soft;
+  int expected_status;
+  int expected_fails;
+  s = adapt_state(profile);
+  cfg = adapt_active_cfg[profile];
+  expected_status = (s.tau & 'hF) | (s.dir_up << 4) |
+      (int'(s.tau == cfg.tau_min || s.tau == cfg.tau_max) << 5) | (s.probing << 6) |
+      (s.bound_seen << 7) | ((s.count & 'h7FF) << 16);
+  expected_fails = (s.fails & 'h7FF) | ((s.last & 'h7FF) << 16);
+  apb.read(adapt_status_addr(profile), status);
+  apb.read(adapt_fails_addr(profile), fails);
+  apb.read(REG_ACTIVE + REG_PROFILE_STRIDE * profile + PROF_SOFT, active_soft);
+  if (status != expected_status || fails != expected_fails || ((active_soft >> 8) & 'hF) != s.tau)
+    sb.fail($sformatf(
+            "%s: profile %0d ADAPT_STATUS 0x%08h ADAPT_FAILS 0x%08h ACT_SOFT 0x%08h, expected 0x%08h 0x%08h threshold %0d",
+            where,
+            profile,
+            status,
+            fails,
+            active_soft,
+            expected_status,
+            expected_fails,
+            s.tau
+            ));
+  $display("[%0d] %s: profile %0d threshold %0d dir %s count %0d fails %0d last %0d%s%s", tb_cycle,
+           where, profile, s.tau, s.dir_up ? "up" : "down", s.count, s.fails, s.last,
+           s.probing ? " probing" : "", s.bound_seen ? " bound seen" : "");
+endtask
+
+// Write a profile's shadow, adaptation included; the write marks the profile
+task automatic adapt_write_shadow(int profile, brc_tb_profile_t prof, adapt_cfg_t cfg);
+  write_shadow(profile, prof);
+  apb.write(adapt_prof_addr(0, profile), adapt_reg_of(cfg));
+  adapt_shadow[profile] = prof;
+  adapt_shadow_cfg[profile] = cfg;
+  adapt_marked[profile] = 1;
+endtask
+
+// Shadow writes of single registers that mark the profile
+task automatic adapt_write_soft(int profile, int thresh);
+  adapt_shadow[profile].thresh = thresh;
+  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * profile + PROF_SOFT, soft_reg(adapt_shadow[profile]));
+  adapt_marked[profile] = 1;
+endtask
+
+task automatic adapt_write_cfg(int profile, adapt_cfg_t cfg);
+  apb.write(adapt_prof_addr(0, profile), adapt_reg_of(cfg));
+  adapt_shadow_cfg[profile] = cfg;
+  adapt_marked[profile] = 1;
+endtask
+
+// What an APPLY taking effect in the given cycle does, after the verdicts up to that cycle
+function automatic bit adapt_apply_model(longint at);
+  bit refused;
+  int thresh;
+  brc_tb_profile_t prof;
+  refused = 0;
+  adapt_advance(at);
+  for (int p = 0; p < PROFILES; p++) begin
+    thresh = adapt_marked[p] ? adapt_shadow[p].thresh : adapt_state(p).tau;
+    prof = adapt_shadow[p];
+    if (!adapt_legal(prof, adapt_shadow_cfg[p], thresh)) begin
+      refused = 1;
+      stim.prof[p].enable = 0;
+      $display("[%0d] adapt: APPLY at %0d refuses profile %0d", tb_cycle, at, p);
+    end else begin
+      prof.thresh = thresh;
+      stim.prof[p] = active_of(prof);
+      if (adapt_marked[p]) adapt_restart(p, adapt_shadow_cfg[p], thresh, at);
+    end
+    adapt_marked[p] = 0;
+  end
+  return refused;
+endfunction
+
+// APPLY with both inputs between words, so that it takes effect in the cycle after the write;
+// at names that cycle when given
+task automatic adapt_apply(longint at = -1, bit expect_refused = 0);
+  bit refused;
+  int status;
+  if (det.busy) sb.fail("testbench: APPLY written while a word is open");
+  if (at < 0) apb.write(REG_CTRL, 1);
+  else write_at(at - 1, REG_CTRL, 1);
+  refused = adapt_apply_model(apb.last_access + 1);
+  wait_apply();
+  apb.read(REG_STATUS, status);
+  if (status[1] != refused || refused != expect_refused)
+    sb.fail($sformatf(
+            "APPLY at %0d: STATUS 0x%0h, the model refuses %0d, the test expects %0d",
+            apb.last_access,
+            status,
+            refused,
+            expect_refused
+            ));
+endtask
+
+// Program a profile with adaptation and apply it
+task automatic adapt_program(int profile, brc_tb_profile_t prof, adapt_cfg_t cfg);
+  adapt_write_shadow(profile, prof, cfg);
+  adapt_apply();
+  $display("[%0d] adapt: profile %0d (%0d,%0d) threshold %0d, ADAPT_EN %0d WIN %0d PROBE %0d HYST %0d range %0d..%0d",
+           tb_cycle, profile, prof.n, prof.k, prof.thresh, cfg.en, cfg.win, cfg.probe, cfg.hyst,
+           cfg.tau_min, cfg.tau_max);
+endtask
+
+// Start of every scenario
+task automatic adapt_begin(string name, longint cycles);
+  max_cycles = cycles;
+  out.set_mode(READY_ALWAYS);
+  det.gap_percent = 0;
+  adapt_model_reset(-1);
+  adapt_run_words = 0;
+  adapt_run_fails = 0;
+  adapt_run.delete();
+  adapt_seed_first = rng.range(1, 1 << 30);
+  adapt_seed_next = adapt_seed_first;
+  wait_input_ready();
+  $display("[%0d] %s: start", tb_cycle, name);
+endtask
+
+// Words of one profile on a channel, checked at pauses every chunk words
+task automatic adapt_run_profile(int profile, int kind, int count, int chunk, string where);
+  brc_word words[$];
+  int sent;
+  sent = 0;
+  while (sent < count) begin
+    words.delete();
+    for (int i = 0; i < chunk && sent + i < count; i++)
+      words.push_back(adapt_word(rng.range(0, STREAMS - 1), profile, kind));
+    adapt_send_all(words);
+    sent += words.size();
+    adapt_settle();
+    adapt_check_status(profile, $sformatf("%s after %0d words", where, sent));
+  end
+endtask
+
+// Failure rate of the run beside every fixed threshold of the range, over the same words
+task automatic adapt_report_rate(string name, int setting, int tau_min, int tau_max,
+                                 output int best);
+  int fixed;
+  int words;
+  int best_fails;
+  string line;
+  words = adapt_seed_next - adapt_seed_first;
+  if (words != adapt_run_words)
+    sb.fail($sformatf("%s: %0d channel words among %0d sent", name, words, adapt_run_words));
+  best = tau_min;
+  best_fails = words + 1;
+  line = "";
+  for (int t = tau_min; t <= tau_max; t++) begin
+    fixed = brc_model_adapt_failures(setting, ADAPT_N, ADAPT_K, adapt_seed_first, words, t);
+    if (fixed < best_fails) begin
+      best = t;
+      best_fails = fixed;
+    end
+    line = {line, $sformatf(" %0d:%0.1f%%", t, 100.0 * fixed / words)};
+  end
+  $display("adapt rate: %s adaptive %0.1f%% (%0d of %0d words), best fixed threshold %0d %0.1f%% (%0d)",
+           name, 100.0 * adapt_run_fails / words, adapt_run_fails, words, best,
+           100.0 * best_fails / words, best_fails);
+  $display("adapt rate: %s fixed thresholds%s", name, line);
+endtask
+
+// From the first held window at the target on, the threshold leaves it only to probe
+function automatic void adapt_check_holds(int profile, int target, string name);
+  int reached;
+  int away;
+  reached = -1;
+  away = 0;
+  for (int i = 0; i < adapt_trace_tau[profile].size(); i++) begin
+    if (reached < 0 && adapt_trace_tau[profile][i] == target && !adapt_trace_probing[profile][i])
+      reached = i;
+    if (reached >= 0 && !adapt_trace_probing[profile][i] && adapt_trace_tau[profile][i] != target)
+      away++;
+  end
+  if (reached < 0)
+    sb.fail($sformatf("%s: threshold never reached %0d in %0d counted words", name, target,
+                      adapt_trace_tau[profile].size()));
+  else if (away > 0)
+    sb.fail($sformatf("%s: threshold left %0d outside probe windows for %0d counted words", name,
+                      target, away));
+  $display("[%0d] %s: threshold %0d reached after %0d of %0d counted words, %0d steps", tb_cycle,
+           name, target, reached, adapt_trace_tau[profile].size(), adapt_steps[profile]);
+endfunction
+
+// ------------------------------------------------------------------------
+// Scenarios
+
+// One best threshold, started at a bound: it is reached and held
+task automatic adapt_best_run(string name, int start);
+  adapt_cfg_t cfg;
+  int best;
+  adapt_begin(name, 600000);
+  cfg = adapt_cfg(1, 5, 0, 1, 0, 10);
+  adapt_program(0, adapt_profile(start), cfg);
+  adapt_check_status(0, $sformatf("%s start", name));
+  adapt_run_profile(0, ADAPT_BEST, 1400, 200, name);
+  adapt_check_holds(0, ADAPT_BEST_THRESH, name);
+  adapt_report_rate(name, ADAPT_BEST, cfg.tau_min, cfg.tau_max, best);
+  if (best != ADAPT_BEST_THRESH)
+    sb.fail($sformatf("%s: best fixed threshold of the channel is %0d", name, best));
+  wait_idle();
+endtask
+
+task automatic test_adapt_best_min();
+  adapt_best_run("adapt_best_min", 0);
+endtask
+
+task automatic test_adapt_best_max();
+  adapt_best_run("adapt_best_max", 10);
+endtask
+
+// Flat region with a cliff: the threshold never holds past the cliff
+task automatic test_adapt_cliff();
+  adapt_cfg_t cfg;
+  int best;
+  int past;
+  adapt_begin("adapt_cliff", 600000);
+  cfg = adapt_cfg(1, 4, 0, 1, 0, 10);
+  adapt_program(0, adapt_profile(ADAPT_CLIFF_THRESH - 2), cfg);
+  adapt_run_profile(0, ADAPT_CLIFF, 700, 100, "adapt_cliff");
+  past = 0;
+  for (int i = 0; i < adapt_trace_tau[0].size(); i++)
+    if (adapt_trace_tau[0][i] >= ADAPT_CLIFF_THRESH && !adapt_trace_probing[0][i]) past++;
+  if (past > 0)
+    sb.fail($sformatf("adapt_cliff: threshold held at %0d or above for %0d counted words",
+                      ADAPT_CLIFF_THRESH, past));
+  $display("[%0d] adapt_cliff: %0d steps, %0d counted words held past the cliff", tb_cycle,
+           adapt_steps[0], past);
+  adapt_report_rate("adapt_cliff", ADAPT_CLIFF, cfg.tau_min, cfg.tau_max, best);
+  wait_idle();
+endtask
+
+// Adapt profile 0 away from its programmed threshold
+task automatic adapt_move_away(int profile, int programmed, string name);
+  int tries;
+  tries = 0;
+  while (adapt_state(profile).tau == programmed && tries < 12) begin
+    adapt_run_profile(profile, ADAPT_BEST, 40, 40, name);
+    tries++;
+  end
+  if (adapt_state(profile).tau == programmed)
+    sb.fail($sformatf("%s: profile %0d never left threshold %0d", name, profile, programmed));
+endtask
+
+// A new profile 1 leaves profile 0's threshold and controller alone
+task automatic test_adapt_apply_other();
+  adapt_cfg_t cfg;
+  adapt_state_t earlier;
+  adapt_state_t later;
+  brc_tb_profile_t other;
+  brc_word words[$];
+  adapt_begin("adapt_apply_other", 400000);
+  cfg = adapt_cfg(1, 4, 0, 1, 0, 10);
+  adapt_program(0, adapt_profile(0), cfg);
+  adapt_move_away(0, 0, "adapt_apply_other");
+
+  // Stop inside a window, so that COUNT, FAILS and LAST are all in use
+  adapt_run_profile(0, ADAPT_BEST, 5, 5, "adapt_apply_other mid-window");
+  earlier = adapt_state(0);
+  other = adapt_profile(3, 204, 172);
+  adapt_write_shadow(1, other, adapt_cfg(1, 3, 0, 1, 2, 6));
+  adapt_apply();
+  later = adapt_state(0);
+  if (!adapt_same(later, earlier)) sb.fail("adapt_apply_other: the model restarted profile 0");
+  adapt_check_status(0, "adapt_apply_other after the APPLY of profile 1");
+  adapt_check_status(1, "adapt_apply_other profile 1 applied");
+
+  // Both profiles go on, profile 0 from where it was
+  for (int i = 0; i < 96; i++) words.push_back(adapt_word(rng.range(0, 31), i % 2, ADAPT_BEST));
+  adapt_send_all(words);
+  adapt_settle();
+  adapt_check_status(0, "adapt_apply_other end");
+  adapt_check_status(1, "adapt_apply_other end");
+  wait_idle();
+endtask
+
+// An APPLY after a write to PROF_SOFT or PROF_ADAPT of profile 0 restarts it; one after a
+// write to another register does not
+task automatic test_adapt_apply_own();
+  adapt_cfg_t cfg;
+  adapt_state_t earlier;
+  adapt_begin("adapt_apply_own", 500000);
+  cfg = adapt_cfg(1, 4, 0, 1, 0, 10);
+  adapt_program(0, adapt_profile(0), cfg);
+  adapt_move_away(0, 0, "adapt_apply_own");
+
+  // DEADLINE alone does not mark the profile
+  adapt_run_profile(0, ADAPT_BEST, 7, 7, "adapt_apply_own mid-window");
+  earlier = adapt_state(0);
+  adapt_shadow[0].deadline = 11000;
+  apb.write(REG_SHADOW + PROF_DEADLINE, 11000);
+  adapt_apply();
+  if (!adapt_same(adapt_state(0), earlier)) sb.fail("adapt_apply_own: the model restarted an unmarked profile");
+  adapt_check_status(0, "adapt_apply_own after DEADLINE");
+
+  // PROF_SOFT with a new threshold
+  adapt_write_soft(0, 3);
+  adapt_apply();
+  if (adapt_state(0).tau != 3 || adapt_state(0).count != 0)
+    sb.fail("adapt_apply_own: the model kept its state over PROF_SOFT");
+  adapt_check_status(0, "adapt_apply_own after PROF_SOFT");
+  adapt_run_profile(0, ADAPT_BEST, 64, 32, "adapt_apply_own");
+  adapt_move_away(0, 3, "adapt_apply_own");
+
+  // PROF_ADAPT with the same fields restarts with the shadow threshold 3
+  adapt_run_profile(0, ADAPT_BEST, 3, 3, "adapt_apply_own mid-window");
+  adapt_write_cfg(0, cfg);
+  adapt_apply();
+  adapt_check_status(0, "adapt_apply_own after PROF_ADAPT");
+
+  // PROF_ADAPT at the top of a narrower range restarts with DIR down
+  adapt_run_profile(0, ADAPT_BEST, 40, 40, "adapt_apply_own");
+  adapt_write_soft(0, 7);
+  adapt_write_cfg(0, adapt_cfg(1, 3, 0, 1, 2, 7));
+  adapt_apply();
+  adapt_check_status(0, "adapt_apply_own at TAU_MAX");
+  adapt_run_profile(0, ADAPT_BEST, 64, 32, "adapt_apply_own");
+  wait_idle();
+endtask
+
+// Bound interrupt: irq_o with only bit 8 enabled, cleared as soon as it rises
+int adapt_irq_rises;
+longint adapt_irq_at[$];
+bit adapt_irq_watch = 1'b0;
+
+task automatic adapt_irq_monitor();
+  forever begin
+    @(posedge clk);
+    if (!adapt_irq_watch) continue;
+    if (irq === 1'b1) begin
+      adapt_irq_rises++;
+      adapt_irq_at.push_back(tb_cycle);
+      apb.write(REG_IRQ_STATUS, 1 << IRQ_ADAPT_BOUND);
+      wait_cycles(2);
+    end
+  end
+endtask
+
+task automatic adapt_check_irqs(string where, int expected);
+  int status;
+  string seen;
+  if (adapt_bound_at[0].size() != expected)
+    sb.fail($sformatf("%s: the model raised the bound interrupt %0d times, expected %0d", where,
+                      adapt_bound_at[0].size(), expected));
+  if (adapt_irq_rises != adapt_bound_at[0].size())
+    sb.fail($sformatf("%s: irq_o rose %0d times for %0d bound interrupts of the model", where,
+                      adapt_irq_rises, adapt_bound_at[0].size()));
+  foreach (adapt_irq_at[i])
+    if (i < adapt_bound_at[0].size() && adapt_irq_at[i] <= adapt_bound_at[0][i])
+      sb.fail($sformatf("%s: irq_o rose at %0d, before the verdict at %0d", where,
+                        adapt_irq_at[i], adapt_bound_at[0][i]));
+  seen = "";
+  foreach (adapt_irq_at[i]) seen = {seen, $sformatf(" %0d", adapt_irq_at[i])};
+  apb.read(REG_IRQ_STATUS, status);
+  if (status[IRQ_ADAPT_BOUND]) sb.fail($sformatf("%s: IRQ_STATUS bit 8 still set", where));
+  $display("[%0d] %s: irq_o rose at%s", tb_cycle, where, seen);
+endtask
+
+task automatic test_adapt_bound_irq();
+  adapt_cfg_t cfg;
+  adapt_begin("adapt_bound_irq", 600000);
+  cfg = adapt_cfg(1, 4, 0, 1, ADAPT_BEST_THRESH, 10);
+  adapt_program(0, adapt_profile(ADAPT_BEST_THRESH + 2), cfg);
+  apb.write(REG_IRQ_STATUS, 'h1FF);
+  apb.write(REG_IRQ_ENABLE, 1 << IRQ_ADAPT_BOUND);
+  adapt_irq_rises = 0;
+  adapt_irq_at.delete();
+  fork
+    adapt_irq_monitor();
+  join_none
+  adapt_irq_watch = 1;
+
+  // Down to the bound, then several probes there
+  adapt_run_profile(0, ADAPT_BEST, 500, 100, "adapt_bound_irq");
+  adapt_irq_watch = 0;
+  wait_cycles(8);
+  adapt_check_irqs("adapt_bound_irq first run", 1);
+
+  // A restart at the bound: the step back from the first probe raises it once more
+  adapt_irq_watch = 1;
+  adapt_write_soft(0, ADAPT_BEST_THRESH);
+  adapt_apply();
+  adapt_check_status(0, "adapt_bound_irq restart");
+  adapt_run_profile(0, ADAPT_BEST, 300, 100, "adapt_bound_irq");
+  adapt_irq_watch = 0;
+  wait_cycles(8);
+  adapt_check_irqs("adapt_bound_irq after the restart", 2);
+  wait_idle();
+endtask
+
+// Refused APPLYs: an empty range, and ADAPT_EN with the threshold outside the range
+task automatic test_adapt_empty_range();
+  adapt_cfg_t cfg;
+  adapt_state_t earlier;
+  brc_word words[$];
+  int value;
+  adapt_begin("adapt_empty_range", 400000);
+  cfg = adapt_cfg(1, 3, 0, 1, 0, 10);
+  adapt_program(0, adapt_profile(0), cfg);
+  adapt_move_away(0, 0, "adapt_empty_range");
+  adapt_run_profile(0, ADAPT_BEST, 3, 3, "adapt_empty_range mid-window");
+
+  // TAU_MIN above TAU_MAX
+  earlier = adapt_state(0);
+  adapt_write_cfg(0, adapt_cfg(1, 3, 0, 0, 8, 3));
+  adapt_apply(-1, 1);
+  if (!adapt_same(adapt_state(0), earlier)) sb.fail("adapt_empty_range: the model restarted a refused profile");
+  apb.read(adapt_prof_addr(1, 0), value);
+  if (value != adapt_reg_of(cfg))
+    sb.fail($sformatf("adapt_empty_range: active PROF_ADAPT 0x%08h after a refused APPLY", value));
+  apb.read(REG_ACTIVE + PROF_FLAGS, value);
+  if (value[0]) sb.fail("adapt_empty_range: ENABLE still set after a refused APPLY");
+  adapt_check_status(0, "adapt_empty_range after the empty range");
+
+  // Words of the disabled profile count in the window and never fail
+  for (int i = 0; i < 6; i++) words.push_back(adapt_word(rng.range(0, 31), 0, ADAPT_BEST));
+  adapt_send_all(words);
+  adapt_settle();
+  adapt_check_status(0, "adapt_empty_range words with reason profile");
+
+  // ADAPT_EN with the threshold outside a legal range
+  adapt_write_cfg(0, cfg);
+  adapt_write_soft(0, 12);
+  adapt_apply(-1, 1);
+  adapt_check_status(0, "adapt_empty_range threshold outside the range");
+
+  // The shadow threshold stays at 12, but an APPLY of the unmarked profile checks the
+  // controller's threshold, so it is accepted and ENABLE returns
+  adapt_apply(-1, 0);
+  apb.read(REG_ACTIVE + PROF_FLAGS, value);
+  if (!value[0]) sb.fail("adapt_empty_range: ENABLE not restored by an unmarked APPLY");
+  adapt_check_status(0, "adapt_empty_range unmarked APPLY");
+
+  // A short word counts and never fails. Its zero fill delays its verdict, so the next words
+  // wait until it is in.
+  words.delete();
+  words.push_back(early_last_word(3, 0, 10));
+  adapt_send_all(words);
+  adapt_settle(ceil4(ADAPT_N) + 16);
+  adapt_check_status(0, "adapt_empty_range short word");
+
+  // Words of the enabled profile again
+  words.delete();
+  for (int i = 0; i < 20; i++) words.push_back(adapt_word(rng.range(0, 31), 0, ADAPT_BEST));
+  adapt_send_all(words);
+  adapt_settle();
+  adapt_check_status(0, "adapt_empty_range end");
+  wait_idle();
+endtask
+
+// Two profiles adapting from opposite bounds with interleaved words
+task automatic test_adapt_two_profiles();
+  adapt_cfg_t cfg;
+  brc_word words[$];
+  int sent;
+  adapt_begin("adapt_two_profiles", 800000);
+  cfg = adapt_cfg(1, 4, 0, 1, 0, 10);
+  adapt_program(0, adapt_profile(0), cfg);
+  adapt_program(1, adapt_profile(10), cfg);
+  sent = 0;
+  while (sent < 1200) begin
+    words.delete();
+    for (int i = 0; i < 100; i++)
+      words.push_back(adapt_word(rng.range(0, 31), rng.range(0, 1), ADAPT_BEST));
+    adapt_send_all(words);
+    sent += words.size();
+    adapt_settle();
+    for (int p = 0; p < 2; p++)
+      adapt_check_status(p, $sformatf("adapt_two_profiles after %0d words", sent));
+  end
+  $display("[%0d] adapt_two_profiles: profile 0 %0d steps, profile 1 %0d steps", tb_cycle,
+           adapt_steps[0], adapt_steps[1]);
+  if (adapt_steps[0] == 0 || adapt_steps[1] == 0)
+    sb.fail("adapt_two_profiles: a profile never stepped");
+  wait_idle();
+endtask
+
+// A window end of profile 0 one cycle earlier, in and after the cycle of an APPLY, with profile
+// 0 marked or not
+task automatic adapt_step_case(bit marked, int offset);
+  adapt_cfg_t cfg;
+  brc_word w;
+  brc_word words[$];
+  longint verdict;
+  string where;
+  where = $sformatf("adapt_step_apply %s, APPLY at verdict %0d", marked ? "marked" : "unmarked",
+                    offset);
+
+  // Every counted word is a window and every held window with a failure probes
+  cfg = adapt_cfg(1, 0, 0, 0, 0, 10);
+  adapt_program(0, adapt_profile(4), cfg);
+  adapt_program(1, adapt_profile(4), cfg);
+
+  // The shadow keeps threshold 4, so that a restart before the verdict counts the word again
+  if (marked) adapt_write_soft(0, 4);
+  else adapt_write_soft(1, 4);
+
+  w = failing_word(rng.range(0, 31), 0);
+  adapt_send(w);
+  verdict = w.t_last_in + adapt_verdict_delay(w.n, w.k);
+  adapt_apply(verdict + offset);
+  adapt_settle();
+  adapt_check_status(0, where);
+  adapt_check_status(1, where);
+
+  // The words behind it take the threshold of the outcome
+  for (int i = 0; i < 6; i++) words.push_back(adapt_word(rng.range(0, 31), 0, ADAPT_BEST));
+  adapt_send_all(words);
+  adapt_settle();
+  adapt_check_status(0, {where, ", words behind"});
+  wait_idle();
+endtask
+
+// Word that fails at every threshold, with three correct symbols that are erased only above
+// the given threshold
+function automatic brc_word adapt_edge_word(int stream, int profile, int thresh);
+  brc_word w;
+  int hard[512];
+  int rel[512];
+  int weak_bit[512];
+  int erased[512];
+  int pos;
+  int placed;
+  w = failing_word(stream, profile);
+  brc_model_metrics(w.n, 0, w.llr, hard, rel, weak_bit, erased);
+  placed = 0;
+  while (placed < 3) begin
+    pos = rng.range(0, w.n - 1);
+    if (hard[pos] != w.cw[pos] || rel[pos] <= thresh) continue;
+    for (int b = 0; b < 2; b++) w.llr[10*pos+b] = stim.llr_for((w.cw[pos] >> b) & 1, thresh);
+    rel[pos] = thresh;
+    placed++;
+  end
+  return w;
+endfunction
+
+// A probe step, and a first beat one cycle before or in the cycle from which it is taken
+task automatic adapt_step_edge(int shift);
+  brc_word w;
+  brc_word probe;
+  longint verdict;
+  longint target;
+  string where;
+  where = $sformatf("adapt_step_apply first beat at step offset %0d", shift);
+  adapt_program(0, adapt_profile(4), adapt_cfg(1, 0, 0, 0, 0, 10));
+  w = failing_word(rng.range(0, 31), 0);
+  probe = adapt_edge_word(rng.range(0, 31), 0, 4);
+  adapt_send(w);
+  verdict = w.t_last_in + adapt_verdict_delay(w.n, w.k);
+  target = verdict + ADAPT_STEP_OFFSET + shift;
+  wait_edge(target - 1);
+  adapt_send(probe);
+  if (probe.t_first_in != target)
+    sb.fail($sformatf("testbench: %s: first beat taken at %0d, not %0d", where, probe.t_first_in,
+                      target));
+  adapt_settle();
+  $display("[%0d] %s: word %0d took threshold %0d", tb_cycle, where, probe.id, probe.prof.thresh);
+  adapt_check_status(0, where);
+  wait_idle();
+endtask
+
+task automatic test_adapt_step_apply();
+  adapt_begin("adapt_step_apply", 400000);
+  for (int offset = -1; offset <= 1; offset++) begin
+    adapt_step_case(1, offset);
+    adapt_step_case(0, offset);
+  end
+  adapt_step_edge(-1);
+  adapt_step_edge(0);
+endtask
+
+// Reset under adapting traffic with an APB read in the first cycle after it
+task automatic adapt_reset_case(int addr, int expected, string what);
+  brc_word words[$];
+  longint done_edge;
+  int rdata;
+  bit error;
+  adapt_program(0, adapt_profile(0), adapt_cfg(1, 3, 0, 1, 0, 10));
+  for (int i = 0; i < 200; i++) words.push_back(adapt_word(rng.range(0, 31), 0, ADAPT_BEST));
+  fork
+    adapt_send_all(words);
+  join_none
+  while (adapt_steps[0] < 2 && words[199].t_last_in < 0) @(posedge clk);
+  wait_cycles(rng.range(1, 40));
+  $display("[%0d] adapt_reset_mid: reset with %0d words in flight, threshold %0d", tb_cycle,
+           sb.outstanding(), adapt_state(0).tau);
+
+  // Reset, then a read set up in the first cycle after it
+  @(negedge clk);
+  #(HALF_PERIOD / 2);
+  reg_reset_enter();
+  reg_reset_release();
+  adapt_model_reset(tb_cycle);
+  apb_if.psel = 1'b1;
+  apb_if.penable = 1'b0;
+  apb_if.pwrite = 1'b0;
+  apb_if.paddr = APB_ADDR_W'(addr);
+  apb_if.pwdata = 0;
+  apb_if.pstrb = 4'h0;
+  @(negedge clk);
+  apb_if.penable = 1'b1;
+  do @(posedge clk); while (!apb_if.pready && tb_cycle - reg_reset_base < 50);
+  done_edge = tb_cycle - reg_reset_base;
+  rdata = int'(apb_if.prdata);
+  error = apb_if.pslverr;
+  @(negedge clk);
+  apb.idle();
+  if (done_edge != RESET_APB_DONE_EDGE || error || rdata != expected)
+    sb.fail($sformatf(
+            "adapt_reset_mid: first-cycle read of %s gave 0x%08h pslverr %0d at edge %0d, expected 0x%08h at edge %0d",
+            what,
+            rdata,
+            error,
+            done_edge,
+            expected,
+            RESET_APB_DONE_EDGE
+            ));
+  $display("[%0d] adapt_reset_mid: %s read 0x%08h in the first cycle after reset", tb_cycle, what,
+           rdata);
+  for (int p = 0; p < PROFILES; p++) adapt_check_status(p, "adapt_reset_mid after reset");
+  for (int p = 0; p < PROFILES; p++)
+    for (int active = 0; active < 2; active++) begin
+      apb.read(adapt_prof_addr(active, p), rdata);
+      if (rdata != ADAPT_PROF_RESET)
+        sb.fail($sformatf("adapt_reset_mid: profile %0d %s PROF_ADAPT 0x%08h after reset", p,
+                          active ? "active" : "shadow", rdata));
+    end
+endtask
+
+task automatic test_adapt_reset_mid();
+  brc_word words[$];
+  adapt_begin("adapt_reset_mid", 600000);
+  adapt_reset_case(adapt_prof_addr(0, 0), ADAPT_PROF_RESET, "shadow PROF_ADAPT of profile 0");
+  adapt_reset_case(adapt_status_addr(0), ADAPT_STATUS_RESET, "ADAPT_STATUS of profile 0");
+
+  // Reset profile 0 does not adapt: its words are not counted
+  wait_input_ready();
+  for (int i = 0; i < 12; i++) words.push_back(passing_word(rng.range(0, 31), 0));
+  adapt_send_all(words);
+  adapt_settle();
+  adapt_check_status(0, "adapt_reset_mid reset profile");
+
+  // Adaptation starts again from its programmed threshold
+  adapt_program(0, adapt_profile(0), adapt_cfg(1, 3, 0, 1, 0, 10));
+  adapt_run_profile(0, ADAPT_BEST, 120, 60, "adapt_reset_mid after reset");
+  wait_idle();
+endtask
+
+// Every new register field
+task automatic test_adapt_regs();
+  int value;
+  int pattern;
+  adapt_cfg_t cfg;
+  brc_word words[$];
+  adapt_begin("adapt_regs", 200000);
+
+  // Reset values
+  apb.read(REG_ID, value);
+  if (value != ADAPT_ID_VALUE) sb.fail($sformatf("adapt_regs: ID 0x%08h", value));
+  for (int p = 0; p < PROFILES; p++) begin
+    for (int active = 0; active < 2; active++) begin
+      apb.read(adapt_prof_addr(active, p), value);
+      if (value != ADAPT_PROF_RESET)
+        sb.fail($sformatf("adapt_regs: profile %0d %s PROF_ADAPT reset 0x%08h", p,
+                          active ? "active" : "shadow", value));
+    end
+    apb.read(adapt_status_addr(p), value);
+    if (value != ADAPT_STATUS_RESET)
+      sb.fail($sformatf("adapt_regs: profile %0d ADAPT_STATUS reset 0x%08h", p, value));
+    apb.read(adapt_fails_addr(p), value);
+    if (value != 0) sb.fail($sformatf("adapt_regs: profile %0d ADAPT_FAILS reset 0x%08h", p, value));
+  end
+
+  // IRQ_ENABLE bit 8
+  apb.write(REG_IRQ_ENABLE, 'hFFFF_FFFF);
+  apb.read(REG_IRQ_ENABLE, value);
+  if (value != 'h1FF) sb.fail($sformatf("adapt_regs: IRQ_ENABLE reads 0x%08h after all ones", value));
+  apb.write(REG_IRQ_ENABLE, 1 << IRQ_ADAPT_BOUND);
+  apb.read(REG_IRQ_ENABLE, value);
+  if (value != (1 << IRQ_ADAPT_BOUND))
+    sb.fail($sformatf("adapt_regs: IRQ_ENABLE reads 0x%08h after bit 8", value));
+  apb.write(REG_IRQ_ENABLE, 0);
+
+  // Status registers are read-only, and the gaps around them are unmapped
+  apb.write(adapt_status_addr(1), 'hFFFF_FFFF);
+  apb.write(adapt_fails_addr(2), 'hFFFF_FFFF);
+  for (int p = 0; p < PROFILES; p++) adapt_check_status(p, "adapt_regs after writes to status");
+  apb.read('h034, value, 1);
+  apb.read('h03C, value, 1);
+  apb.read('h060, value, 1);
+
+  // Shadow read back with the field mask, active unchanged until APPLY
+  for (int p = 0; p < PROFILES; p++) begin
+    pattern = int'(rng.next32());
+    apb.write(adapt_prof_addr(0, p), pattern);
+    apb.read(adapt_prof_addr(0, p), value);
+    if (value != (pattern & ADAPT_PROF_MASK))
+      sb.fail($sformatf("adapt_regs: profile %0d shadow PROF_ADAPT 0x%08h after writing 0x%08h", p,
+                        value, pattern));
+    apb.read(adapt_prof_addr(1, p), value);
+    if (value != ADAPT_PROF_RESET)
+      sb.fail($sformatf("adapt_regs: profile %0d active PROF_ADAPT 0x%08h earlier APPLY", p, value));
+  end
+
+  // WIN above 10 is refused
+  cfg = adapt_cfg(0, 11, 2, 2, 0, 15);
+  adapt_write_shadow(0, adapt_profile(2), cfg);
+  for (int p = 1; p < PROFILES; p++) adapt_write_cfg(p, adapt_cfg_of(ADAPT_PROF_RESET));
+  adapt_apply(-1, 1);
+  apb.read(adapt_prof_addr(1, 0), value);
+  if (value != ADAPT_PROF_RESET)
+    sb.fail($sformatf("adapt_regs: active PROF_ADAPT 0x%08h after refusing WIN 11", value));
+
+  // Every field applied, at TAU_MIN
+  cfg = adapt_cfg(1, 2, 5, 'hA5, 2, 11);
+  adapt_write_shadow(0, adapt_profile(2), cfg);
+  adapt_apply();
+  apb.read(adapt_prof_addr(1, 0), value);
+  if (value != adapt_reg_of(cfg))
+    sb.fail($sformatf("adapt_regs: active PROF_ADAPT 0x%08h, expected 0x%08h", value,
+                      adapt_reg_of(cfg)));
+  adapt_check_status(0, "adapt_regs applied at TAU_MIN");
+
+  // Counted words move COUNT, FAILS and LAST
+  words.push_back(failing_word(1, 0));
+  for (int i = 0; i < 4; i++) words.push_back(adapt_word(rng.range(0, 31), 0, ADAPT_BEST));
+  words.push_back(failing_word(2, 0));
+  adapt_send_all(words);
+  adapt_settle();
+  adapt_check_status(0, "adapt_regs after six words");
+  wait_idle();
+endtask
