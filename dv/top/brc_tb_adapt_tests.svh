@@ -1,22 +1,11 @@
 // Threshold adaptation scenarios
 
-localparam int ADAPT_REG_STATUS = 'h040;
-localparam int ADAPT_REG_FAILS = 'h044;
-localparam int ADAPT_REG_STRIDE = 'h8;
-localparam int ADAPT_PROF_REG = 'h1C;
 localparam int ADAPT_PROF_MASK = 'hFFFF_07F1;
 localparam int ADAPT_PROF_RESET = 'h02F0_0260;
 localparam int ADAPT_STATUS_RESET = 'h0000_0012;
-localparam int ADAPT_ID_VALUE = 'h4252_0102;
-localparam int ADAPT_RESET_THRESH = 2;
 
-// Verdict V = L + 3 cycles after a word's last beat, and a step taken by first beats from two
-// cycles after its verdict (Threshold adaptation, Events and Controller)
-localparam int ADAPT_VERDICT_OFFSET = 3;
-localparam int ADAPT_STEP_OFFSET = 2;
-
-// Code of the adaptation runs: back-to-back words every 30 cycles, verdict 45 cycles plus the
-// offset after the last beat, so that a few words are in flight at every step
+// Code of the adaptation runs: back-to-back words every 30 cycles, verdict 48 cycles after the
+// last beat, so that a few words are in flight at every step
 localparam int ADAPT_N = 120;
 localparam int ADAPT_K = 96;
 
@@ -35,22 +24,7 @@ typedef struct {
   int tau_max;
 } adapt_cfg_t;
 
-// One verdict on its way to the controller
-typedef struct {
-  int profile;
-  int thresh;
-  bit fail;
-  longint at;
-  int word_id;
-} adapt_event_t;
-
-// Threshold that first beats take from a cycle on
-typedef struct {
-  longint from;
-  int tau;
-} adapt_mark_t;
-
-// Controller state of the model, per profile
+// Controller state of the model that follows a profile
 typedef struct {
   int tau;
   int dir_up;
@@ -63,25 +37,14 @@ typedef struct {
   int bound_seen;
 } adapt_state_t;
 
-adapt_event_t adapt_events[$];
-adapt_mark_t adapt_timeline[PROFILES][$];
-adapt_cfg_t adapt_active_cfg[PROFILES];
-adapt_cfg_t adapt_shadow_cfg[PROFILES];
+// Shadow profiles as the scenario wrote them
 brc_tb_profile_t adapt_shadow[PROFILES];
-bit adapt_marked[PROFILES];
 
-// Run history from the model: the threshold after each counted event, and bound raises
-int adapt_trace_tau[PROFILES][$];
-int adapt_trace_probing[PROFILES][$];
-longint adapt_bound_at[PROFILES][$];
-int adapt_steps[PROFILES];
-
-// Verdicts over a run, and the channel seeds of its words
+// Words and hard failures over a run, and the channel seeds of its words
 int adapt_seed_first;
 int adapt_seed_next;
 int adapt_run_words;
 int adapt_run_fails;
-brc_word adapt_run[$];
 
 // ------------------------------------------------------------------------
 // Register fields
@@ -114,26 +77,26 @@ function automatic adapt_cfg_t adapt_cfg(bit en, int win, int probe, int hyst, i
   return cfg;
 endfunction
 
+function automatic brc_tb_profile_t adapt_with(brc_tb_profile_t prof, adapt_cfg_t cfg);
+  prof.adapt_en = cfg.en;
+  prof.win = cfg.win;
+  prof.probe = cfg.probe;
+  prof.hyst = cfg.hyst;
+  prof.tau_min = cfg.tau_min;
+  prof.tau_max = cfg.tau_max;
+  return prof;
+endfunction
+
 function automatic int adapt_status_addr(int profile);
-  return ADAPT_REG_STATUS + ADAPT_REG_STRIDE * profile;
+  return REG_ADAPT_STATUS + REG_ADAPT_STRIDE * profile;
 endfunction
 
 function automatic int adapt_fails_addr(int profile);
-  return ADAPT_REG_FAILS + ADAPT_REG_STRIDE * profile;
+  return REG_ADAPT_FAILS + REG_ADAPT_STRIDE * profile;
 endfunction
 
 function automatic int adapt_prof_addr(bit active, int profile);
-  return (active ? REG_ACTIVE : REG_SHADOW) + REG_PROFILE_STRIDE * profile + ADAPT_PROF_REG;
-endfunction
-
-// Profile limits with the threshold that the APPLY would make active
-function automatic bit adapt_legal(brc_tb_profile_t prof, adapt_cfg_t cfg, int thresh);
-  int parity;
-  parity = prof.n - prof.k;
-  return prof.n <= N_MAX && prof.k < prof.n && parity >= 2 && parity <= PAR_MAX &&
-      prof.k >= parity && prof.eta >= 1 && prof.eta <= ETA_MAX && prof.eta <= parity &&
-      cfg.win <= WIN_MAX && cfg.tau_min <= cfg.tau_max &&
-      (!cfg.en || (thresh >= cfg.tau_min && thresh <= cfg.tau_max));
+  return (active ? REG_ACTIVE : REG_SHADOW) + REG_PROFILE_STRIDE * profile + PROF_ADAPT;
 endfunction
 
 // Hard-path profile of the adaptation runs
@@ -153,9 +116,6 @@ function automatic brc_tb_profile_t adapt_profile(int thresh, int n = ADAPT_N, i
   return prof;
 endfunction
 
-// ------------------------------------------------------------------------
-// Model of the controllers and of the threshold each first beat takes
-
 function automatic bit adapt_same(adapt_state_t a, adapt_state_t b);
   return a.tau == b.tau && a.dir_up == b.dir_up && a.count == b.count && a.fails == b.fails &&
       a.last == b.last && a.held == b.held && a.windows == b.windows && a.probing == b.probing &&
@@ -164,132 +124,29 @@ endfunction
 
 function automatic adapt_state_t adapt_state(int profile);
   adapt_state_t s;
-  brc_model_adapt_state(profile, s.tau, s.dir_up, s.count, s.fails, s.last, s.held, s.windows,
-                        s.probing, s.bound_seen);
+  brc_model_adapt_state(ADAPT_CTL_BASE + profile, s.tau, s.dir_up, s.count, s.fails, s.last,
+                        s.held, s.windows, s.probing, s.bound_seen);
   return s;
-endfunction
-
-function automatic void adapt_restart(int profile, adapt_cfg_t cfg, int tau, longint at);
-  adapt_mark_t mark;
-  brc_model_adapt_restart(profile, cfg.en, tau, cfg.win, cfg.probe, cfg.hyst, cfg.tau_min,
-                          cfg.tau_max);
-  adapt_active_cfg[profile] = cfg;
-  mark.from = at + 1;
-  mark.tau = tau;
-  adapt_timeline[profile].push_back(mark);
-endfunction
-
-// Reset state: every controller off at threshold 2, no verdict pending
-function automatic void adapt_model_reset(longint at);
-  adapt_cfg_t cfg;
-  adapt_events.delete();
-  cfg = adapt_cfg_of(ADAPT_PROF_RESET);
-  for (int p = 0; p < PROFILES; p++) begin
-    adapt_timeline[p].delete();
-    adapt_trace_tau[p].delete();
-    adapt_trace_probing[p].delete();
-    adapt_bound_at[p].delete();
-    adapt_steps[p] = 0;
-    adapt_shadow_cfg[p] = cfg;
-    adapt_shadow[p] = stim.prof[p];
-    adapt_marked[p] = 0;
-    adapt_restart(p, cfg, ADAPT_RESET_THRESH, at);
-  end
-endfunction
-
-// Verdict cycle of a word: V = L + VERDICT_OFFSET after its last beat
-function automatic int adapt_verdict_delay(int n, int k);
-  return (n - k) + (ceil4(n) + 1) / 2 + 6 + ADAPT_VERDICT_OFFSET;
-endfunction
-
-// Feed the model every verdict up to and including a cycle, in cycle order
-function automatic void adapt_advance(longint upto);
-  adapt_event_t e;
-  adapt_state_t earlier;
-  adapt_state_t later;
-  adapt_mark_t mark;
-  int flags;
-  while (adapt_events.size() > 0 && adapt_events[0].at <= upto) begin
-    e = adapt_events.pop_front();
-    earlier = adapt_state(e.profile);
-    flags = brc_model_adapt_event(e.profile, e.thresh, e.fail);
-    later = adapt_state(e.profile);
-    if (flags[2]) begin
-      adapt_trace_tau[e.profile].push_back(later.tau);
-      adapt_trace_probing[e.profile].push_back(later.probing);
-    end
-    if (flags[0]) begin
-      mark.from = e.at + ADAPT_STEP_OFFSET;
-      mark.tau = later.tau;
-      adapt_timeline[e.profile].push_back(mark);
-      adapt_steps[e.profile]++;
-      $display("[%0d] adapt: profile %0d threshold %0d -> %0d at verdict %0d (word %0d), %s",
-               tb_cycle, e.profile, earlier.tau, later.tau, e.at, e.word_id,
-               later.probing ? "probing" : "held");
-    end
-    if (flags[1]) begin
-      adapt_bound_at[e.profile].push_back(e.at);
-      $display("[%0d] adapt: profile %0d bound interrupt at verdict %0d, threshold %0d", tb_cycle,
-               e.profile, e.at, later.tau);
-    end
-  end
-endfunction
-
-// Threshold that a first beat accepted in the given cycle takes. The latest entry already
-// visible wins, because a restart supersedes a step that becomes visible after it.
-function automatic int adapt_snapshot(int profile, longint at);
-  for (int i = adapt_timeline[profile].size() - 1; i >= 0; i--)
-    if (adapt_timeline[profile][i].from <= at) return adapt_timeline[profile][i].tau;
-  return ADAPT_RESET_THRESH;
-endfunction
-
-// ------------------------------------------------------------------------
-// Stimulus
-
-// Word of a profile on an adaptation channel of the model. Seeds run on from the first of the
-// run, so that the model can count the failures of a fixed threshold over the same words.
-function automatic brc_word adapt_word(int stream, int profile, int setting);
-  brc_word w;
-  int llr[5120];
-  w = stim.new_word(stream, profile);
-  w.inj_errors = brc_model_adapt_channel(adapt_seed_next, setting, w.n, w.k, w.cw, llr);
-  w.inj_erasures = -1;
-  w.llr = llr;
-  adapt_seed_next++;
-  return w;
 endfunction
 
 // ------------------------------------------------------------------------
 // Sending and checking
 
-// Verdicts of words of different codes can arrive out of input order
-function automatic void adapt_queue_event(adapt_event_t e);
-  int index;
-  index = adapt_events.size();
-  while (index > 0 && adapt_events[index-1].at > e.at) index--;
-  adapt_events.insert(index, e);
+// Word of a profile on an adaptation channel of the model. Seeds run on from the first of the
+// run, so that the model can count the failures of a fixed threshold over the same words.
+function automatic brc_word adapt_word(int stream, int profile, int setting);
+  brc_word w;
+  w = adapt_channel_word(stream, profile, setting, adapt_seed_next);
+  adapt_seed_next++;
+  return w;
 endfunction
 
-// Send one word, then predict it with the threshold of its first beat and queue its verdict
+// Send one word; its threshold and verdict come from the testbench's controllers
 task automatic adapt_send(brc_word w);
-  adapt_event_t e;
-  int thresh;
   det.send(w);
   if (w.t_first_in < 0 || w.t_last_in < 0) return;
-  adapt_advance(w.t_first_in);
-  thresh = adapt_snapshot(w.profile, w.t_first_in);
-  w.prof.thresh = thresh;
-  stim.predict(w);
-  e.profile = w.profile;
-  e.thresh = thresh;
-  e.fail = w.exp_outcome == OUTCOME_UNCORRECTABLE &&
-      (w.exp_reason inside {REASON_NOT_ADMITTED, REASON_ERASURES});
-  e.at = w.t_last_in + adapt_verdict_delay(w.n, w.k);
-  e.word_id = w.id;
-  adapt_queue_event(e);
   adapt_run_words++;
-  if (e.fail) adapt_run_fails++;
-  adapt_run.push_back(w);
+  if (adapt.failed(w)) adapt_run_fails++;
 endtask
 
 task automatic adapt_send_all(brc_word words[$]);
@@ -300,35 +157,24 @@ task automatic adapt_send_all(brc_word words[$]);
   end
 endtask
 
-// Wait until every queued verdict has reached the controllers and raised its interrupt, then
-// bring the model there
+// Wait until every queued verdict has reached the controllers and raised its interrupt
 task automatic adapt_settle(int extra = 16);
-  longint last;
-  last = tb_cycle;
-  foreach (adapt_events[i]) if (adapt_events[i].at > last) last = adapt_events[i].at;
-  wait_edge(last + extra);
-  adapt_advance(tb_cycle);
+  wait_edge(adapt.last_due(tb_cycle) + extra);
+  adapt.advance(tb_cycle);
 endtask
 
 // ADAPT_STATUS, ADAPT_FAILS and the active threshold against the model
 task automatic adapt_check_status(int profile, string where);
   adapt_state_t s;
-  adapt_cfg_t cfg;
   int status;
   int fails;
   int active_soft;
-  int expected_status;
-  int expected_fails;
   s = adapt_state(profile);
-  cfg = adapt_active_cfg[profile];
-  expected_status = (s.tau & 'hF) | (s.dir_up << 4) |
-      (int'(s.tau == cfg.tau_min || s.tau == cfg.tau_max) << 5) | (s.probing << 6) |
-      (s.bound_seen << 7) | ((s.count & 'h7FF) << 16);
-  expected_fails = (s.fails & 'h7FF) | ((s.last & 'h7FF) << 16);
   apb.read(adapt_status_addr(profile), status);
   apb.read(adapt_fails_addr(profile), fails);
   apb.read(REG_ACTIVE + REG_PROFILE_STRIDE * profile + PROF_SOFT, active_soft);
-  if (status != expected_status || fails != expected_fails || ((active_soft >> 8) & 'hF) != s.tau)
+  if (status != adapt.status_word(profile) || fails != adapt.fails_word(profile) ||
+      ((active_soft >> 8) & 'hF) != s.tau)
     sb.fail($sformatf(
             "%s: profile %0d ADAPT_STATUS 0x%08h ADAPT_FAILS 0x%08h ACT_SOFT 0x%08h, expected 0x%08h 0x%08h threshold %0d",
             where,
@@ -336,8 +182,8 @@ task automatic adapt_check_status(int profile, string where);
             status,
             fails,
             active_soft,
-            expected_status,
-            expected_fails,
+            adapt.status_word(profile),
+            adapt.fails_word(profile),
             s.tau
             ));
   $display("[%0d] %s: profile %0d threshold %0d dir %s count %0d fails %0d last %0d%s%s", tb_cycle,
@@ -347,65 +193,59 @@ endtask
 
 // Write a profile's shadow, adaptation included; the write marks the profile
 task automatic adapt_write_shadow(int profile, brc_tb_profile_t prof, adapt_cfg_t cfg);
-  write_shadow(profile, prof);
-  apb.write(adapt_prof_addr(0, profile), adapt_reg_of(cfg));
-  adapt_shadow[profile] = prof;
-  adapt_shadow_cfg[profile] = cfg;
-  adapt_marked[profile] = 1;
+  adapt_shadow[profile] = adapt_with(prof, cfg);
+  write_shadow(profile, adapt_shadow[profile]);
 endtask
 
-// Shadow writes of single registers that mark the profile
+// Shadow writes of single registers; PROF_SOFT and PROF_ADAPT mark the profile, PROF_CODE not
 task automatic adapt_write_soft(int profile, int thresh);
   adapt_shadow[profile].thresh = thresh;
   apb.write(REG_SHADOW + REG_PROFILE_STRIDE * profile + PROF_SOFT, soft_reg(adapt_shadow[profile]));
-  adapt_marked[profile] = 1;
 endtask
 
 task automatic adapt_write_cfg(int profile, adapt_cfg_t cfg);
+  adapt_shadow[profile] = adapt_with(adapt_shadow[profile], cfg);
   apb.write(adapt_prof_addr(0, profile), adapt_reg_of(cfg));
-  adapt_shadow_cfg[profile] = cfg;
-  adapt_marked[profile] = 1;
 endtask
 
-// What an APPLY taking effect in the given cycle does, after the verdicts up to that cycle
-function automatic bit adapt_apply_model(longint at);
-  bit refused;
-  int thresh;
-  brc_tb_profile_t prof;
-  refused = 0;
-  adapt_advance(at);
-  for (int p = 0; p < PROFILES; p++) begin
-    thresh = adapt_marked[p] ? adapt_shadow[p].thresh : adapt_state(p).tau;
-    prof = adapt_shadow[p];
-    if (!adapt_legal(prof, adapt_shadow_cfg[p], thresh)) begin
-      refused = 1;
-      stim.prof[p].enable = 0;
-      $display("[%0d] adapt: APPLY at %0d refuses profile %0d", tb_cycle, at, p);
-    end else begin
-      prof.thresh = thresh;
-      stim.prof[p] = active_of(prof);
-      if (adapt_marked[p]) adapt_restart(p, adapt_shadow_cfg[p], thresh, at);
-    end
-    adapt_marked[p] = 0;
-  end
-  return refused;
-endfunction
+task automatic adapt_write_code(int profile, int n, int k);
+  adapt_shadow[profile].n = n;
+  adapt_shadow[profile].k = k;
+  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * profile + PROF_CODE, code_reg(adapt_shadow[profile]));
+endtask
 
 // APPLY with both inputs between words, so that it takes effect in the cycle after the write;
-// at names that cycle when given
+// at names that cycle when given. The stimulus takes the active set the testbench followed.
 task automatic adapt_apply(longint at = -1, bit expect_refused = 0);
   bit refused;
   int status;
+  longint expected_at;
+  brc_tb_profile_t prof;
   if (det.busy) sb.fail("testbench: APPLY written while a word is open");
   if (at < 0) apb.write(REG_CTRL, 1);
   else write_at(at - 1, REG_CTRL, 1);
-  refused = adapt_apply_model(apb.last_access + 1);
+  expected_at = apb.last_access + 1;
   wait_apply();
+  if (adapt.apply_cycle != expected_at)
+    sb.fail($sformatf("testbench: APPLY seen at %0d, expected %0d", adapt.apply_cycle,
+                      expected_at));
+  refused = 0;
+  for (int p = 0; p < PROFILES; p++) begin
+    if (adapt.refused[p]) begin
+      refused = 1;
+      stim.prof[p].enable = 0;
+      $display("[%0d] adapt: APPLY at %0d refuses profile %0d", tb_cycle, adapt.apply_cycle, p);
+    end else begin
+      prof = adapt_shadow[p];
+      prof.thresh = adapt.active[p].thresh;
+      stim.prof[p] = active_of(prof);
+    end
+  end
   apb.read(REG_STATUS, status);
   if (status[1] != refused || refused != expect_refused)
     sb.fail($sformatf(
             "APPLY at %0d: STATUS 0x%0h, the model refuses %0d, the test expects %0d",
-            apb.last_access,
+            adapt.apply_cycle,
             status,
             refused,
             expect_refused
@@ -426,10 +266,9 @@ task automatic adapt_begin(string name, longint cycles);
   max_cycles = cycles;
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
-  adapt_model_reset(-1);
+  adapt_shadow = stim.prof;
   adapt_run_words = 0;
   adapt_run_fails = 0;
-  adapt_run.delete();
   adapt_seed_first = rng.range(1, 1 << 30);
   adapt_seed_next = adapt_seed_first;
   wait_input_ready();
@@ -485,20 +324,20 @@ function automatic void adapt_check_holds(int profile, int target, string name);
   int away;
   reached = -1;
   away = 0;
-  for (int i = 0; i < adapt_trace_tau[profile].size(); i++) begin
-    if (reached < 0 && adapt_trace_tau[profile][i] == target && !adapt_trace_probing[profile][i])
+  for (int i = 0; i < adapt.trace_tau[profile].size(); i++) begin
+    if (reached < 0 && adapt.trace_tau[profile][i] == target && !adapt.trace_probing[profile][i])
       reached = i;
-    if (reached >= 0 && !adapt_trace_probing[profile][i] && adapt_trace_tau[profile][i] != target)
+    if (reached >= 0 && !adapt.trace_probing[profile][i] && adapt.trace_tau[profile][i] != target)
       away++;
   end
   if (reached < 0)
     sb.fail($sformatf("%s: threshold never reached %0d in %0d counted words", name, target,
-                      adapt_trace_tau[profile].size()));
+                      adapt.trace_tau[profile].size()));
   else if (away > 0)
     sb.fail($sformatf("%s: threshold left %0d outside probe windows for %0d counted words", name,
                       target, away));
   $display("[%0d] %s: threshold %0d reached after %0d of %0d counted words, %0d steps", tb_cycle,
-           name, target, reached, adapt_trace_tau[profile].size(), adapt_steps[profile]);
+           name, target, reached, adapt.trace_tau[profile].size(), adapt.profile_steps[profile]);
 endfunction
 
 // ------------------------------------------------------------------------
@@ -538,13 +377,13 @@ task automatic test_adapt_cliff();
   adapt_program(0, adapt_profile(ADAPT_CLIFF_THRESH - 2), cfg);
   adapt_run_profile(0, ADAPT_CLIFF, 700, 100, "adapt_cliff");
   past = 0;
-  for (int i = 0; i < adapt_trace_tau[0].size(); i++)
-    if (adapt_trace_tau[0][i] >= ADAPT_CLIFF_THRESH && !adapt_trace_probing[0][i]) past++;
+  for (int i = 0; i < adapt.trace_tau[0].size(); i++)
+    if (adapt.trace_tau[0][i] >= ADAPT_CLIFF_THRESH && !adapt.trace_probing[0][i]) past++;
   if (past > 0)
     sb.fail($sformatf("adapt_cliff: threshold held at %0d or above for %0d counted words",
                       ADAPT_CLIFF_THRESH, past));
   $display("[%0d] adapt_cliff: %0d steps, %0d counted words held past the cliff", tb_cycle,
-           adapt_steps[0], past);
+           adapt.profile_steps[0], past);
   adapt_report_rate("adapt_cliff", ADAPT_CLIFF, cfg.tau_min, cfg.tau_max, best);
   wait_idle();
 endtask
@@ -658,16 +497,16 @@ endtask
 task automatic adapt_check_irqs(string where, int expected);
   int status;
   string seen;
-  if (adapt_bound_at[0].size() != expected)
+  if (adapt.bound_at[0].size() != expected)
     sb.fail($sformatf("%s: the model raised the bound interrupt %0d times, expected %0d", where,
-                      adapt_bound_at[0].size(), expected));
-  if (adapt_irq_rises != adapt_bound_at[0].size())
+                      adapt.bound_at[0].size(), expected));
+  if (adapt_irq_rises != adapt.bound_at[0].size())
     sb.fail($sformatf("%s: irq_o rose %0d times for %0d bound interrupts of the model", where,
-                      adapt_irq_rises, adapt_bound_at[0].size()));
+                      adapt_irq_rises, adapt.bound_at[0].size()));
   foreach (adapt_irq_at[i])
-    if (i < adapt_bound_at[0].size() && adapt_irq_at[i] <= adapt_bound_at[0][i])
+    if (i < adapt.bound_at[0].size() && adapt_irq_at[i] <= adapt.bound_at[0][i])
       sb.fail($sformatf("%s: irq_o rose at %0d, before the verdict at %0d", where,
-                        adapt_irq_at[i], adapt_bound_at[0][i]));
+                        adapt_irq_at[i], adapt.bound_at[0][i]));
   seen = "";
   foreach (adapt_irq_at[i]) seen = {seen, $sformatf(" %0d", adapt_irq_at[i])};
   apb.read(REG_IRQ_STATUS, status);
@@ -707,12 +546,14 @@ task automatic test_adapt_bound_irq();
   wait_idle();
 endtask
 
-// Refused APPLYs: an empty range, and ADAPT_EN with the threshold outside the range
+// Refused APPLYs: an empty range, ADAPT_EN with the threshold outside the range, and a code
+// that breaks the limits. A refused profile keeps its controller and its mark.
 task automatic test_adapt_empty_range();
   adapt_cfg_t cfg;
   adapt_state_t earlier;
   brc_word words[$];
   int value;
+  int restart_tau;
   adapt_begin("adapt_empty_range", 400000);
   cfg = adapt_cfg(1, 3, 0, 1, 0, 10);
   adapt_program(0, adapt_profile(0), cfg);
@@ -723,7 +564,8 @@ task automatic test_adapt_empty_range();
   earlier = adapt_state(0);
   adapt_write_cfg(0, adapt_cfg(1, 3, 0, 0, 8, 3));
   adapt_apply(-1, 1);
-  if (!adapt_same(adapt_state(0), earlier)) sb.fail("adapt_empty_range: the model restarted a refused profile");
+  if (!adapt_same(adapt_state(0), earlier))
+    sb.fail("adapt_empty_range: the model restarted a refused profile");
   apb.read(adapt_prof_addr(1, 0), value);
   if (value != adapt_reg_of(cfg))
     sb.fail($sformatf("adapt_empty_range: active PROF_ADAPT 0x%08h after a refused APPLY", value));
@@ -738,16 +580,45 @@ task automatic test_adapt_empty_range();
   adapt_check_status(0, "adapt_empty_range words with reason profile");
 
   // ADAPT_EN with the threshold outside a legal range
+  earlier = adapt_state(0);
   adapt_write_cfg(0, cfg);
   adapt_write_soft(0, 12);
   adapt_apply(-1, 1);
+  if (!adapt_same(adapt_state(0), earlier))
+    sb.fail("adapt_empty_range: the model restarted a profile refused for its threshold");
   adapt_check_status(0, "adapt_empty_range threshold outside the range");
 
-  // The shadow threshold stays at 12, but an APPLY of the unmarked profile checks the
-  // controller's threshold, so it is accepted and ENABLE returns
+  // An APPLY with nothing written refuses the marked profile again
+  adapt_apply(-1, 1);
+  adapt_check_status(0, "adapt_empty_range second APPLY of the same shadow");
+
+  // A code that breaks the limits refuses the profile with a legal threshold. PROF_CODE alone
+  // puts the code right, and the mark kept from before restarts the controller at the shadow
+  // threshold.
+  restart_tau = adapt_state(0).tau == 7 ? 8 : 7;
+  adapt_write_soft(0, restart_tau);
+  adapt_write_code(0, ADAPT_N, ADAPT_N);
+  adapt_apply(-1, 1);
+  adapt_write_code(0, ADAPT_N, ADAPT_K);
   adapt_apply(-1, 0);
+  earlier = adapt_state(0);
+  if (earlier.tau != restart_tau || earlier.count != 0 || earlier.last != 0 || earlier.probing)
+    sb.fail($sformatf(
+            "adapt_empty_range: threshold %0d count %0d after the APPLY of the corrected code, expected a restart at %0d",
+            earlier.tau,
+            earlier.count,
+            restart_tau
+            ));
   apb.read(REG_ACTIVE + PROF_FLAGS, value);
-  if (!value[0]) sb.fail("adapt_empty_range: ENABLE not restored by an unmarked APPLY");
+  if (!value[0]) sb.fail("adapt_empty_range: ENABLE not restored by the corrected shadow");
+  adapt_check_status(0, "adapt_empty_range corrected shadow");
+
+  // An unmarked APPLY keeps the controller
+  adapt_run_profile(0, ADAPT_BEST, 5, 5, "adapt_empty_range mid-window");
+  earlier = adapt_state(0);
+  adapt_apply(-1, 0);
+  if (!adapt_same(adapt_state(0), earlier))
+    sb.fail("adapt_empty_range: the model restarted an unmarked profile");
   adapt_check_status(0, "adapt_empty_range unmarked APPLY");
 
   // A short word counts and never fails. Its zero fill delays its verdict, so the next words
@@ -788,21 +659,23 @@ task automatic test_adapt_two_profiles();
       adapt_check_status(p, $sformatf("adapt_two_profiles after %0d words", sent));
   end
   $display("[%0d] adapt_two_profiles: profile 0 %0d steps, profile 1 %0d steps", tb_cycle,
-           adapt_steps[0], adapt_steps[1]);
-  if (adapt_steps[0] == 0 || adapt_steps[1] == 0)
+           adapt.profile_steps[0], adapt.profile_steps[1]);
+  if (adapt.profile_steps[0] == 0 || adapt.profile_steps[1] == 0)
     sb.fail("adapt_two_profiles: a profile never stepped");
   wait_idle();
 endtask
 
-// A window end of profile 0 one cycle earlier, in and after the cycle of an APPLY, with profile
-// 0 marked or not
+// A window end of profile 0 against an APPLY. The controller takes the verdict of cycle v in
+// cycle v + 1, so an APPLY in v restarts it first and the restarted controller counts the word,
+// an APPLY in v + 1 meets the window end, and one in v + 2 follows the step.
 task automatic adapt_step_case(bit marked, int offset);
   adapt_cfg_t cfg;
   brc_word w;
   brc_word words[$];
   longint verdict;
+  int expected;
   string where;
-  where = $sformatf("adapt_step_apply %s, APPLY at verdict %0d", marked ? "marked" : "unmarked",
+  where = $sformatf("adapt_step_apply %s, APPLY at verdict + %0d", marked ? "marked" : "unmarked",
                     offset);
 
   // Every counted word is a window and every held window with a failure probes
@@ -810,15 +683,21 @@ task automatic adapt_step_case(bit marked, int offset);
   adapt_program(0, adapt_profile(4), cfg);
   adapt_program(1, adapt_profile(4), cfg);
 
-  // The shadow keeps threshold 4, so that a restart before the verdict counts the word again
+  // The shadow keeps threshold 4, so that a restart before the event counts the word
   if (marked) adapt_write_soft(0, 4);
   else adapt_write_soft(1, 4);
 
   w = failing_word(rng.range(0, 31), 0);
   adapt_send(w);
-  verdict = w.t_last_in + adapt_verdict_delay(w.n, w.k);
+  verdict = w.t_last_in + verdict_delay(w.n, w.k);
   adapt_apply(verdict + offset);
   adapt_settle();
+
+  // Only a marked profile whose APPLY meets or follows the window end ends at 4
+  expected = (marked && offset >= 1) ? 4 : 5;
+  if (adapt_state(0).tau != expected)
+    sb.fail($sformatf("%s: the model has threshold %0d, expected %0d", where,
+                      adapt_state(0).tau, expected));
   adapt_check_status(0, where);
   adapt_check_status(1, where);
 
@@ -850,6 +729,7 @@ function automatic brc_word adapt_edge_word(int stream, int profile, int thresh)
     rel[pos] = thresh;
     placed++;
   end
+  stim.predict(w);
   return w;
 endfunction
 
@@ -865,13 +745,16 @@ task automatic adapt_step_edge(int shift);
   w = failing_word(rng.range(0, 31), 0);
   probe = adapt_edge_word(rng.range(0, 31), 0, 4);
   adapt_send(w);
-  verdict = w.t_last_in + adapt_verdict_delay(w.n, w.k);
+  verdict = w.t_last_in + verdict_delay(w.n, w.k);
   target = verdict + ADAPT_STEP_OFFSET + shift;
   wait_edge(target - 1);
   adapt_send(probe);
   if (probe.t_first_in != target)
     sb.fail($sformatf("testbench: %s: first beat taken at %0d, not %0d", where, probe.t_first_in,
                       target));
+  if (probe.prof.thresh != (shift < 0 ? 4 : 5))
+    sb.fail($sformatf("%s: word %0d took threshold %0d in the model", where, probe.id,
+                      probe.prof.thresh));
   adapt_settle();
   $display("[%0d] %s: word %0d took threshold %0d", tb_cycle, where, probe.id, probe.prof.thresh);
   adapt_check_status(0, where);
@@ -880,7 +763,7 @@ endtask
 
 task automatic test_adapt_step_apply();
   adapt_begin("adapt_step_apply", 400000);
-  for (int offset = -1; offset <= 1; offset++) begin
+  for (int offset = 0; offset <= 2; offset++) begin
     adapt_step_case(1, offset);
     adapt_step_case(0, offset);
   end
@@ -899,7 +782,7 @@ task automatic adapt_reset_case(int addr, int expected, string what);
   fork
     adapt_send_all(words);
   join_none
-  while (adapt_steps[0] < 2 && words[199].t_last_in < 0) @(posedge clk);
+  while (adapt.profile_steps[0] < 2 && words[199].t_last_in < 0) @(posedge clk);
   wait_cycles(rng.range(1, 40));
   $display("[%0d] adapt_reset_mid: reset with %0d words in flight, threshold %0d", tb_cycle,
            sb.outstanding(), adapt_state(0).tau);
@@ -909,7 +792,7 @@ task automatic adapt_reset_case(int addr, int expected, string what);
   #(HALF_PERIOD / 2);
   reg_reset_enter();
   reg_reset_release();
-  adapt_model_reset(tb_cycle);
+  adapt_shadow = stim.prof;
   apb_if.psel = 1'b1;
   apb_if.penable = 1'b0;
   apb_if.pwrite = 1'b0;
@@ -975,7 +858,7 @@ task automatic test_adapt_regs();
 
   // Reset values
   apb.read(REG_ID, value);
-  if (value != ADAPT_ID_VALUE) sb.fail($sformatf("adapt_regs: ID 0x%08h", value));
+  if (value != TB_ID_VALUE) sb.fail($sformatf("adapt_regs: ID 0x%08h", value));
   for (int p = 0; p < PROFILES; p++) begin
     for (int active = 0; active < 2; active++) begin
       apb.read(adapt_prof_addr(active, p), value);

@@ -56,8 +56,8 @@ package brc_tb_pkg;
   localparam int HARD_LATENCY_MAX = 256;
 
   // Threshold adaptation: a verdict comes L + ADAPT_VERDICT_OFFSET cycles after the last beat,
-  // except for words of up to ADAPT_SHORT_WORD symbols, and a step reaches first beats
-  // ADAPT_STEP_OFFSET cycles after its verdict
+  // except for words of up to ADAPT_SHORT_WORD symbols. The controller takes it one cycle
+  // later, and a step reaches first beats ADAPT_STEP_OFFSET cycles after the verdict.
   localparam int ADAPT_VERDICT_OFFSET = 3;
   localparam int ADAPT_STEP_OFFSET = 2;
   localparam int ADAPT_SHORT_WORD = 16;
@@ -1790,9 +1790,8 @@ package brc_tb_pkg;
     endtask
   endclass
 
-  // APB4 requester
   // Threshold controllers of the profiles, followed from the ports and the register writes.
-  // The model's controller p is profile p's.
+  // Profile p runs on model controller ADAPT_CTL_BASE + p.
   class brc_adapt;
     brc_stim stim;
     brc_cov cov;
@@ -1815,6 +1814,10 @@ package brc_tb_pkg;
     brc_word verdict_word[$];
     longint last_verdict[PROFILES];
 
+    // Last APPLY: its cycle and the profiles it refused
+    longint apply_cycle;
+    bit refused[PROFILES];
+
     // IRQ_STATUS bit 8 as the controllers set it and W1C clears it
     bit bound_irq;
     int events;
@@ -1825,6 +1828,13 @@ package brc_tb_pkg;
     // Verdicts and hard failures of each profile since the start
     int profile_verdicts[PROFILES];
     int profile_failures[PROFILES];
+
+    // Per profile since the last reset: threshold and PROBING after each counted word, steps,
+    // and the verdict cycles of bound interrupts
+    int trace_tau[PROFILES][$];
+    bit trace_probing[PROFILES][$];
+    int profile_steps[PROFILES];
+    longint bound_at[PROFILES][$];
 
     function new(brc_stim stim, brc_cov cov, brc_scoreboard sb);
       this.stim = stim;
@@ -1844,12 +1854,18 @@ package brc_tb_pkg;
       for (int p = 0; p < PROFILES; p++) begin
         shadow[p] = tb_profile_of(p == 0 ? PROFILE_RESET0 : PROFILE_RESET_OFF);
         marked[p] = 0;
+        refused[p] = 0;
         last_verdict[p] = -1;
         from_cycle[p].delete();
         tau_at[p].delete();
+        trace_tau[p].delete();
+        trace_probing[p].delete();
+        profile_steps[p] = 0;
+        bound_at[p].delete();
         restart(p, shadow[p], -1);
       end
       apply_pending = 0;
+      apply_cycle = -1;
       dec_between = 1;
       enc_between = 1;
       verdict_at.delete();
@@ -1870,11 +1886,31 @@ package brc_tb_pkg;
       tau_at[p].push_back(prof.thresh);
     endfunction
 
-    function int model_tau(int p);
-      int state[9];
+    function void state_of(int p, output int state[9]);
       brc_model_adapt_state(ADAPT_CTL_BASE + p, state[0], state[1], state[2], state[3], state[4],
                             state[5], state[6], state[7], state[8]);
+    endfunction
+
+    function int model_tau(int p);
+      int state[9];
+      state_of(p, state);
       return state[0];
+    endfunction
+
+    // ADAPT_STATUS and ADAPT_FAILS of a profile as the model controller has them
+    function int status_word(int p);
+      int state[9];
+      bit at_bound;
+      state_of(p, state);
+      at_bound = state[0] == active[p].tau_min || state[0] == active[p].tau_max;
+      return (state[0] & 'hF) | (state[1] << 4) | (int'(at_bound) << 5) | (state[7] << 6) |
+          (state[8] << 7) | ((state[2] & 'h7FF) << 16);
+    endfunction
+
+    function int fails_word(int p);
+      int state[9];
+      state_of(p, state);
+      return (state[3] & 'h7FF) | ((state[4] & 'h7FF) << 16);
     endfunction
 
     // Latest threshold of a profile, for building words ahead of their first beat
@@ -1883,13 +1919,15 @@ package brc_tb_pkg;
     endfunction
 
     // One clock cycle of the ports: an APPLY sees the state at the start of the cycle, then the
-    // cycle's register write and beats land
+    // cycle's register write and beats land. Events of this cycle are taken after a W1C of
+    // IRQ_STATUS, so that the bound interrupt wins over it.
     function void on_cycle(longint t, bit in_reset, bit write, int addr, int data, bit dec_beat,
                            bit dec_last, bit enc_beat, bit enc_last);
       if (in_reset) begin
         reset();
         return;
       end
+      advance(t);
       if (apply_pending && dec_between && enc_between) apply(t);
       if (write) write_reg(addr, data);
       if (dec_beat) dec_between = dec_last;
@@ -1928,24 +1966,44 @@ package brc_tb_pkg;
       endcase
     endfunction
 
-    // APPLY in cycle t: marked, legal profiles restart with the shadow threshold; an unmarked
-    // profile keeps its controller's threshold, and a refused one keeps everything
+    // APPLY in cycle t. A marked, legal profile restarts with its shadow threshold and loses its
+    // mark. An unmarked one keeps its controller's threshold. A refused one keeps everything,
+    // its mark included.
     function void apply(longint t);
       brc_tb_profile_t next;
+      bit restarts[PROFILES];
       advance(t);
+
+      // Window ends in this cycle: the APPLY wins over a restarted profile's step
+      for (int p = 0; p < PROFILES; p++) restarts[p] = marked[p] && tb_profile_legal(shadow[p]);
+      while (verdict_at.size() > 0 && verdict_at[0] + 1 == t) begin
+        if (restarts[verdict_word[0].profile]) begin
+          $display("[%0d] adapt: profile %0d step of the verdict at %0d discarded by the APPLY",
+                   t, verdict_word[0].profile, verdict_at[0]);
+          discard(verdict_word.pop_front(), verdict_at.pop_front());
+        end else begin
+          verdict(verdict_word.pop_front(), verdict_at.pop_front());
+        end
+      end
+
+      apply_cycle = t;
       for (int p = 0; p < PROFILES; p++) begin
         next = shadow[p];
         if (!marked[p]) next.thresh = model_tau(p);
-        if (!tb_profile_legal(next)) continue;
-        if (marked[p]) begin
+        refused[p] = !tb_profile_legal(next);
+        if (refused[p]) begin
+          active[p].enable = 0;
+        end else if (marked[p]) begin
           restart(p, next, t);
-        end else if (!same_adapt(next, active[p])) begin
-          sb.fail($sformatf(
-                  "profile %0d: adaptation fields change without a restart, which the testbench does not follow",
-                  p));
+          marked[p] = 0;
+        end else begin
+          if (!same_adapt(next, active[p]))
+            sb.fail($sformatf(
+                    "profile %0d: adaptation fields change without a restart, which the testbench does not follow",
+                    p));
+          active[p] = next;
         end
       end
-      foreach (marked[p]) marked[p] = 0;
       apply_pending = 0;
     endfunction
 
@@ -1991,11 +2049,29 @@ package brc_tb_pkg;
       return last_verdict[p] < t - ADAPT_SETTLE_CYCLES;
     endfunction
 
-    // Feed every verdict up to cycle t to its controller
+    // Cycle of the last verdict due, or now when none is
+    function longint last_due(longint t);
+      return verdict_at.size() > 0 && verdict_at[$] > t ? verdict_at[$] : t;
+    endfunction
+
+    // Feed the controllers every event taken before cycle t. The controller takes the verdict
+    // of cycle v in cycle v + 1, so an APPLY in cycle v restarts it ahead of that event.
     function void advance(longint t);
-      while (verdict_at.size() > 0 && verdict_at[0] <= t) begin
+      while (verdict_at.size() > 0 && verdict_at[0] + 1 < t) begin
         verdict(verdict_word.pop_front(), verdict_at.pop_front());
       end
+    endfunction
+
+    function bit failed(brc_word w);
+      return w.model_rc == MODEL_FAILED || w.model_rc == MODEL_TOO_MANY_ERASURES;
+    endfunction
+
+    // Verdict whose event an APPLY overrides
+    function void discard(brc_word w, longint t);
+      last_verdict[w.profile] = t;
+      events++;
+      profile_verdicts[w.profile]++;
+      if (failed(w)) profile_failures[w.profile]++;
     endfunction
 
     function void verdict(brc_word w, longint t);
@@ -2006,30 +2082,36 @@ package brc_tb_pkg;
       bit fail;
       p = w.profile;
       last_verdict[p] = t;
-      fail = w.model_rc == MODEL_FAILED || w.model_rc == MODEL_TOO_MANY_ERASURES;
-      brc_model_adapt_state(ADAPT_CTL_BASE + p, prior[0], prior[1], prior[2], prior[3], prior[4],
-                            prior[5], prior[6], prior[7], prior[8]);
+      fail = failed(w);
+      state_of(p, prior);
       result = brc_model_adapt_event(ADAPT_CTL_BASE + p, w.prof.thresh, int'(fail));
-      brc_model_adapt_state(ADAPT_CTL_BASE + p, state[0], state[1], state[2], state[3], state[4],
-                            state[5], state[6], state[7], state[8]);
+      state_of(p, state);
       events++;
       profile_verdicts[p]++;
       if (fail) profile_failures[p]++;
-      if (result & MODEL_ADAPT_COUNTED) counted++;
+      if (result & MODEL_ADAPT_COUNTED) begin
+        counted++;
+        trace_tau[p].push_back(state[0]);
+        trace_probing[p].push_back(state[7] != 0);
+      end
       if (result & MODEL_ADAPT_CHANGED) begin
         steps++;
+        profile_steps[p]++;
         if (w.n <= ADAPT_SHORT_WORD)
           sb.fail($sformatf(
                   "%s: threshold step on a word of %0d symbols, whose verdict cycle is not placed",
                   w.describe(), w.n));
         from_cycle[p].push_back(t + ADAPT_STEP_OFFSET);
         tau_at[p].push_back(state[0]);
-        $display("[%0d] adapt: profile %0d threshold %0d -> %0d state window of %0d failures",
-                 t, p, prior[0], state[0], state[4]);
+        $display("[%0d] adapt: profile %0d threshold %0d -> %0d at the verdict of %0d, %s",
+                 tb_cycle, p, prior[0], state[0], t, state[7] ? "probing" : "held");
       end
       if (result & MODEL_ADAPT_BOUND) begin
         bounds++;
         bound_irq = 1;
+        bound_at[p].push_back(t);
+        $display("[%0d] adapt: profile %0d bound interrupt at the verdict of %0d, threshold %0d",
+                 tb_cycle, p, t, state[0]);
       end
       sample(p, result, prior, state);
     endfunction
@@ -2053,6 +2135,7 @@ package brc_tb_pkg;
     endfunction
   endclass
 
+  // APB4 requester
   class brc_apb_drv;
     virtual brc_apb_if vif;
     brc_scoreboard sb;

@@ -188,28 +188,19 @@ task automatic check_adapt_status();
   int status;
   int fails;
   int irq_status;
-  int state[9];
-  int expected;
-  int at_bound;
   for (int p = 0; p < PROFILES; p++) begin
     if (!adapt.settled(p, tb_cycle)) begin
       sb.fail($sformatf("profile %0d: verdicts still due at the end of the test", p));
       continue;
     end
-    brc_model_adapt_state(ADAPT_CTL_BASE + p, state[0], state[1], state[2], state[3], state[4],
-                          state[5], state[6], state[7], state[8]);
-    at_bound = state[0] == adapt.active[p].tau_min || state[0] == adapt.active[p].tau_max;
-    expected = state[0] | (state[1] << 4) | (at_bound << 5) | (state[7] << 6) | (state[8] << 7) |
-        (state[2] << 16);
     apb.read(REG_ADAPT_STATUS + REG_ADAPT_STRIDE * p, status);
-    if (status != expected)
+    if (status != adapt.status_word(p))
       sb.fail($sformatf("profile %0d: ADAPT_STATUS reads 0x%08h, model 0x%08h", p, status,
-                        expected));
-    expected = state[3] | (state[4] << 16);
+                        adapt.status_word(p)));
     apb.read(REG_ADAPT_FAILS + REG_ADAPT_STRIDE * p, fails);
-    if (fails != expected)
+    if (fails != adapt.fails_word(p))
       sb.fail($sformatf("profile %0d: ADAPT_FAILS reads 0x%08h, model 0x%08h", p, fails,
-                        expected));
+                        adapt.fails_word(p)));
   end
   apb.read(REG_IRQ_STATUS, irq_status);
   if (irq_status[IRQ_ADAPT_BOUND] != adapt.bound_irq)
