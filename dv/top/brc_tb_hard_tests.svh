@@ -150,7 +150,7 @@ task automatic test_hard_mix();
   bit same;
   longint stalls_before;
 
-  unmapped = '{'h01C, 'h034, 'h11C, 'h1FC, 'h230, 'h2FC, 'h340, 'hFFC};
+  unmapped = '{'h01C, 'h034, 'h060, 'h0FC, 'h230, 'h2FC, 'h340, 'hFFC};
 
   prof = stim.prof[0];
   prof.enable = 1;

@@ -1,6 +1,6 @@
 // Register scenarios
 
-localparam int REG_PROFILE_REGS = 7;
+localparam int REG_PROFILE_REGS = 8;
 localparam int REG_PROFILE_MASK[REG_PROFILE_REGS] = '{
     'h03FF_03FF,
     'h00FF_FF0F,
@@ -8,8 +8,12 @@ localparam int REG_PROFILE_MASK[REG_PROFILE_REGS] = '{
     'h0000_FFFF,
     'h0000_FFFF,
     'h0000_000F,
-    'hFFFF_FFFF
+    'hFFFF_FFFF,
+    'hFFFF_07F1
 };
+localparam int REG_SOFT_INDEX = 1;
+localparam int REG_ADAPT_RESET = 'h02F0_0260;
+localparam int REG_IRQ_MASK = 'h1FF;
 localparam int REG_ID_VALUE = TB_ID_VALUE;
 localparam int REG_REC_DATA_WORDS = 3;
 localparam int REG_TIME_MASK = 'h00FF_FFFF;
@@ -17,9 +21,10 @@ localparam int REG_SLOT_REFUSED = 31;
 localparam int REG_GENERATOR_BUILD_MAX = 1024;
 localparam int REG_RESET_READY_EDGE = 3;
 
-// Expected register contents
+// Expected register contents, and the profiles that a write to PROF_SOFT or PROF_ADAPT marked
 int reg_shadow[PROFILES][REG_PROFILE_REGS];
 int reg_active[PROFILES][REG_PROFILE_REGS];
+bit reg_marked[PROFILES];
 int reg_status;
 int reg_irq_enable;
 int reg_irq_status;
@@ -43,7 +48,8 @@ function automatic int reg_profile_word(brc_tb_profile_t prof, int index);
     3: return prof.guard;
     4: return prof.budget;
     5: return flags_reg(prof);
-    default: return rel_reg(prof);
+    6: return rel_reg(prof);
+    default: return adapt_reg(prof);
   endcase
 endfunction
 
@@ -67,6 +73,12 @@ function automatic brc_tb_profile_t reg_profile_of(int regs[REG_PROFILE_REGS]);
     prof.rel_keep[c] = (regs[6] >> (4 * c)) & 'hF;
     prof.rel_fix[c]  = (regs[6] >> (16 + 4 * c)) & 'hF;
   end
+  prof.adapt_en = regs[7] & 1;
+  prof.win = (regs[7] >> 4) & 'hF;
+  prof.probe = (regs[7] >> 8) & 'h7;
+  prof.tau_min = (regs[7] >> 16) & 'hF;
+  prof.tau_max = (regs[7] >> 20) & 'hF;
+  prof.hyst = (regs[7] >> 24) & 'hFF;
   return prof;
 endfunction
 
@@ -92,6 +104,7 @@ function automatic void reg_model_reset();
       reg_active[p][i] = reg_shadow[p][i];
     end
     reg_active[p][5] = reg_active_flags(reg_shadow[p][5]);
+    reg_marked[p] = 0;
   end
   reg_status = 0;
   reg_irq_enable = 0;
@@ -103,16 +116,24 @@ function automatic void reg_model_reset();
   reg_time_known = 1'b0;
 endfunction
 
-// Copy the shadows as an APPLY does and keep the stimulus profiles in step
+// Copy the shadows as an APPLY does and keep the stimulus profiles in step. An unmarked profile
+// keeps its active threshold, which no controller moves here, and a refused one keeps its mark.
 function automatic void reg_model_apply();
   bit refused;
+  int soft_word;
   brc_tb_profile_t prof;
   refused = 1'b0;
   for (int p = 0; p < PROFILES; p++) begin
+    soft_word = reg_shadow[p][REG_SOFT_INDEX];
+    if (!reg_marked[p])
+      soft_word = (soft_word & ~'h0F00) | (reg_active[p][REG_SOFT_INDEX] & 'h0F00);
     prof = reg_profile_of(reg_shadow[p]);
+    prof.thresh = (soft_word >> 8) & 'hF;
     if (tb_profile_legal(prof)) begin
       for (int i = 0; i < REG_PROFILE_REGS; i++) reg_active[p][i] = reg_shadow[p][i];
+      reg_active[p][REG_SOFT_INDEX] = soft_word;
       reg_active[p][5] = reg_active_flags(reg_shadow[p][5]);
+      reg_marked[p] = 0;
     end else begin
       reg_active[p][5] = reg_active[p][5] & ~1;
       refused = 1'b1;
@@ -179,11 +200,22 @@ task automatic reg_read(int addr, int expected, string what, bit error_expected 
             ));
 endtask
 
+// Note the mark of a write to a shadow PROF_SOFT or PROF_ADAPT
+function automatic void reg_mark(int addr);
+  int offset;
+  addr = addr & ~3;
+  if (addr < REG_SHADOW || addr >= REG_SHADOW + PROFILES * REG_PROFILE_STRIDE) return;
+  offset = (addr - REG_SHADOW) % REG_PROFILE_STRIDE;
+  if (offset == PROF_SOFT || offset == PROF_ADAPT)
+    reg_marked[(addr - REG_SHADOW) / REG_PROFILE_STRIDE] = 1;
+endfunction
+
 task automatic reg_write(int addr, int data, bit error_expected = 0, logic [3:0] strobe = 4'hF,
                          logic [2:0] prot = 3'b000);
   int rdata;
   bit error;
   reg_access(1'b1, addr, data, rdata, error, strobe, prot);
+  if (!error && strobe != 0) reg_mark(addr);
   if (error != error_expected)
     sb.fail(
         $sformatf(
@@ -236,6 +268,14 @@ task automatic reg_check_all(string where);
     for (int j = 0; j < REG_REC_DATA_WORDS; j++)
       reg_read(REG_REC_DATA0 + 4 * j, 0, $sformatf("%s, REC_DATA%0d", where, j));
   reg_read(REG_REC_POP, 0, {where, ", REC_POP"});
+
+  // Controller state as the testbench follows it
+  for (int p = 0; p < PROFILES; p++) begin
+    reg_read(REG_ADAPT_STATUS + REG_ADAPT_STRIDE * p, adapt.status_word(p), $sformatf(
+             "%s, ADAPT_STATUS %0d", where, p));
+    reg_read(REG_ADAPT_FAILS + REG_ADAPT_STRIDE * p, adapt.fails_word(p), $sformatf(
+             "%s, ADAPT_FAILS %0d", where, p));
+  end
   for (int p = 0; p < PROFILES; p++) begin
     for (int i = 0; i < REG_PROFILE_REGS; i++) begin
       reg_read(reg_profile_addr(0, p, i), reg_shadow[p][i], $sformatf(
@@ -267,12 +307,8 @@ endtask
 
 // Unmapped offsets, with low address bits set on a few
 function automatic void reg_unmapped(ref int addrs[$]);
-  addrs = '{'h01C, 'h01D, 'h034, 'h038, 'h03C, 'h040, 'h0FC, 'h230, 'h233, 'h234, 'h2FC};
-  for (int p = 0; p < PROFILES; p++) begin
-    addrs.push_back(REG_SHADOW + REG_PROFILE_STRIDE * p + 'h1C);
-    addrs.push_back(REG_ACTIVE + REG_PROFILE_STRIDE * p + 'h1C);
-  end
-  addrs.push_back(REG_SHADOW + 'h1E);
+  addrs = '{'h01C, 'h01D, 'h034, 'h038, 'h03C, 'h03F, 'h060, 'h062, 'h07C, 'h0FC, 'h230, 'h233,
+           'h234, 'h2FC};
   if (COMBINE_EN) begin
     addrs.push_back('h340);
     addrs.push_back('h344);
@@ -303,9 +339,16 @@ task automatic reg_apply();
 endtask
 
 function automatic brc_tb_profile_t reg_make_profile(
-    int n, int k, int eta, int thresh, int deadline, int guard, int budget, int flags);
+    int n, int k, int eta, int thresh, int deadline, int guard, int budget, int flags,
+    int adapt = REG_ADAPT_RESET);
   brc_tb_profile_t prof;
   prof = tb_profile_of(PROFILE_RESET_OFF);
+  prof.adapt_en = adapt & 1;
+  prof.win = (adapt >> 4) & 'hF;
+  prof.probe = (adapt >> 8) & 'h7;
+  prof.tau_min = (adapt >> 16) & 'hF;
+  prof.tau_max = (adapt >> 20) & 'hF;
+  prof.hyst = (adapt >> 24) & 'hFF;
   prof.n = n;
   prof.k = k;
   prof.eta = eta;
@@ -529,10 +572,10 @@ task automatic test_reg_map();
     end
   end
   reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  reg_read(REG_IRQ_ENABLE, 'hFF, "IRQ_ENABLE of all ones");
+  reg_read(REG_IRQ_ENABLE, REG_IRQ_MASK, "IRQ_ENABLE of all ones");
   pattern = int'(rng.next32());
   reg_write(REG_IRQ_ENABLE, pattern);
-  reg_irq_enable = pattern & 'hFF;
+  reg_irq_enable = pattern & REG_IRQ_MASK;
 
   // Zero to CTRL and other bits of CTRL do not APPLY
   reg_write(REG_CTRL, 32'hFFFF_FFFE);
@@ -543,6 +586,10 @@ task automatic test_reg_map();
   // Read-only registers ignore writes; write-only ones read zero
   read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_TIME, REG_REC_STATUS};
   for (int j = 0; j < REG_REC_DATA_WORDS; j++) read_only.push_back(REG_REC_DATA0 + 4 * j);
+  for (int p = 0; p < PROFILES; p++) begin
+    read_only.push_back(REG_ADAPT_STATUS + REG_ADAPT_STRIDE * p);
+    read_only.push_back(REG_ADAPT_FAILS + REG_ADAPT_STRIDE * p);
+  end
   for (int p = 0; p < PROFILES; p++)
     for (int i = 0; i < REG_PROFILE_REGS; i++) read_only.push_back(reg_profile_addr(1, p, i));
   if (COMBINE_EN)
@@ -562,7 +609,7 @@ task automatic test_reg_map();
     for (int i = 0; i < REG_PROFILE_REGS; i++)
       reg_write(reg_profile_addr(0, p, i), ~reg_shadow[p][i], 0, 4'b0000);
   reg_write(REG_IRQ_ENABLE, ~reg_irq_enable, 0, 4'b0000);
-  reg_write(REG_IRQ_STATUS, 32'hFF, 0, 4'b0000);
+  reg_write(REG_IRQ_STATUS, REG_IRQ_MASK, 0, 4'b0000);
   reg_write(REG_CTRL, 1, 0, 4'b0000);
   reg_write(REG_REC_POP, 1, 0, 4'b0000);
   if (COMBINE_EN) begin
@@ -600,15 +647,15 @@ task automatic test_reg_map();
   reg_read(reg_profile_addr(0, 3, 4), reg_shadow[3][4], "SOFT_BUDGET with pprot 5", 0, 3'b101);
   reg_check_all("reg_map after strobes, address bits and pprot");
 
-  // APPLY: every flag set on profile 1, soft and retain without enable on profile 2, an
-  // illegal profile 3
+  // APPLY: every flag set on profile 1, soft, retain and adaptation without enable on profile 2,
+  // an illegal profile 3
   prof = tb_profile_of(PROFILE_RESET0);
   reg_write_profile(0, prof);
   reg_write_profile(1, reg_make_profile(200, 152, 6, 3, 9000, 300, 3000, 'hF));
-  reg_write_profile(2, reg_make_profile(60, 44, 4, 1, 5000, 200, 2000, 'h6));
+  reg_write_profile(2, reg_make_profile(60, 44, 4, 1, 5000, 200, 2000, 'h6, 'h0150_0331));
   reg_write_profile(3, reg_make_profile(600, 552, 10, 2, 12000, 600, 7000, 'h1));
   reg_check_all("reg_map shadows written, active copies unchanged");
-  reg_write(REG_IRQ_STATUS, 32'hFF);
+  reg_write(REG_IRQ_STATUS, REG_IRQ_MASK);
   reg_irq_status = 0;
   reg_apply();
   reg_check_all("reg_map after APPLY with profile 3 refused");
@@ -622,12 +669,16 @@ task automatic test_reg_map();
   reg_irq_status = 0;
   reg_read(REG_IRQ_STATUS, 0, "IRQ_STATUS after W1C of APPLIED");
 
-  // Profile 3 legal; profile 1 refused for eta 0 keeps its fields and loses ENABLE
+  // Profile 3 legal; profile 1 refused for eta 0 and profile 2 for WIN 11 keep their fields
   reg_write_profile(3, reg_make_profile(458, 410, 10, 2, 12000, 600, 7000, 'h9));
   reg_write_profile(1, reg_make_profile(200, 152, 0, 3, 7000, 300, 3000, 'hF));
+  reg_write_profile(2, reg_make_profile(60, 44, 4, 3, 5000, 200, 2000, 'h6, 'h0150_03B1));
   reg_apply();
-  reg_check_all("reg_map after APPLY with profile 1 refused");
+  reg_check_all("reg_map after APPLY with profiles 1 and 2 refused");
+
+  // Both corrected; profile 2 restarts at its new shadow threshold 2
   reg_write_profile(1, reg_make_profile(200, 152, 6, 3, 9000, 300, 3000, 'hF));
+  reg_write_profile(2, reg_make_profile(60, 44, 4, 2, 5000, 200, 2000, 'h6, 'h0150_0331));
   reg_apply();
   reg_check_all("reg_map after APPLY of legal profiles");
 
@@ -1186,7 +1237,7 @@ task automatic reg_disturb();
   end
   reg_run(words);
   if (COMBINE_EN) reg_slot_arm(1, 30, 'hF00D);
-  apb.write(REG_IRQ_ENABLE, 'hFF);
+  apb.write(REG_IRQ_ENABLE, REG_IRQ_MASK);
   for (int p = 0; p < PROFILES; p++)
     for (int i = 0; i < REG_PROFILE_REGS; i++)
       apb.write(reg_profile_addr(0, p, i), int'(rng.next32()));

@@ -1,11 +1,10 @@
 // Output reliability scenarios
 
 localparam int REL_PROF_REL = 'h18;
-localparam int REL_PROF_UNMAPPED = 'h1C;
 localparam int REL_SOFT_MASK = 'h00FF_FF0F;
 localparam int REL_SOFT_RESET = 'h0078_B20A;
 localparam int REL_REL_RESET = 'hBA98_FEDC;
-localparam int REL_ID = 'h4252_0101;
+localparam int REL_ADAPT_RESET = 'h02F0_0260;
 localparam int REL_RULES = 7;
 
 typedef struct {
@@ -696,7 +695,8 @@ task automatic test_rel_regs();
 
   // Check the reset values and the ID
   apb.read(REG_ID, value);
-  if (value != REL_ID) sb.fail($sformatf("ID reads 0x%08h, expected 0x%08h", value, REL_ID));
+  if (value != TB_ID_VALUE)
+    sb.fail($sformatf("ID reads 0x%08h, expected 0x%08h", value, TB_ID_VALUE));
   for (int p = 0; p < PROFILES; p++) begin
     for (int active = 0; active < 2; active++) begin
       base = (active ? REG_ACTIVE : REG_SHADOW) + REG_PROFILE_STRIDE * p;
@@ -712,14 +712,16 @@ task automatic test_rel_regs();
   end
   $display("[%0d] rel_regs: reset values read", tb_cycle);
 
-  // Check that offset 0x1C is unmapped and the active copy ignores writes
+  // Check PROF_ADAPT after PROF_REL, and that the active copy ignores writes
   for (int p = 0; p < PROFILES; p++) begin
     for (int active = 0; active < 2; active++) begin
       base = (active ? REG_ACTIVE : REG_SHADOW) + REG_PROFILE_STRIDE * p;
-      apb.read(base + REL_PROF_UNMAPPED, value, 1);
-      if (value != 0) sb.fail($sformatf("unmapped 0x%03h reads 0x%08h", base + 'h1C, value));
-      apb.write(base + REL_PROF_UNMAPPED, 32'hFFFF_FFFF, 1);
+      apb.read(base + PROF_ADAPT, value);
+      if (value != REL_ADAPT_RESET)
+        sb.fail($sformatf("profile %0d %s PROF_ADAPT reads 0x%08h", p,
+                          active ? "active" : "shadow", value));
     end
+    apb.write(REG_ACTIVE + REG_PROFILE_STRIDE * p + PROF_ADAPT, 32'hFFFF_FFFF);
     apb.write(REG_ACTIVE + REG_PROFILE_STRIDE * p + REL_PROF_REL, 32'h1234_5678);
     apb.write(REG_ACTIVE + REG_PROFILE_STRIDE * p + PROF_SOFT, 32'hFFFF_FFFF);
   end
