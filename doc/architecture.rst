@@ -57,6 +57,8 @@ brc_corr        Error values, erasure decoding of the unreliable positions,
                 reliabilities
 brc_combine     Four retained LLR slots added into a re-read of the same block
 brc_enc         Systematic encoder, four symbols a cycle
+brc_adapt       One erasure-threshold controller per profile, driven by the
+                hard verdicts
 brc_csr         APB registers, profiles, counters, records and interrupts
 ==============  ==============================================================
 
@@ -113,6 +115,20 @@ only reads the stored value and zeroes the lanes that it marks erased or
 invalid, so neither the hard-path latency nor the output rate changes. The
 table that maps a word's outcome to these values travels with the word's
 profile snapshot.
+
+Threshold adaptation
+--------------------
+
+brc_adapt holds the active erase threshold of each profile. Its controllers
+count the hard verdicts, which come at a fixed latency after a word's last
+input beat and in input order, so a window judges exactly the words decoded
+under its own threshold. Final outcomes are not used, because a soft job ends
+thousands of cycles after its verdict. A controller holds its threshold for a
+number of windows, probes one step and keeps it only when the failures fell
+by more than a margin, which stops it from walking onto a cliff of the failure
+curve. brc_csr copies a profile's programmed threshold over the adapted one
+only when firmware wrote that profile's threshold or adaptation fields, so
+adding a profile leaves the others' search alone.
 
 Builds
 ------

@@ -419,6 +419,70 @@ reviewed in the same way.
        interface specification carry the layout.
      - top_rel_regs and its hard-only builds (reset, shadow and active copy,
        APPLY, refused APPLY), top_reg_map, csr_basic
+   * - DR-29
+     - Driven by final-word events, a window of 64 words (7,360 cycles at
+       (458, 410)) counts soft-path failures 6,000 to 11,400 cycles after
+       their verdicts, under the previous window's threshold. With
+       F(τ) = 4 + 4·abs(τ − 2) and HYST = 2 the search steps 2, 3, 4, 3, 4, 5, …
+       and sweeps the whole range, with 13.4 failures a window against 4 at
+       τ = 2.
+     - high
+     - The controller counts at the hard verdict, which comes at a fixed
+       latency and in input order, with the word's snapshot threshold, and
+       counts only words decoded under its current threshold.
+     - top_adapt_best_min and top_adapt_best_max (a channel with one best
+       threshold, started at each bound, every word checked against the
+       threshold that the model's controller gives), top_adapt_best_min_hard
+       and _hardnc, adapt_basic, adapt_random, adapt_random_2, adapt_dense
+   * - DR-30
+     - WIN = 4 and fifteen words counted. A soft-corrected word of stream 3
+       and a clean word of stream 7 become final a few cycles apart, in an
+       order that the specification leaves free, so whether the window steps
+       depends on which is sixteenth. The next word's erasure flags then
+       differ, and the model cannot predict them without reading τ from the
+       design.
+     - high
+     - The event is the verdict (DR-29). The specification states the
+       verdict cycle from the port timing (V = L + 3 for words of 17 symbols
+       or more) and that a first beat accepted two cycles after the verdict
+       of a window's last word takes the new threshold.
+     - top_adapt_step_apply (first beats around a step, one cycle before and
+       at the stated cycle), and every top_adapt_* test, which predicts each
+       word's threshold from the testbench's own port timing
+   * - DR-31
+     - Perturb and observe steps at every window with a failure. With
+       F(1) = 8, F(2) = 4 and F(3) = 8 the threshold cycles 2, 3, 2, 1, …
+       (6 failures a window against 4), and on a flat region with a cliff
+       (F = 1 for τ ≤ 4, F(5) = 3, F(6) = 40) it walks onto the cliff every
+       12 windows (4.6 against 1).
+     - medium
+     - Hold and probe: one step every 2^PROBE held windows, kept only when
+       the probe window's failures fell by more than HYST against the last
+       held window, otherwise stepped back with the direction reversed. A
+       held window without failure never probes.
+     - top_adapt_cliff (the threshold never stays past the cliff; the
+       failure rate over the run is printed beside the best fixed
+       threshold's), model_selftest
+   * - DR-32
+     - Profile 0 has adapted from 2 to 5. Firmware writes profile 1's shadows
+       and sets APPLY to add a format. APPLY copies all four shadows, so
+       profile 0 returns to 2 and loses its search.
+     - medium
+     - APPLY copies the threshold and restarts the controller only for
+       profiles whose PROF_SOFT or PROF_ADAPT was written since their last
+       accepted APPLY. A refused profile keeps its mark.
+     - top_adapt_apply_other, top_adapt_apply_own, csr_basic
+   * - DR-33
+     - TAU_MIN = 0 with the best threshold at 0. The controller returns to
+       the bound at each probe and would raise a bound interrupt every second
+       window. An empty range (TAU_MIN > TAU_MAX) makes clamping depend on the
+       order of the compares.
+     - low
+     - The bound interrupt is raised on the first arrival at a bound after a
+       restart only. A profile is legal only with TAU_MIN ≤ TAU_MAX, WIN ≤ 10
+       and, with ADAPT_EN, its threshold within the range.
+     - top_adapt_bound_irq (one interrupt over a run pinned at a bound, and
+       one more after a restart), top_adapt_empty_range, csr_basic
 
 Register block
 --------------

@@ -534,7 +534,7 @@ is
 =====================  ====================================================  =========================
 Term                   Value                                                 Step
 =====================  ====================================================  =========================
-max                    n + m + 10, or G·m + 18 when that is larger            Record rows and search, or
+max                    n + m + 10, or G·m + 18 when that is larger           Record rows and search, or
                                                                              the folds of the G groups
                                                                              of loaded rows
 B·m                    B = 2 when m − ρ ≥ 34, otherwise 1                    Folds of the correction
@@ -1296,10 +1296,10 @@ Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT
 Two released streams with equal urgency          Lowest stream first
 Two ready jobs when brc_interp frees             Oldest that can still finish
 Words of different streams on the output         Order free
-Window end of a marked profile and APPLY          The APPLY wins, the step is discarded and the
+Window end of a marked profile and APPLY         The APPLY wins, the step is discarded and the
                                                  controller restarts
-Window end of an unmarked profile and APPLY       The step is taken, and the other fields are copied
-Write to PROF_SOFT or PROF_ADAPT and APPLY        The profile is marked for the next APPLY, and this
+Window end of an unmarked profile and APPLY      The step is taken, and the other fields are copied
+Write to PROF_SOFT or PROF_ADAPT and APPLY       The profile is marked for the next APPLY, and this
 taking effect                                    APPLY sees the earlier marks
 ===============================================  ====================================================
 
