@@ -10,8 +10,9 @@ corrected or marked uncorrectable with its erasure flags. The block also
 holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
 that a re-read of the same block is added into.
 
-This is release 1.0 of the block. Its ID register reads 0x4252_0100, the
-block code and release 1.0.
+This is release 1.2 of the block. Its ID register reads 0x4252_0102, the
+block code and release 1.2. Release 1.1 added a reliability for every output
+symbol, and release 1.2 added erasure threshold adaptation.
 
 ```
  s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store) --> m_dec (40b AXI-S)
@@ -23,6 +24,9 @@ block code and release 1.0.
                           brc_sched (jobs, admission, deadlines, expiry, release) <---> brc_corr --> store commit
                           ^
  APB4 --> brc_csr (profiles, APPLY, counters, records, combine slots, irq)
+                 ^  thresholds
+                 |
+          brc_adapt (one controller per profile) <-- hard verdicts from brc_hdd
  s_enc (40b AXI-S) --> brc_enc (generator built in hardware) --> m_enc (40b AXI-S)
 ```
 
@@ -49,6 +53,16 @@ block code and release 1.0.
   stream's urgency, and completion records read over APB.
 * Four retained LLR slots that firmware arms for a re-read, added in with
   saturation before the symbol metrics.
+* A 4-bit reliability for every output symbol, for the outer code to rank
+  symbols by. It comes from a per-profile table by how the word was decoded
+  (the hard path's unused margin M, or the soft path), whether the decoder
+  changed the symbol, and the symbol's channel reliability for uncorrectable
+  words. m_dec tuser carries the four lane reliabilities and M.
+* Erasure threshold adaptation: a controller per profile counts the hard
+  verdicts of the words decoded under its threshold, probes one step every few
+  windows and keeps it only when the failures fall by more than a margin, with
+  the threshold held within a programmed range and an interrupt on the first
+  arrival at a bound.
 * Systematic encoder at four symbols a cycle whose generators are built in
   hardware after reset and after a profile change.
 * Builds: full (`SOFT_EN=1 COMBINE_EN=1`, default), hard-only
@@ -119,7 +133,8 @@ where a row says otherwise. Targets are the specification's.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path) | `make test` (top_hard_b2b) |
+| Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path), unchanged by the output reliability and the adaptation event | `make test` (top_hard_b2b) |
+| Output reliability of every lane and the margin M, against the reference model | every lane of every word in every top-level test, three builds | exact in every top-level test; every table entry, the capped rule below and at UNC_CAP, erased and invalid lanes, hard classes 0 to 3, unchecked, soft-corrected and uncorrectable words all reached | `make test` (top_rel_hard_classes, top_rel_soft_mix, top_rel_events, top_rel_table_rewrite, top_rel_regs and their hard-only builds, and every other top-level test) |
 | Input stalls, (458, 410) back to back | none | 0 | `make test` (top_hard_b2b) |
 | Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,596 (6,698 at (512, 464)) against the bound T_soft of 7,064 | `make test` (top_soft_latency) |
 | Interval between soft jobs, saturated queue | ≤ 5,100 | 4,527 | `make test` (top_soft_interval, interp_worst) |
@@ -136,7 +151,7 @@ where a row says otherwise. Targets are the specification's.
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
-| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; 1,321 s and 3,966 s of processor time with 4 processes on 8 cores shared with the layout and mutant runs) |
+| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; measured on the release 1.0 tree in 1,321 s and 3,966 s of processor time with 4 processes, and not rerun on this tree, whose soft decoding differs only in the reliabilities that the commit writes; top_chase and top_chase_check rerun in `make test`) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
 | Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
@@ -151,23 +166,21 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (32, over every unit: the 30 drawn and one each on the age matrix and the admission's corrector term) | all killed or proved equivalent, at most two waived | 27 killed (m032 by sched_soft_hold_corr, m033 by sched_soft_dr20); m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
-| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +47.7 ps, 78,178.6 µm² | `make pnr` |
-| Reduced-build layout | every net routed, no router or final rule violation | 660,976 cells, 98 macros, die 479.4 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +795.6 ps, hold +89.7 ps. Fast: setup +1,564.1 ps, hold +27.3 ps | `make pnr` |
+| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +117.0 ps, 79,347.0 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 681,229 cells, 98 macros, die 482.9 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +765.2 ps, hold +95.8 ps. Fast: setup +1,532.7 ps, hold +26.8 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
-| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +9.6 ps worst setup slack (the encoder's input to parity path), 729,316 cells, 131,313 µm² | `make synth` |
+| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` (1,026 s in all) |
+| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +12.8 ps worst setup slack (the encoder's input to parity path), 742,572 cells, 133,250 µm² | `make synth` |
 
 ## Known issues
 
 * Full-size synthesis spends spare time on area, so its setup margin moves by
   tens to a hundred picoseconds from run to run and its worst path moves
-  between units. On this tree it gave +9.6 ps, on the encoder's path from its
-  input register to the parity registers, which this release did not change.
-  The tree before the corrector and admission changes gave +66 and +122 ps
-  with the scheduler's sum of waiting charges as the worst path, and earlier
-  trees gave from −26 to +163 ps. The design has not been laid out at full
-  size.
+  between units. On this tree it gave +12.8 ps, on the encoder's path from
+  its input register to the parity registers, which releases 1.1 and 1.2 did
+  not change (release 1.0 gave +9.6 ps on the same path). Earlier trees gave
+  from −26 to +163 ps. The design has not been laid out at full size.
 * `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The port
   delays are taken against a virtual clock whose source latency is the clock
   tree's insertion delay at the fast corner (200 ps in the constraints). With
@@ -256,3 +269,18 @@ where a row says otherwise. Targets are the specification's.
   they prove delivery, order and progress for any decision but not the
   admission bound itself. The assertion a_finish_bound checks that bound in
   simulation only.
+* The completion record's margin field reads 0 in every record, because a
+  record is written only for a word without a passing hard verdict. The field
+  is wired from the verdict and checked to be 0.
+* The threshold controllers take each hard verdict at a fixed latency, but
+  the port timing places that verdict (L + 3 cycles after the last input
+  beat) only for words of 17 symbols or more. A word of 16 symbols or fewer
+  can be accepted whole while its first row waits for the hard decoder, so a
+  testbench cannot tell from the port alone which later words take a step it
+  causes. The adaptation tests use longer codes, and the top-level testbench
+  fails a run in which such a word changes a threshold.
+* brc_sched.sv has about 775 lines, past the guide of about 600 lines of
+  logic for one module. It was over the guide before release 1.1 too.
+* Mutant rows m040 to m043 were drawn and first run in a scratch copy of the
+  tree, before the table that holds them was committed. `make mutants-ci`
+  runs them again from the committed table.
