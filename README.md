@@ -134,6 +134,9 @@ where a row says otherwise. Targets are the specification's.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path), unchanged by the output reliability and the adaptation event | `make test` (top_hard_b2b) |
+| Threshold adaptation on a channel with one best threshold (4), (120, 96), WIN 5, PROBE 0, HYST 1, range 0 to 10, 1,400 words, started at each bound | reaches the best threshold and holds it, every step as the model predicts | reaches 4 after 255 (from 0) and 383 (from 10) counted words and holds it between probes; every word's erasure flags, outcome and output match the model's threshold. Hard failures 13.1% (from 0) and 18.9% (from 10) of the words, against 2.8% at the best fixed threshold, because the runs start at a bound and with PROBE 0 every held window is followed by a probe window one step away | `make test` (top_adapt_best_min, top_adapt_best_max) |
+| Threshold adaptation on a flat region with a cliff (failures 1.7% up to threshold 4, 4.6% at 5, 59% at 6), WIN 4, PROBE 0, 700 words, started at 4 | never stays past the cliff | never held at 6 or above; hard failures 1.7% of the words, the same as the best fixed thresholds 0 to 4 | `make test` (top_adapt_cliff) |
+| Adaptation rules: APPLY of another profile, APPLY of its own fields, an empty range, the bound interrupt, two profiles at once, an APPLY in the cycle of a window end, reset in mid-traffic | as the specification states | every threshold, ADAPT_STATUS and ADAPT_FAILS as the model gives; one bound interrupt a restart | `make test` (top_adapt_apply_other, top_adapt_apply_own, top_adapt_empty_range, top_adapt_bound_irq, top_adapt_two_profiles, top_adapt_step_apply, top_adapt_reset_mid, top_adapt_regs, adapt_basic, adapt_random, adapt_dense) |
 | Output reliability of every lane and the margin M, against the reference model | every lane of every word in every top-level test, three builds | exact in every top-level test; every table entry, the capped rule below and at UNC_CAP, erased and invalid lanes, hard classes 0 to 3, unchecked, soft-corrected and uncorrectable words all reached | `make test` (top_rel_hard_classes, top_rel_soft_mix, top_rel_events, top_rel_table_rewrite, top_rel_regs and their hard-only builds, and every other top-level test) |
 | Input stalls, (458, 410) back to back | none | 0 | `make test` (top_hard_b2b) |
 | Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,596 (6,698 at (512, 464)) against the bound T_soft of 7,064 | `make test` (top_soft_latency) |
@@ -160,7 +163,7 @@ where a row says otherwise. Targets are the specification's.
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
 | Lint, three builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 126 of 126 cover properties and 82 of 82 covergroup bins hit | `make test`, then `make coverage-report` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 163 of 163 cover properties and 112 of 112 covergroup bins hit | `make test`, then `make coverage-report` |
 | Design-rule check, three builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
