@@ -168,7 +168,7 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
-| Mutants (32, over every unit: the 30 drawn and one each on the age matrix and the admission's corrector term) | all killed or proved equivalent, at most two waived | 27 killed (m032 by sched_soft_hold_corr, m033 by sched_soft_dr20); m017, m023 and m028 proved equivalent by eqy (m023 and m028 at P = 2); m021 (simulation-only check logic) and m031 (equivalent at the roots of q1) waived; m019 did not build and was replaced by m031 | `make mutants` |
+| Mutants (42: the 30 drawn over every unit, one each on the age matrix and the admission's corrector term, six on the output reliability logic of brc_hdd, brc_corr and brc_obuf, and four on brc_adapt and the register block's adaptation logic) | all killed or proved equivalent, at most two waived | 36 killed (m034 to m039 by hdd_rel, hdd_b2b, corr_512 and obuf_rel, m040 to m042 by adapt_basic and csr_basic); m017, m023, m028 and m043 proved equivalent by eqy (m043: the default of a fully decoded one-bit case); m021 and m031 waived as before. The rows of every unit but brc_interp and brc_psel ran in `make mutants-ci` of this tree; m018, m020, m023 and m028 were not rerun on this tree, whose interpolator and root counter did not change | `make mutants`, `make mutants-ci` |
 | Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +117.0 ps, 79,347.0 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 681,229 cells, 98 macros, die 482.9 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +765.2 ps, hold +95.8 ps. Fast: setup +1,532.7 ps, hold +26.8 ps | `make pnr` |
