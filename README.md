@@ -196,17 +196,13 @@ where a row says otherwise. Targets are the specification's.
   because every ASAP7 flip-flop stores the complement of its input, and the
   synthesized against the routed netlist with the rule on (tools/README.rst
   gives the reason).
-* CI time was measured on a clean clone of this tree before its last test
-  changes (era_vpoly, era_vpoly_p48 and sched_soft_dispatch_corr added, each
-  a few seconds, and the top-level testbench's latency terms taken from the
-  model). On an idle 8-core machine `.ci/run` passed in 956 s with 6,522 s of
-  processor time (lint 40 s, test 685 s with 216 tests, the proofs beside
-  them 198 s, sim-alt-ci 32 s, mutants-ci 172 s). Pinned to 2 cores, with
-  the other six running a second CI, it passed in 3,195 s (53 minutes) with
-  6,190 s of processor time (test 2,103 s, formal 277 s, sim-alt-ci 92 s,
-  mutants-ci 648 s), well inside the 120-minute limit. The second CI was this
-  tree itself, pinned to those six cores: 1,164 s with 6,310 s of processor
-  time and 219 tests.
+* CI time was measured on a clean clone of this tree (its last commit before
+  this README change). On an idle 8-core machine `.ci/run` passed in 876 s
+  with 5,791 s of processor time (lint 39 s, test 606 s with 253 tests, the
+  proofs beside them 140 s, sim-alt-ci 19 s, mutants-ci 187 s with 38 rows).
+  It was not timed on 2 cores. Release 1.0's run of 6,190 s of processor time
+  took 53 minutes pinned to 2 cores, so this tree needs about 50 minutes
+  there, inside the 120-minute limit.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
