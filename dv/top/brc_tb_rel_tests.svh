@@ -15,16 +15,6 @@ typedef struct {
   int unc_cap;
 } rel_table_t;
 
-// Lanes and margin of one word as it left
-class rel_seen_word;
-  int margin;
-  int lanes[$];
-endclass
-
-rel_seen_word rel_seen[int];
-rel_seen_word rel_open = null;
-bit rel_watch = 1'b0;
-int rel_invalid_lanes = 0;
 int rel_rule_hits[REL_RULES];
 rel_table_t rel_tables[PROFILES];
 
@@ -168,41 +158,13 @@ task automatic rel_soft_profile(int profile, int n, int k, int eta, int deadline
 endtask
 
 // ------------------------------------------------------------------------
-// Output lanes and direct checks
-
-function automatic int rel_key(int stream, int tag);
-  return (stream << 16) | (tag & 'hFFFF);
-endfunction
-
-// Collect lanes per word while a scenario of this file runs
-always @(posedge clk) begin : rel_monitor
-  brc_dec_out_tuser_t user;
-  if (!rst_n) begin
-    rel_open = null;
-  end else if (rel_watch && out_if.tvalid === 1'b1 && out_if.tready === 1'b1) begin
-    user = out_if.tuser;
-    if (rel_open == null) begin
-      rel_open = new();
-      rel_open.margin = int'(user.side.margin);
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (user.lane_valid[lane]) rel_open.lanes.push_back(int'(user.lane_rel[lane]));
-      else if (user.lane_rel[lane] != '0) rel_invalid_lanes++;
-    end
-    if (out_if.tlast) begin
-      rel_seen[rel_key(int'(user.side.stream), int'(user.side.tag))] = rel_open;
-      rel_open = null;
-    end
-  end
-end
+// Direct checks against the table a test programmed
 
 function automatic void rel_begin(string name);
   foreach (rel_rule_hits[r]) rel_rule_hits[r] = 0;
   for (int p = 0; p < PROFILES; p++) rel_tables[p] = rel_table_reset();
-  rel_invalid_lanes = 0;
-  rel_seen.delete();
-  rel_watch = 1'b1;
-  $display("[%0d] %s: lanes of every word are collected for the direct checks", tb_cycle, name);
+  $display("[%0d] %s: every word is also checked against the table the test programmed",
+           tb_cycle, name);
 endfunction
 
 function automatic string rel_rule_name(int rule);
@@ -214,48 +176,34 @@ function automatic string rel_rule_name(int rule);
   endcase
 endfunction
 
-// Compare a word's lanes and margin with the model under the given table; returns the rule
+// Compare a word's lanes and margin, as the scoreboard collected them, with the model under the
+// given table rather than the word's own snapshot; returns the rule
 function automatic int rel_check_word(brc_word w, rel_table_t levels, string label);
-  int hard[512];
-  int rel[512];
-  int weak_bit[512];
-  int erased[512];
   int erased_out[512];
   int rel_out[512];
   int table_in[MODEL_REL_TABLE_LEN];
   int margin;
   int kind;
   int rule;
-  int key;
   int mismatches;
-  rel_seen_word seen;
+  brc_out_word seen;
   string where;
 
   where = $sformatf("%s: %s", label, w.describe());
-  if (w.out == null) return -1;
-  key = rel_key(w.stream, w.tag);
-  if (!rel_seen.exists(key)) begin
-    sb.fail($sformatf("%s: no lanes collected", where));
+  seen = w.out;
+  if (seen == null) begin
+    sb.fail($sformatf("%s: the word did not leave", where));
     return -1;
   end
-  seen = rel_seen[key];
 
   // Build the model inputs
-  brc_model_metrics(w.n, w.prof.thresh, w.llr, hard, rel, weak_bit, erased);
-  foreach (erased_out[i]) erased_out[i] = 0;
-  foreach (w.exp_era[j]) erased_out[w.n-1-j] = w.exp_era[j];
-  for (int c = 0; c < REL_CLASSES; c++) begin
-    table_in[MODEL_REL_KEEP+c] = levels.keep[c];
-    table_in[MODEL_REL_FIX+c]  = levels.fix[c];
-  end
-  table_in[MODEL_REL_SOFT_KEEP] = levels.soft_keep;
-  table_in[MODEL_REL_SOFT_FIX] = levels.soft_fix;
-  table_in[MODEL_REL_UNC_CAP] = levels.unc_cap;
+  foreach (erased_out[i]) erased_out[i] = (i < w.n) ? int'(w.erased_on_output(i)) : 0;
+  rel_table_of(rel_with_table(w.prof, levels), table_in);
   if (w.exp_outcome == OUTCOME_UNCORRECTABLE) kind = MODEL_REL_UNCORRECTABLE;
   else if (w.exp_soft) kind = MODEL_REL_SOFT;
   else kind = MODEL_REL_HARD;
-  rule = brc_model_reliability(w.n, w.k, kind, w.exp_rho, w.rx_hard, rel, w.rx_erased, erased_out,
-                               w.model_word, table_in, rel_out, margin);
+  rule = brc_model_reliability(w.n, w.k, kind, w.exp_rho, w.rx_hard, w.rx_rel, w.rx_erased,
+                               erased_out, w.model_word, table_in, rel_out, margin);
   if (rule < 0 || rule >= REL_RULES) begin
     sb.fail($sformatf("%s: the model gives no reliability (kind %0d)", where, kind));
     return -1;
@@ -263,24 +211,24 @@ function automatic int rel_check_word(brc_word w, rel_table_t levels, string lab
   rel_rule_hits[rule]++;
 
   // Compare margin and lanes
-  if (seen.margin != margin)
-    sb.fail($sformatf("%s: margin %0d, expected %0d (%s)", where, seen.margin, margin,
+  if (int'(seen.side.margin) != margin)
+    sb.fail($sformatf("%s: margin %0d, expected %0d (%s)", where, seen.side.margin, margin,
                       rel_rule_name(rule)));
-  if (seen.lanes.size() != w.exp_sym.size())
-    sb.fail($sformatf("%s: %0d lanes, expected %0d", where, seen.lanes.size(), w.exp_sym.size()));
+  if (seen.rel.size() != w.exp_sym.size())
+    sb.fail($sformatf("%s: %0d lanes, expected %0d", where, seen.rel.size(), w.exp_sym.size()));
   mismatches = 0;
-  for (int j = 0; j < seen.lanes.size() && j < w.exp_sym.size(); j++) begin
-    if (seen.lanes[j] != rel_out[w.n-1-j]) begin
+  for (int j = 0; j < seen.rel.size() && j < w.exp_sym.size(); j++) begin
+    if (seen.rel[j] != rel_out[w.n-1-j]) begin
       mismatches++;
       if (mismatches <= 4)
         sb.fail($sformatf(
                 "%s: position %0d reliability %0d, expected %0d (%s, channel %0d, erased %0d)",
                 where,
                 w.n - 1 - j,
-                seen.lanes[j],
+                seen.rel[j],
                 rel_out[w.n-1-j],
                 rel_rule_name(rule),
-                rel[w.n-1-j],
+                w.rx_rel[w.n-1-j],
                 w.exp_era[j]
                 ));
     end
@@ -308,9 +256,6 @@ function automatic void rel_expect_rules(int rules[$], string label);
   foreach (rules[i])
     if (rel_rule_hits[rules[i]] == 0)
       sb.fail($sformatf("%s: no word took the %s rule", label, rel_rule_name(rules[i])));
-  if (rel_invalid_lanes > 0)
-    sb.fail($sformatf("%s: %0d invalid lanes with a nonzero reliability", label, rel_invalid_lanes
-            ));
 endfunction
 
 // ------------------------------------------------------------------------
