@@ -292,6 +292,7 @@ package brc_pkg;
 
   // Completion record
   typedef struct packed {
+    logic                 soft_engine;
     logic [MARGIN_W-1:0]  margin;
     logic [LATENCY_W-1:0] latency;
     logic                 retained;

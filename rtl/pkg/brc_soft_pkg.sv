@@ -11,13 +11,28 @@ package brc_soft_pkg;
   localparam int COEF_MAX = PAR_MAX + 2;
   localparam int SNAP_COEF = PAR_MAX / 2 + 1;
   localparam int DEG_W = 6;
-  localparam int REC_ENTRIES = 8;
-  localparam int REC_W = 3;
+  localparam int REC_W = 4;
   localparam int REC_ROWS = PAR_MAX;
   localparam int REC_ROW_W = 6;
   localparam int P_MAX = 8;
-  localparam int ENGINE_W = 3;
+  localparam int INTERP_LOG_W = 3;
   localparam int PSEL_LANES = 18;
+
+  // Soft engines, each a re-encoder, P interpolators, a root counter and a corrector
+  localparam int SOFT_ENGINES_MAX = 2;
+  typedef logic [0:0] soft_engine_t;
+
+  // Job table and record entries: four waiting jobs, and for each engine two jobs in INTERP, one
+  // in CORR or COMMIT and one that retires
+  localparam int REC_ENTRIES_MAX = 12;
+
+  function automatic int soft_entries(input int engines);
+    return 4 + 4 * engines;
+  endfunction
+
+  // Output beats still to leave, summed over streams
+  localparam int BACKLOG_W = 14;
+  typedef logic [BACKLOG_W-1:0] backlog_t;
 
   // Cycles from a soft candidate to its admission decision
   localparam int ADMIT_STAGES = 5;
@@ -48,12 +63,14 @@ package brc_soft_pkg;
   // Admission decision for a word that failed the hard verdict; info.job names the word
   typedef struct packed {
     logic          admitted;
+    soft_engine_t  engine;
     brc_soft_job_t info;
   } brc_admit_t;
 
   // Admitted job as it enters the scheduler's job table
   typedef struct packed {
     brc_soft_job_t       info;
+    soft_engine_t        engine;
     logic [STREAM_W-1:0] stream;
     logic [BUDGET_W-1:0] budget;
     job_span_t           charge;
@@ -126,11 +143,11 @@ package brc_soft_pkg;
     logic         integrity_ok;
   } brc_commit_done_t;
 
-  // Engine range: 2^(eta_job - log2 P) vectors an engine, or one when 2^eta_job < P
+  // Interpolator range: 2^(eta_job - log2 P) vectors an interpolator, or one when 2^eta_job < P
   function automatic logic [TV_W:0] group_size(input logic [ETA_W-1:0] eta_job,
-                                               input logic [ENGINE_W-1:0] engines_log2);
-    if (eta_job > ETA_W'(engines_log2)) begin
-      return (TV_W + 1)'(1) << (eta_job - ETA_W'(engines_log2));
+                                               input logic [INTERP_LOG_W-1:0] interps_log2);
+    if (eta_job > ETA_W'(interps_log2)) begin
+      return (TV_W + 1)'(1) << (eta_job - ETA_W'(interps_log2));
     end
     return (TV_W + 1)'(1);
   endfunction
