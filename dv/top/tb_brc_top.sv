@@ -9,6 +9,7 @@ module tb_brc_top;
   parameter int OBUF_SLOTS = 64;
   parameter bit SOFT_EN = 1'b1;
   parameter bit COMBINE_EN = 1'b1;
+  parameter int SOFT_ENGINES = 2;
 
   localparam int HALF_PERIOD = 5;
 
@@ -45,7 +46,8 @@ module tb_brc_top;
       .P         (P),
       .OBUF_SLOTS(OBUF_SLOTS),
       .SOFT_EN   (SOFT_EN),
-      .COMBINE_EN(COMBINE_EN)
+      .COMBINE_EN  (COMBINE_EN),
+      .SOFT_ENGINES(SOFT_ENGINES)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),

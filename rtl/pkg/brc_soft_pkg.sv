@@ -34,6 +34,9 @@ package brc_soft_pkg;
   localparam int BACKLOG_W = 14;
   typedef logic [BACKLOG_W-1:0] backlog_t;
 
+  // Cycles from the stream order and remaining beats to the backlog sums formed from them
+  localparam int BACKLOG_LAG = 2;
+
   // Cycles from a soft candidate to its admission decision
   localparam int ADMIT_STAGES = 5;
 
