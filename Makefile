@@ -16,8 +16,9 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
 # Shipped builds
-BUILDS := full hard hardnc
-full_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1
+BUILDS := full one hard hardnc
+full_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1 -GSOFT_ENGINES=2
+one_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1 -GSOFT_ENGINES=1
 hard_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=1
 hardnc_PARAMS := -GSOFT_EN=0 -GCOMBINE_EN=0
 
@@ -65,6 +66,7 @@ lint:
 	for build in $(BUILDS); do \
 	  case $$build in \
 	    full) params="$(full_PARAMS)" ;; \
+	    one) params="$(one_PARAMS)" ;; \
 	    hard) params="$(hard_PARAMS)" ;; \
 	    hardnc) params="$(hardnc_PARAMS)" ;; \
 	  esac; \
@@ -125,7 +127,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
 # The builds with long runs compile their evaluation code at -O1. Set-up code,
 # such as the registration of every coverage point, stays at -O0 in all builds.
-SIM_O1_BUILDS := tb_brc_top.full tb_brc_interp.full tb_brc_hdd_core.full tb_brc_sched.full \
+SIM_O1_BUILDS := tb_brc_top.full tb_brc_top.one tb_brc_interp.full tb_brc_hdd_core.full tb_brc_sched.full \
                  tb_brc_sched_soft.full
 sim_opt = $(foreach v,OPT_FAST OPT_GLOBAL,-MAKEFLAGS $(v)=$(if $(filter $(1),$(SIM_O1_BUILDS)),-O1,-O0))
 
