@@ -7,27 +7,28 @@ module brc_sel
   import brc_sel_pkg::*;
 #(
     parameter int REC_ENTRIES = 8,
+    parameter int RD_PORTS    = 2,
     parameter int CAPACITY    = PAR_MAX,
     parameter int STAGE_ROWS  = SEL_STAGE_ROWS
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             verdict_valid_i,
-    input  brc_verdict_t                     verdict_i,
-    input  logic                             p2_valid_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      verdict_valid_i,
+    input  brc_verdict_t                              verdict_i,
+    input  logic                                      p2_valid_i,
     // The LLRs of the rows are for combining
     /* verilator lint_off UNUSEDSIGNAL */
-    input  brc_p2_beat_t                     p2_i,
+    input  brc_p2_beat_t                              p2_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             admit_valid_i,
-    input  brc_soft_pkg::brc_admit_t         admit_i,
-    output logic                             rec_done_valid_o,
-    output brc_job_tag_t                     rec_done_job_o,
-    input  logic                       [1:0] rec_rd_valid_i,
-    input  brc_soft_pkg::brc_rec_rd_t  [1:0] rec_rd_i,
-    output brc_soft_pkg::brc_rec_row_t [1:0] rec_rd_data_o,
-    input  logic                             abort_valid_i,
-    input  brc_job_tag_t                     abort_job_i
+    input  logic                                      admit_valid_i,
+    input  brc_soft_pkg::brc_admit_t                  admit_i,
+    output logic                                      rec_done_valid_o,
+    output brc_job_tag_t                              rec_done_job_o,
+    input  logic                       [RD_PORTS-1:0] rec_rd_valid_i,
+    input  brc_soft_pkg::brc_rec_rd_t  [RD_PORTS-1:0] rec_rd_i,
+    output brc_soft_pkg::brc_rec_row_t [RD_PORTS-1:0] rec_rd_data_o,
+    input  logic                                      abort_valid_i,
+    input  brc_job_tag_t                              abort_job_i
 );
 
   localparam int PHYS = REC_ENTRIES + SEL_SPARES;
@@ -326,7 +327,8 @@ module brc_sel
   brc_sel_store #(
       .ENTRIES  (REC_ENTRIES),
       .SPARES   (SEL_SPARES),
-      .BANK_ROWS(CAPACITY / SEL_BANKS)
+      .BANK_ROWS(CAPACITY / SEL_BANKS),
+      .RD_PORTS (RD_PORTS)
   ) u_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -514,7 +516,7 @@ module brc_sel
 
   // No record read while its job is still being written
 `ifndef BRC_NO_ASSERT
-  for (genvar port = 0; port < 2; port++) begin : g_rd_hazard
+  for (genvar port = 0; port < RD_PORTS; port++) begin : g_rd_hazard
     logic writing;
     always_comb begin
       writing = 1'b0;

@@ -7,9 +7,10 @@ module brc_sel_store
   import brc_soft_pkg::*;
   import brc_sel_pkg::*;
 #(
-    parameter  int ENTRIES   = REC_ENTRIES,
+    parameter  int ENTRIES   = 8,
     parameter  int SPARES    = 2,
     parameter  int BANK_ROWS = SEL_BANK_ROWS,
+    parameter  int RD_PORTS  = 2,
     localparam int PHYS      = ENTRIES + SPARES,
     localparam int PHYS_W    = $clog2(PHYS)
 ) (
@@ -27,9 +28,9 @@ module brc_sel_store
     input  logic         [   PHYS_W-1:0] commit_phys_i,
     input  logic                         release_i,
     input  logic         [   PHYS_W-1:0] release_phys_i,
-    input  logic         [          1:0] rd_valid_i,
-    input  brc_rec_rd_t  [          1:0] rd_i,
-    output brc_rec_row_t [          1:0] rd_data_o
+    input  logic         [ RD_PORTS-1:0] rd_valid_i,
+    input  brc_rec_rd_t  [ RD_PORTS-1:0] rd_i,
+    output brc_rec_row_t [ RD_PORTS-1:0] rd_data_o
 );
 
   localparam int DEPTH = PHYS * BANK_ROWS;
@@ -39,16 +40,16 @@ module brc_sel_store
   typedef logic [PHYS_W-1:0] phys_t;
   typedef logic [ADDR_W-1:0] addr_t;
 
-  phys_t        [ENTRIES-1:0]                 map_q;
-  phys_t        [ENTRIES-1:0]                 map_d;
-  logic         [   PHYS-1:0]                 free_q;
-  logic         [   PHYS-1:0]                 free_d;
-  phys_t                                      alloc_phys;
-  addr_t                                      wr_addr;
-  addr_t        [        1:0]                 rd_addr;
-  logic         [        1:0][SEL_BANK_W-1:0] rd_bank;
-  logic         [        1:0][SEL_BANK_W-1:0] rd_bank_q;
-  brc_rec_row_t [        1:0][ SEL_BANKS-1:0] bank_data;
+  phys_t        [ ENTRIES-1:0]                 map_q;
+  phys_t        [ ENTRIES-1:0]                 map_d;
+  logic         [    PHYS-1:0]                 free_q;
+  logic         [    PHYS-1:0]                 free_d;
+  phys_t                                       alloc_phys;
+  addr_t                                       wr_addr;
+  addr_t        [RD_PORTS-1:0]                 rd_addr;
+  logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank;
+  logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank_q;
+  brc_rec_row_t [RD_PORTS-1:0][ SEL_BANKS-1:0] bank_data;
 
   // Pick the lowest free spare
   always_comb begin
@@ -99,7 +100,7 @@ module brc_sel_store
   // Bank rows, row r of a record sitting in bank r mod 4
   assign wr_addr = addr_t'(wr_phys_i) * addr_t'(BANK_ROWS) + addr_t'(wr_row_i[REC_ROW_W-1:SEL_BANK_W]);
 
-  for (genvar port = 0; port < 2; port++) begin : g_port
+  for (genvar port = 0; port < RD_PORTS; port++) begin : g_port
     assign rd_bank[port] = rd_i[port].row[SEL_BANK_W-1:0];
     assign rd_addr[port] = addr_t'(map_q[rd_i[port].entry]) * addr_t'(BANK_ROWS)
         + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
