@@ -5,7 +5,8 @@
 module brc_obuf
   import brc_pkg::*;
 #(
-    parameter int OBUF_SLOTS = 64
+    parameter int OBUF_SLOTS   = 64,
+    parameter int COMMIT_PORTS = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,13 +15,13 @@ module brc_obuf
     input logic          store_wr_valid_i,
     input brc_store_wr_t store_wr_i,
 
-    // Commit port of the soft path
-    input  logic                       cm_rd_valid_i,
-    input  logic           [JOB_W-1:0] cm_rd_slot_i,
-    input  logic           [ROW_W-1:0] cm_rd_row_i,
-    output brc_store_row_t             cm_rd_data_o,
-    input  logic                       cm_wr_valid_i,
-    input  brc_store_wr_t              cm_wr_i,
+    // Commit ports, one for each soft engine
+    input  logic           [COMMIT_PORTS-1:0]            cm_rd_valid_i,
+    input  logic           [COMMIT_PORTS-1:0][JOB_W-1:0] cm_rd_slot_i,
+    input  logic           [COMMIT_PORTS-1:0][ROW_W-1:0] cm_rd_row_i,
+    output brc_store_row_t [COMMIT_PORTS-1:0]            cm_rd_data_o,
+    input  logic           [COMMIT_PORTS-1:0]            cm_wr_valid_i,
+    input  brc_store_wr_t  [COMMIT_PORTS-1:0]            cm_wr_i,
 
     // Release
     input  logic                     rel_valid_i,
@@ -44,13 +45,13 @@ module brc_obuf
   localparam int WINDOW_W = $clog2(2 * LANES);
   localparam int LANE_SUM_W = FILL_W + 1;
   localparam int ROW_SHIFT = $clog2(LANES);
-  localparam int READ_PORTS = 3;
   localparam int WORD_PORT = 0;
   localparam int LEAD_PORT = 1;
-  localparam int COMMIT_PORT = 2;
-  localparam int WRITE_PORTS = 2;
+  localparam int COMMIT_RD_BASE = 2;
+  localparam int READ_PORTS = COMMIT_RD_BASE + COMMIT_PORTS;
   localparam int PASS2_PORT = 0;
-  localparam int COMMIT_WR_PORT = 1;
+  localparam int COMMIT_WR_BASE = 1;
+  localparam int WRITE_PORTS = COMMIT_WR_BASE + COMMIT_PORTS;
   localparam int SLOT_W = (OBUF_SLOTS > 1) ? $clog2(OBUF_SLOTS) : 1;
 
   // Read issued to the store and its place in the output word
@@ -137,8 +138,6 @@ module brc_obuf
   logic           [WRITE_PORTS-1:0][   JOB_W-1:0] store_wr_slot;
   logic           [WRITE_PORTS-1:0][   ROW_W-1:0] store_wr_row;
   brc_store_row_t [WRITE_PORTS-1:0]               store_wr_data;
-  logic           [     SLOT_W-1:0]               cm_rd_index;
-  logic           [     SLOT_W-1:0]               cm_wr_index;
   logic                                           integrity;
   brc_store_row_t                                 lead_row_q;
   brc_store_row_t                                 s2_row_q;
@@ -168,14 +167,12 @@ module brc_obuf
   logic           [      JOB_W-1:0]               out_done_slot_q;
 
   // Track the writer and mark words complete
-  assign wr_index = SLOT_W'(store_wr_i.slot);
-  assign rd_index = SLOT_W'(rd_slot_q);
-  assign rel_index = SLOT_W'(rel_i.slot);
+  assign wr_index   = SLOT_W'(store_wr_i.slot);
+  assign rd_index   = SLOT_W'(rd_slot_q);
+  assign rel_index  = SLOT_W'(rel_i.slot);
   assign done_index = SLOT_W'(head.slot);
   assign wait_index = SLOT_W'(wait_slot_q);
   assign free_index = SLOT_W'(done_slot);
-  assign cm_rd_index = SLOT_W'(cm_rd_slot_i);
-  assign cm_wr_index = SLOT_W'(cm_wr_i.slot);
 
   always_comb begin
     complete_d = complete_q;
@@ -315,30 +312,34 @@ module brc_obuf
 
   // Reader and lead ports
   always_comb begin
-    store_rd_en[WORD_PORT] = issue_read;
+    store_rd_en[WORD_PORT]   = issue_read;
     store_rd_slot[WORD_PORT] = rd_slot_q;
-    store_rd_row[WORD_PORT] = rd_row_q;
-    store_rd_en[LEAD_PORT] = lead_read;
+    store_rd_row[WORD_PORT]  = rd_row_q;
+    store_rd_en[LEAD_PORT]   = lead_read;
     store_rd_slot[LEAD_PORT] = rel_i.slot;
-    store_rd_row[LEAD_PORT] = '0;
-    store_rd_en[COMMIT_PORT] = cm_rd_valid_i;
-    store_rd_slot[COMMIT_PORT] = cm_rd_slot_i;
-    store_rd_row[COMMIT_PORT] = cm_rd_row_i;
+    store_rd_row[LEAD_PORT]  = '0;
+    for (int port = 0; port < COMMIT_PORTS; port++) begin
+      store_rd_en[COMMIT_RD_BASE+port]   = cm_rd_valid_i[port];
+      store_rd_slot[COMMIT_RD_BASE+port] = cm_rd_slot_i[port];
+      store_rd_row[COMMIT_RD_BASE+port]  = cm_rd_row_i[port];
+    end
   end
 
   // Pass 2 and commit write ports
   always_comb begin
-    store_wr_en[PASS2_PORT]       = store_wr_valid_i;
-    store_wr_slot[PASS2_PORT]     = store_wr_i.slot;
-    store_wr_row[PASS2_PORT]      = store_wr_i.row;
-    store_wr_data[PASS2_PORT]     = store_wr_i.data;
-    store_wr_en[COMMIT_WR_PORT]   = cm_wr_valid_i;
-    store_wr_slot[COMMIT_WR_PORT] = cm_wr_i.slot;
-    store_wr_row[COMMIT_WR_PORT]  = cm_wr_i.row;
-    store_wr_data[COMMIT_WR_PORT] = cm_wr_i.data;
+    store_wr_en[PASS2_PORT]   = store_wr_valid_i;
+    store_wr_slot[PASS2_PORT] = store_wr_i.slot;
+    store_wr_row[PASS2_PORT]  = store_wr_i.row;
+    store_wr_data[PASS2_PORT] = store_wr_i.data;
+    for (int port = 0; port < COMMIT_PORTS; port++) begin
+      store_wr_en[COMMIT_WR_BASE+port]   = cm_wr_valid_i[port];
+      store_wr_slot[COMMIT_WR_BASE+port] = cm_wr_i[port].slot;
+      store_wr_row[COMMIT_WR_BASE+port]  = cm_wr_i[port].row;
+      store_wr_data[COMMIT_WR_BASE+port] = cm_wr_i[port].data;
+    end
   end
 
-  assign cm_rd_data_o = store_rd_data[COMMIT_PORT];
+  assign cm_rd_data_o = store_rd_data[COMMIT_RD_BASE+:COMMIT_PORTS];
 
   // Store banks
   brc_obuf_store #(
@@ -533,23 +534,54 @@ module brc_obuf
               rst_ni)
   `BRC_COVER(c_wait, wait_set, clk_i, rst_ni)
 
-  // Check commit isolation
-  `BRC_ASSERT(a_cm_rd_slot_range, cm_rd_valid_i |-> int'(cm_rd_slot_i) < OBUF_SLOTS, clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_wr_slot_range, cm_wr_valid_i |-> int'(cm_wr_i.slot) < OBUF_SLOTS, clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_rd_complete, cm_rd_valid_i |-> complete_q[cm_rd_index], clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_wr_complete, cm_wr_valid_i |-> complete_q[cm_wr_index], clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_wr_pass2, cm_wr_valid_i && store_wr_valid_i |-> cm_wr_i.slot != store_wr_i.slot,
-              clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_rd_output, cm_rd_valid_i && busy_q |-> cm_rd_slot_i != rd_slot_q, clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_wr_output, cm_wr_valid_i && busy_q |-> cm_wr_i.slot != rd_slot_q, clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_rd_lead, cm_rd_valid_i && rel_accept |-> cm_rd_slot_i != rel_i.slot, clk_i,
-              rst_ni)
-  `BRC_ASSERT(a_cm_wr_lead, cm_wr_valid_i && rel_accept |-> cm_wr_i.slot != rel_i.slot, clk_i,
-              rst_ni)
-  `BRC_ASSERT_KNOWN(a_cm_rd_known, cm_rd_valid_i, clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(a_cm_wr_known, cm_wr_valid_i, clk_i, rst_ni)
+  // Check commit isolation on every commit port
+  for (genvar port = 0; port < COMMIT_PORTS; port++) begin : g_cm_check
+    `BRC_ASSERT(a_cm_rd_slot_range, cm_rd_valid_i[port] |-> int'(cm_rd_slot_i[port]) < OBUF_SLOTS,
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_wr_slot_range, cm_wr_valid_i[port] |-> int'(cm_wr_i[port].slot) < OBUF_SLOTS,
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_rd_complete, cm_rd_valid_i[port] |-> complete_q[SLOT_W'(cm_rd_slot_i[port])],
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_wr_complete, cm_wr_valid_i[port] |-> complete_q[SLOT_W'(cm_wr_i[port].slot)],
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_wr_pass2,
+                cm_wr_valid_i[port] && store_wr_valid_i |-> cm_wr_i[port].slot != store_wr_i.slot,
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_rd_output, cm_rd_valid_i[port] && busy_q |-> cm_rd_slot_i[port] != rd_slot_q,
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_wr_output, cm_wr_valid_i[port] && busy_q |-> cm_wr_i[port].slot != rd_slot_q,
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_rd_lead,
+                cm_rd_valid_i[port] && rel_accept |-> cm_rd_slot_i[port] != rel_i.slot, clk_i,
+                rst_ni)
+    `BRC_ASSERT(a_cm_wr_lead,
+                cm_wr_valid_i[port] && rel_accept |-> cm_wr_i[port].slot != rel_i.slot, clk_i,
+                rst_ni)
+    `BRC_ASSERT_KNOWN(a_cm_rd_known, cm_rd_valid_i[port], clk_i, rst_ni)
+    `BRC_ASSERT_KNOWN(a_cm_wr_known, cm_wr_valid_i[port], clk_i, rst_ni)
+    `BRC_COVER(c_cm_last, cm_wr_valid_i[port] && cm_wr_i[port].last, clk_i, rst_ni)
+
+    // Two commits never meet on one slot, because each job owns its slot
+    for (genvar other = port + 1; other < COMMIT_PORTS; other++) begin : g_other
+      `BRC_ASSERT(
+          a_cm_rd_ports_apart,
+          cm_rd_valid_i[port] && cm_rd_valid_i[other] |-> cm_rd_slot_i[port] != cm_rd_slot_i[other],
+          clk_i, rst_ni)
+      `BRC_ASSERT(
+          a_cm_wr_ports_apart,
+          cm_wr_valid_i[port] && cm_wr_valid_i[other] |-> cm_wr_i[port].slot != cm_wr_i[other].slot,
+          clk_i, rst_ni)
+      `BRC_ASSERT(a_cm_rd_wr_ports_apart,
+                  !(cm_rd_valid_i[port] && cm_wr_valid_i[other]
+                  && (cm_rd_slot_i[port] == cm_wr_i[other].slot))
+                  && !(cm_wr_valid_i[port] && cm_rd_valid_i[other]
+                  && (cm_wr_i[port].slot == cm_rd_slot_i[other])),
+                  clk_i, rst_ni)
+      `BRC_COVER(c_cm_wr_both, cm_wr_valid_i[port] && cm_wr_valid_i[other], clk_i, rst_ni)
+    end
+  end
+
   `BRC_COVER(c_integrity_word, push && integrity, clk_i, rst_ni)
-  `BRC_COVER(c_cm_last, cm_wr_valid_i && cm_wr_i.last, clk_i, rst_ni)
   `BRC_COVER(c_wait_behind_pop, wait_q && complete_q[wait_index] && pop_done, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
@@ -571,8 +603,14 @@ module brc_obuf
     end
   end
 
-  `BRC_ASSERT(a_cm_rd_written, cm_rd_valid_i |-> written_q[cm_rd_index][cm_rd_row_i], clk_i, rst_ni)
-  `BRC_ASSERT(a_cm_wr_written, cm_wr_valid_i |-> written_q[cm_wr_index][cm_wr_i.row], clk_i, rst_ni)
+  for (genvar port = 0; port < COMMIT_PORTS; port++) begin : g_cm_written
+    `BRC_ASSERT(a_cm_rd_written,
+                cm_rd_valid_i[port] |-> written_q[SLOT_W'(cm_rd_slot_i[port])][cm_rd_row_i[port]],
+                clk_i, rst_ni)
+    `BRC_ASSERT(a_cm_wr_written,
+                cm_wr_valid_i[port] |-> written_q[SLOT_W'(cm_wr_i[port].slot)][cm_wr_i[port].row],
+                clk_i, rst_ni)
+  end
 
   `BRC_ASSERT(a_read_written, issue_read |-> written_q[rd_index][rd_row_q], clk_i, rst_ni)
   `BRC_ASSERT(a_lead_written, lead_read |-> written_q[rel_index][0], clk_i, rst_ni)
