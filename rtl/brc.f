@@ -34,7 +34,7 @@ rtl/reenc/brc_reenc.sv
 rtl/interp/brc_interp_pkg.sv
 rtl/interp/brc_interp_pipe.sv
 rtl/interp/brc_interp_walk.sv
-rtl/interp/brc_interp_engine.sv
+rtl/interp/brc_interp_core.sv
 rtl/interp/brc_interp.sv
 rtl/psel/brc_psel_pkg.sv
 rtl/psel/brc_psel_roots.sv
@@ -46,12 +46,15 @@ rtl/corr/brc_corr_terms.sv
 rtl/corr/brc_corr_commit.sv
 rtl/corr/brc_corr_unreliable.sv
 rtl/corr/brc_corr.sv
+rtl/soft/brc_soft_engine.sv
 rtl/sched/brc_sched_order.sv
 rtl/sched/brc_sched_urgency.sv
+rtl/sched/brc_sched_backlog.sv
 rtl/sched/brc_sched_admit.sv
 rtl/sched/brc_sched_load.sv
 rtl/sched/brc_sched_expiry.sv
 rtl/sched/brc_sched_soft.sv
+rtl/sched/brc_sched_engine.sv
 rtl/sched/brc_sched_free.sv
 rtl/sched/brc_sched_table.sv
 rtl/sched/brc_sched_candidate.sv

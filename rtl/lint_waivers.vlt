@@ -25,3 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ingest/brc_ingest.sv" -match "*'metric'*
 
 // The encoder takes no part in threshold adaptation, whose fields are the low 24 bits of a profile
 lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/brc_enc.sv" -match "*'first_profile'[23:0]*"
+
+// Combining keeps the LLRs of a word whatever engine its job is bound to
+lint_off -rule UNUSEDSIGNAL -file "*rtl/combine/brc_combine.sv" -match "*'admit_i'[53]*"

@@ -7,10 +7,11 @@ module brc_top
   import brc_soft_pkg::*;
   import brc_combine_pkg::*;
 #(
-    parameter int P          = 8,
-    parameter int OBUF_SLOTS = 64,
-    parameter bit SOFT_EN    = 1'b1,
-    parameter bit COMBINE_EN = 1'b1
+    parameter int P            = 8,
+    parameter int OBUF_SLOTS   = 64,
+    parameter bit SOFT_EN      = 1'b1,
+    parameter bit COMBINE_EN   = 1'b1,
+    parameter int SOFT_ENGINES = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -58,129 +59,141 @@ module brc_top
     output logic irq_o
 );
 
+  // Record entries and read ports for the engines, and a commit port each
+  localparam int REC_ENTRIES = soft_entries(SOFT_ENGINES);
+  localparam int REC_RD_PORTS = 2 * SOFT_ENGINES;
+  localparam int COMMIT_PORTS = SOFT_EN ? SOFT_ENGINES : 1;
+
+  if (SOFT_ENGINES < 1 || SOFT_ENGINES > SOFT_ENGINES_MAX) begin : g_bad_engines
+    $error("SOFT_ENGINES must be 1 or 2");
+  end
+
   // Reset and time
-  logic                                  rst_n;
-  time_t                                 time_now;
+  logic                                                rst_n;
+  time_t                                               time_now;
 
   // Handshakes before the reset gate
-  logic                                  dec_in_ready;
-  logic                                  dec_out_valid;
-  logic                                  apb_ready;
-  logic                                  irq;
+  logic                                                dec_in_ready;
+  logic                                                dec_out_valid;
+  logic                                                apb_ready;
+  logic                                                irq;
 
   // Active profiles
-  brc_profile_t      [     PROFILES-1:0] profiles;
-  logic                                  dec_boundary;
+  brc_profile_t      [        PROFILES-1:0]            profiles;
+  logic                                                dec_boundary;
 
   // Slot allocation
-  logic                                  slot_avail;
-  brc_job_tag_t                          slot_tag;
-  logic                                  slot_take;
-  brc_word_desc_t                        slot_desc;
+  logic                                                slot_avail;
+  brc_job_tag_t                                        slot_tag;
+  logic                                                slot_take;
+  brc_word_desc_t                                      slot_desc;
 
   // Word end
-  logic                                  word_end;
-  brc_job_tag_t                          word_end_job;
-  time_t                                 word_end_time;
+  logic                                                word_end;
+  brc_job_tag_t                                        word_end_job;
+  time_t                                               word_end_time;
 
   // Ingest to hard decoder
-  brc_geom_t                             hdd_start_geom;
-  logic                                  hdd_start_ready;
-  logic                                  beat_valid;
-  brc_beat_t                             beat;
-  brc_word_desc_t                        beat_desc;
-  brc_word_err_t                         beat_err;
+  brc_geom_t                                           hdd_start_geom;
+  logic                                                hdd_start_ready;
+  logic                                                beat_valid;
+  brc_beat_t                                           beat;
+  brc_word_desc_t                                      beat_desc;
+  brc_word_err_t                                       beat_err;
 
   // Hard decoder results
-  logic                                  verdict_valid;
-  brc_verdict_t                          verdict;
-  logic                                  store_wr_valid;
-  brc_store_wr_t                         store_wr;
-  logic                                  p2_valid;
-  brc_p2_beat_t                          p2_beat;
+  logic                                                verdict_valid;
+  brc_verdict_t                                        verdict;
+  logic                                                store_wr_valid;
+  brc_store_wr_t                                       store_wr;
+  logic                                                p2_valid;
+  brc_p2_beat_t                                        p2_beat;
 
   // Threshold adaptation
-  logic                                  adapt_valid;
-  brc_adapt_evt_t                        adapt_evt;
-  brc_adapt_cfg_t                        adapt_cfg            [PROFILES];
-  logic                                  adapt_restart        [PROFILES];
-  logic              [    LLR_MAG_W-1:0] adapt_restart_tau    [PROFILES];
-  logic              [    LLR_MAG_W-1:0] adapt_tau            [PROFILES];
-  brc_adapt_status_t                     adapt_status         [PROFILES];
-  logic                                  adapt_bound          [PROFILES];
+  logic                                                adapt_valid;
+  brc_adapt_evt_t                                      adapt_evt;
+  brc_adapt_cfg_t                                      adapt_cfg            [PROFILES];
+  logic                                                adapt_restart        [PROFILES];
+  logic              [       LLR_MAG_W-1:0]            adapt_restart_tau    [PROFILES];
+  logic              [       LLR_MAG_W-1:0]            adapt_tau            [PROFILES];
+  brc_adapt_status_t                                   adapt_status         [PROFILES];
+  logic                                                adapt_bound          [PROFILES];
 
   // Release and output
-  logic                                  rel_valid;
-  logic                                  rel_ready;
-  brc_release_t                          rel;
-  logic                                  out_done;
-  logic              [        JOB_W-1:0] out_done_slot;
+  logic                                                rel_valid;
+  logic                                                rel_ready;
+  brc_release_t                                        rel;
+  logic                                                out_done;
+  logic              [           JOB_W-1:0]            out_done_slot;
 
-  // Soft path
-  logic                                  admit_valid;
-  brc_admit_t                            admit;
-  logic                                  rec_done_valid;
-  brc_job_tag_t                          rec_done_job;
-  logic                                  reenc_start_valid;
-  logic                                  reenc_start_ready;
-  brc_soft_job_t                         reenc_start;
-  logic                                  reenc_done_valid;
-  brc_job_tag_t                          reenc_done_job;
-  logic                                  interp_load_free;
-  logic                                  interp_start_valid;
-  logic                                  interp_start_ready;
-  brc_soft_job_t                         interp_start;
-  logic                                  interp_done_valid;
-  brc_job_tag_t                          interp_done_job;
-  logic                                  dec_valid;
-  logic                                  dec_ready;
-  brc_decision_t                         dec;
-  logic                                  corr_start_valid;
-  logic                                  corr_start_ready;
-  brc_soft_job_t                         corr_start;
-  logic                                  corr_result_valid;
-  brc_corr_result_t                      corr_result;
-  logic                                  commit_go;
-  brc_job_tag_t                          commit_job;
-  logic                                  commit_done_valid;
-  brc_commit_done_t                      commit_done;
-  logic                                  abort_valid;
-  brc_job_tag_t                          abort_job;
+  // Soft admission
+  logic                                                admit_valid;
+  brc_admit_t                                          admit;
+  logic                                                rec_done_valid;
+  brc_job_tag_t                                        rec_done_job;
+  logic              [SOFT_ENGINES_MAX-1:0]            engine_busy;
 
-  // Store commit port
-  logic                                  cm_rd_valid;
-  logic              [        JOB_W-1:0] cm_rd_slot;
-  logic              [        ROW_W-1:0] cm_rd_row;
-  brc_store_row_t                        cm_rd_data;
-  logic                                  cm_wr_valid;
-  brc_store_wr_t                         cm_wr;
+  // Soft engines, one element each
+  logic              [    SOFT_ENGINES-1:0]            reenc_start_valid;
+  logic              [    SOFT_ENGINES-1:0]            reenc_start_ready;
+  brc_soft_job_t     [    SOFT_ENGINES-1:0]            reenc_start;
+  logic              [    SOFT_ENGINES-1:0]            reenc_done_valid;
+  brc_job_tag_t      [    SOFT_ENGINES-1:0]            reenc_done_job;
+  logic              [    SOFT_ENGINES-1:0]            interp_load_free;
+  logic              [    SOFT_ENGINES-1:0]            interp_start_valid;
+  logic              [    SOFT_ENGINES-1:0]            interp_start_ready;
+  brc_soft_job_t     [    SOFT_ENGINES-1:0]            interp_start;
+  logic              [    SOFT_ENGINES-1:0]            interp_done_valid;
+  brc_job_tag_t      [    SOFT_ENGINES-1:0]            interp_done_job;
+  logic              [    SOFT_ENGINES-1:0]            dec_valid;
+  logic              [    SOFT_ENGINES-1:0]            dec_ready;
+  brc_decision_t     [    SOFT_ENGINES-1:0]            dec;
+  logic              [    SOFT_ENGINES-1:0]            corr_start_valid;
+  logic              [    SOFT_ENGINES-1:0]            corr_start_ready;
+  brc_soft_job_t     [    SOFT_ENGINES-1:0]            corr_start;
+  logic              [    SOFT_ENGINES-1:0]            corr_result_valid;
+  brc_corr_result_t  [    SOFT_ENGINES-1:0]            corr_result;
+  logic              [    SOFT_ENGINES-1:0]            commit_go;
+  brc_job_tag_t      [    SOFT_ENGINES-1:0]            commit_job;
+  logic              [    SOFT_ENGINES-1:0]            commit_done_valid;
+  brc_commit_done_t  [    SOFT_ENGINES-1:0]            commit_done;
+  logic              [    SOFT_ENGINES-1:0]            abort_valid;
+  brc_job_tag_t      [    SOFT_ENGINES-1:0]            abort_job;
+
+  // Store commit ports
+  logic              [    COMMIT_PORTS-1:0]            cm_rd_valid;
+  logic              [    COMMIT_PORTS-1:0][JOB_W-1:0] cm_rd_slot;
+  logic              [    COMMIT_PORTS-1:0][ROW_W-1:0] cm_rd_row;
+  brc_store_row_t    [    COMMIT_PORTS-1:0]            cm_rd_data;
+  logic              [    COMMIT_PORTS-1:0]            cm_wr_valid;
+  brc_store_wr_t     [    COMMIT_PORTS-1:0]            cm_wr;
 
   // Combining
-  brc_comb_word_t                        comb_word;
-  logic                                  comb_hit;
-  logic                                  comb_rd_valid;
-  logic              [        ROW_W-1:0] comb_rd_row;
-  brc_llr_row_t                          comb_rd_data;
-  logic                                  comb_done;
-  logic                                  retain_valid;
-  brc_job_tag_t                          retain_job;
-  logic              [     RETAIN_W-1:0] retain_slot;
-  logic                                  soft_final_valid;
-  brc_job_tag_t                          soft_final_job;
-  logic                                  soft_final_corrected;
-  brc_slot_cmd_t                         slot_cmd;
-  brc_slot_status_t  [COMBINE_SLOTS-1:0] slot_status;
-  logic                                  combine_mismatch;
+  brc_comb_word_t                                      comb_word;
+  logic                                                comb_hit;
+  logic                                                comb_rd_valid;
+  logic              [           ROW_W-1:0]            comb_rd_row;
+  brc_llr_row_t                                        comb_rd_data;
+  logic                                                comb_done;
+  logic                                                retain_valid;
+  brc_job_tag_t                                        retain_job;
+  logic              [        RETAIN_W-1:0]            retain_slot;
+  logic                                                soft_final_valid;
+  brc_job_tag_t                                        soft_final_job;
+  logic                                                soft_final_corrected;
+  brc_slot_cmd_t                                       slot_cmd;
+  brc_slot_status_t  [   COMBINE_SLOTS-1:0]            slot_status;
+  logic                                                combine_mismatch;
 
   // Encoder
-  logic                                  enc_in_ready;
-  logic                                  enc_out_valid;
-  logic                                  enc_boundary;
+  logic                                                enc_in_ready;
+  logic                                                enc_out_valid;
+  logic                                                enc_boundary;
 
   // Records and counters
-  logic                                  record_valid;
-  brc_record_t                           record;
-  brc_final_evt_t                        final_evt;
+  logic                                                record_valid;
+  brc_record_t                                         record;
+  brc_final_evt_t                                      final_evt;
 
   // Synchronize reset release
   brc_rst_sync u_rst_sync (
@@ -258,9 +271,10 @@ module brc_top
   );
 
   brc_sched #(
-      .P         (P),
-      .OBUF_SLOTS(OBUF_SLOTS),
-      .SOFT_EN   (SOFT_EN)
+      .P           (P),
+      .OBUF_SLOTS  (OBUF_SLOTS),
+      .SOFT_EN     (SOFT_EN),
+      .SOFT_ENGINES(SOFT_ENGINES)
   ) u_sched (
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
@@ -314,13 +328,15 @@ module brc_top
       .commit_done_i         (commit_done),
       .abort_valid_o         (abort_valid),
       .abort_job_o           (abort_job),
+      .engine_busy_o         (engine_busy),
       .record_valid_o        (record_valid),
       .record_o              (record),
       .final_evt_o           (final_evt)
   );
 
   brc_obuf #(
-      .OBUF_SLOTS(OBUF_SLOTS)
+      .OBUF_SLOTS  (OBUF_SLOTS),
+      .COMMIT_PORTS(COMMIT_PORTS)
   ) u_obuf (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -346,22 +362,29 @@ module brc_top
 
   // Soft-decision path
   if (SOFT_EN) begin : g_soft
-    logic                 rec_rd_valid_reenc;
-    brc_rec_rd_t          rec_rd_reenc;
-    logic                 rec_rd_valid_corr;
-    brc_rec_rd_t          rec_rd_corr;
-    brc_rec_row_t [  1:0] rec_rd_data;
-    logic                 pt_wr_valid;
-    brc_point_t           pt_wr;
-    logic         [P-1:0] snap_valid;
-    logic         [P-1:0] snap_ready;
-    brc_snap_t    [P-1:0] snap;
-    logic         [P-1:0] stop;
-    logic                 interp_start_fire;
+    logic         [REC_RD_PORTS-1:0] rec_rd_valid;
+    brc_rec_rd_t  [REC_RD_PORTS-1:0] rec_rd;
+    brc_rec_row_t [REC_RD_PORTS-1:0] rec_rd_data;
+    logic                            abort_any;
+    brc_job_tag_t                    abort_any_job;
 
-    assign interp_start_fire = interp_start_valid && interp_start_ready;
+    // Merge the engines' aborts for the selector
+    always_comb begin
+      abort_any     = |abort_valid;
+      abort_any_job = '0;
+      for (int e = 0; e < SOFT_ENGINES; e++) begin
+        if (abort_valid[e]) begin
+          abort_any_job = abort_job[e];
+        end
+      end
+    end
 
-    brc_sel u_sel (
+    `BRC_ASSERT(a_abort_one_engine, $onehot0(abort_valid), clk_i, rst_n)
+
+    brc_sel #(
+        .REC_ENTRIES(REC_ENTRIES),
+        .RD_PORTS   (REC_RD_PORTS)
+    ) u_sel (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
         .verdict_valid_i (verdict_valid),
@@ -372,118 +395,78 @@ module brc_top
         .admit_i         (admit),
         .rec_done_valid_o(rec_done_valid),
         .rec_done_job_o  (rec_done_job),
-        .rec_rd_valid_i  ({rec_rd_valid_corr, rec_rd_valid_reenc}),
-        .rec_rd_i        ({rec_rd_corr, rec_rd_reenc}),
+        .rec_rd_valid_i  (rec_rd_valid),
+        .rec_rd_i        (rec_rd),
         .rec_rd_data_o   (rec_rd_data),
-        .abort_valid_i   (abort_valid),
-        .abort_job_i     (abort_job)
+        .abort_valid_i   (abort_any),
+        .abort_job_i     (abort_any_job)
     );
 
-    brc_reenc u_reenc (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .start_valid_i (reenc_start_valid),
-        .start_ready_o (reenc_start_ready),
-        .start_i       (reenc_start),
-        .rec_rd_valid_o(rec_rd_valid_reenc),
-        .rec_rd_o      (rec_rd_reenc),
-        .rec_rd_data_i (rec_rd_data[0]),
-        .pt_wr_valid_o (pt_wr_valid),
-        .pt_wr_o       (pt_wr),
-        .done_valid_o  (reenc_done_valid),
-        .done_job_o    (reenc_done_job),
-        .abort_valid_i (abort_valid),
-        .abort_job_i   (abort_job)
-    );
-
-    brc_interp #(
-        .P(P)
-    ) u_interp (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .pt_wr_valid_i(pt_wr_valid),
-        .pt_wr_i      (pt_wr),
-        .load_done_i  (reenc_done_valid),
-        .load_job_i   (reenc_done_job),
-        .load_free_o  (interp_load_free),
-        .start_valid_i(interp_start_valid),
-        .start_ready_o(interp_start_ready),
-        .start_i      (interp_start),
-        .done_valid_o (interp_done_valid),
-        .done_job_o   (interp_done_job),
-        .snap_valid_o (snap_valid),
-        .snap_ready_i (snap_ready),
-        .snap_o       (snap),
-        .stop_i       (stop),
-        .abort_valid_i(abort_valid),
-        .abort_job_i  (abort_job)
-    );
-
-    brc_psel #(
-        .P(P)
-    ) u_psel (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .job_start_i  (interp_start_fire),
-        .job_i        (interp_start),
-        .snap_valid_i (snap_valid),
-        .snap_ready_o (snap_ready),
-        .snap_i       (snap),
-        .stop_o       (stop),
-        .dec_valid_o  (dec_valid),
-        .dec_ready_i  (dec_ready),
-        .dec_o        (dec),
-        .abort_valid_i(abort_valid),
-        .abort_job_i  (abort_job)
-    );
-
-    brc_corr u_corr (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_n),
-        .start_valid_i      (corr_start_valid),
-        .start_ready_o      (corr_start_ready),
-        .start_i            (corr_start),
-        .dec_i              (dec),
-        .rec_rd_valid_o     (rec_rd_valid_corr),
-        .rec_rd_o           (rec_rd_corr),
-        .rec_rd_data_i      (rec_rd_data[1]),
-        .result_valid_o     (corr_result_valid),
-        .result_o           (corr_result),
-        .commit_go_i        (commit_go),
-        .commit_job_i       (commit_job),
-        .cm_rd_valid_o      (cm_rd_valid),
-        .cm_rd_slot_o       (cm_rd_slot),
-        .cm_rd_row_o        (cm_rd_row),
-        .cm_rd_data_i       (cm_rd_data),
-        .cm_wr_valid_o      (cm_wr_valid),
-        .cm_wr_o            (cm_wr),
-        .commit_done_valid_o(commit_done_valid),
-        .commit_done_o      (commit_done),
-        .abort_valid_i      (abort_valid),
-        .abort_job_i        (abort_job)
-    );
+    // Engine e reads records on ports 2e (re-encoder) and 2e + 1 (corrector)
+    for (genvar e = 0; e < SOFT_ENGINES; e++) begin : g_engine
+      brc_soft_engine #(
+          .P(P)
+      ) u_engine (
+          .clk_i               (clk_i),
+          .rst_ni              (rst_n),
+          .reenc_start_valid_i (reenc_start_valid[e]),
+          .reenc_start_ready_o (reenc_start_ready[e]),
+          .reenc_start_i       (reenc_start[e]),
+          .reenc_done_valid_o  (reenc_done_valid[e]),
+          .reenc_done_job_o    (reenc_done_job[e]),
+          .interp_load_free_o  (interp_load_free[e]),
+          .interp_start_valid_i(interp_start_valid[e]),
+          .interp_start_ready_o(interp_start_ready[e]),
+          .interp_start_i      (interp_start[e]),
+          .interp_done_valid_o (interp_done_valid[e]),
+          .interp_done_job_o   (interp_done_job[e]),
+          .dec_valid_o         (dec_valid[e]),
+          .dec_o               (dec[e]),
+          .dec_ready_i         (dec_ready[e]),
+          .corr_start_valid_i  (corr_start_valid[e]),
+          .corr_start_ready_o  (corr_start_ready[e]),
+          .corr_start_i        (corr_start[e]),
+          .corr_result_valid_o (corr_result_valid[e]),
+          .corr_result_o       (corr_result[e]),
+          .commit_go_i         (commit_go[e]),
+          .commit_job_i        (commit_job[e]),
+          .commit_done_valid_o (commit_done_valid[e]),
+          .commit_done_o       (commit_done[e]),
+          .abort_valid_i       (abort_valid[e]),
+          .abort_job_i         (abort_job[e]),
+          .rec_rd_valid_o      (rec_rd_valid[2*e+:2]),
+          .rec_rd_o            (rec_rd[2*e+:2]),
+          .rec_rd_data_i       (rec_rd_data[2*e+:2]),
+          .cm_rd_valid_o       (cm_rd_valid[e]),
+          .cm_rd_slot_o        (cm_rd_slot[e]),
+          .cm_rd_row_o         (cm_rd_row[e]),
+          .cm_rd_data_i        (cm_rd_data[e]),
+          .cm_wr_valid_o       (cm_wr_valid[e]),
+          .cm_wr_o             (cm_wr[e])
+      );
+    end
   end else begin : g_no_soft
     // Tie off soft-path returns
     assign rec_done_valid     = 1'b0;
     assign rec_done_job       = '0;
-    assign reenc_start_ready  = 1'b0;
-    assign reenc_done_valid   = 1'b0;
+    assign reenc_start_ready  = '0;
+    assign reenc_done_valid   = '0;
     assign reenc_done_job     = '0;
-    assign interp_load_free   = 1'b0;
-    assign interp_start_ready = 1'b0;
-    assign interp_done_valid  = 1'b0;
+    assign interp_load_free   = '0;
+    assign interp_start_ready = '0;
+    assign interp_done_valid  = '0;
     assign interp_done_job    = '0;
-    assign dec_valid          = 1'b0;
+    assign dec_valid          = '0;
     assign dec                = '0;
-    assign corr_start_ready   = 1'b0;
-    assign corr_result_valid  = 1'b0;
+    assign corr_start_ready   = '0;
+    assign corr_result_valid  = '0;
     assign corr_result        = '0;
-    assign commit_done_valid  = 1'b0;
+    assign commit_done_valid  = '0;
     assign commit_done        = '0;
-    assign cm_rd_valid        = 1'b0;
+    assign cm_rd_valid        = '0;
     assign cm_rd_slot         = '0;
     assign cm_rd_row          = '0;
-    assign cm_wr_valid        = 1'b0;
+    assign cm_wr_valid        = '0;
     assign cm_wr              = '0;
 
     // Unused soft requests
@@ -494,10 +477,11 @@ module brc_top
   end
 
   brc_csr #(
-      .P         (P),
-      .OBUF_SLOTS(OBUF_SLOTS),
-      .SOFT_EN   (SOFT_EN),
-      .COMBINE_EN(COMBINE_EN)
+      .P           (P),
+      .OBUF_SLOTS  (OBUF_SLOTS),
+      .SOFT_EN     (SOFT_EN),
+      .COMBINE_EN  (COMBINE_EN),
+      .SOFT_ENGINES(SOFT_ENGINES)
   ) u_csr (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -518,6 +502,7 @@ module brc_top
       .record_valid_i     (record_valid),
       .record_i           (record),
       .final_evt_i        (final_evt),
+      .engine_busy_i      (engine_busy),
       .slot_status_i      (slot_status),
       .slot_cmd_o         (slot_cmd),
       .combine_mismatch_i (combine_mismatch),
