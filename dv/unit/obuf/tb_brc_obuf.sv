@@ -1,9 +1,14 @@
 // Output unit testbench
 
-module tb_brc_obuf;
+module tb_brc_obuf
   import brc_pkg::*;
+#(
+    parameter int SOFT_ENGINES = 2
+);
 
   localparam int SLOTS = 64;
+  localparam int COMMIT_PORTS = SOFT_ENGINES;
+  localparam int COMMIT_PCT = 60;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int NONE = -1;
   localparam int DRAIN_BATCH = 50;
@@ -70,114 +75,144 @@ module tb_brc_obuf;
     bit             cut_through;
   } word_t;
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                store_wr_valid;
-  brc_store_wr_t                       store_wr;
-  logic                                rel_valid;
-  logic                                rel_ready;
-  brc_release_t                        rel;
-  logic                                out_done;
-  logic          [          JOB_W-1:0] out_done_slot;
-  logic                                m_tvalid;
-  logic                                m_tready;
-  logic          [      DEC_OUT_W-1:0] m_tdata;
-  logic          [DEC_OUT_TUSER_W-1:0] m_tuser;
-  logic                                m_tlast;
+  logic                                            clk;
+  logic                                            rst_n;
+  logic                                            store_wr_valid;
+  brc_store_wr_t                                   store_wr;
+  logic                                            rel_valid;
+  logic                                            rel_ready;
+  brc_release_t                                    rel;
+  logic                                            out_done;
+  logic           [          JOB_W-1:0]            out_done_slot;
+  logic                                            m_tvalid;
+  logic                                            m_tready;
+  logic           [      DEC_OUT_W-1:0]            m_tdata;
+  logic           [DEC_OUT_TUSER_W-1:0]            m_tuser;
+  logic                                            m_tlast;
+
+  // Commit ports
+  logic           [   COMMIT_PORTS-1:0]            cm_rd_valid;
+  logic           [   COMMIT_PORTS-1:0][JOB_W-1:0] cm_rd_slot;
+  logic           [   COMMIT_PORTS-1:0][ROW_W-1:0] cm_rd_row;
+  brc_store_row_t [   COMMIT_PORTS-1:0]            cm_rd_data;
+  logic           [   COMMIT_PORTS-1:0]            cm_wr_valid;
+  brc_store_wr_t  [   COMMIT_PORTS-1:0]            cm_wr;
+
+  // Commit of a stored word on one port: each row read, checked and written back
+  typedef struct {
+    bit          active;
+    int unsigned id;
+    int          next_row;
+    bit          read_issued;
+    int          read_row;
+  } committer_t;
+
+  bit                                commit_mode;
+  committer_t                        committers           [COMMIT_PORTS];
+  bit                                commit_need          [int unsigned];
+  bit                                commit_taken         [int unsigned];
+  int                                commit_end_cycle     [int unsigned];
+  int unsigned                       commits_done;
+  int unsigned                       commit_rows_checked;
+  int unsigned                       commit_rows_changed;
+  int unsigned                       commit_both_writes;
+  int unsigned                       commit_pass2_writes;
+  int unsigned                       commit_output_writes;
 
   // Run state
-  int unsigned                         seed;
-  int unsigned                         words_per_phase;
-  int unsigned                         errors;
-  int unsigned                         cycle;
-  int unsigned                         words_made;
-  int unsigned                         words_done;
-  int unsigned                         beats_checked;
-  int unsigned                         cut_through_words;
+  int unsigned                       seed;
+  int unsigned                       words_per_phase;
+  int unsigned                       errors;
+  int unsigned                       cycle;
+  int unsigned                       words_made;
+  int unsigned                       words_done;
+  int unsigned                       beats_checked;
+  int unsigned                       cut_through_words;
 
   // Traffic knobs
-  int unsigned                         ready_pct;
-  int unsigned                         release_pct;
-  int unsigned                         write_gap_pct;
-  int unsigned                         word_gap_pct;
-  bit                                  cut_through_ok;
-  bit                                  hold_releases;
-  bit                                  release_oldest;
-  int                                  release_first;
-  int unsigned                         words_to_make;
+  int unsigned                       ready_pct;
+  int unsigned                       release_pct;
+  int unsigned                       write_gap_pct;
+  int unsigned                       word_gap_pct;
+  bit                                cut_through_ok;
+  bit                                hold_releases;
+  bit                                release_oldest;
+  int                                release_first;
+  int unsigned                       words_to_make;
 
   // Shapes and output modes of the next words, random when empty
-  int                                  plan_shape           [    $];
-  bit                                  plan_parity          [    $];
-  brc_reason_e                         plan_reason          [    $];
+  int                                plan_shape           [           $];
+  bit                                plan_parity          [           $];
+  brc_reason_e                       plan_reason          [           $];
 
   // Stored reliabilities follow the position and are never zero
-  bit                                  rel_pattern;
+  bit                                rel_pattern;
 
   // Lanes seen on the port, by how their reliability was formed
-  int unsigned                         rel_passed;
-  int unsigned                         rel_from_carry;
-  int unsigned                         rel_masked_erased;
-  int unsigned                         rel_masked_integrity;
-  int unsigned                         rel_invalid;
+  int unsigned                       rel_passed;
+  int unsigned                       rel_from_carry;
+  int unsigned                       rel_masked_erased;
+  int unsigned                       rel_masked_integrity;
+  int unsigned                       rel_invalid;
 
   // Slots and words
-  bit                                  slot_busy            [SLOTS];
-  word_t                               words                [int unsigned];
-  int unsigned                         write_q              [    $];
-  int unsigned                         unreleased           [    $];
-  bit                                  written              [int unsigned];
-  int                                  pending_done         [int unsigned];
+  bit                                slot_busy            [       SLOTS];
+  word_t                             words                [int unsigned];
+  int unsigned                       write_q              [           $];
+  int unsigned                       unreleased           [           $];
+  bit                                written              [int unsigned];
+  int                                pending_done         [int unsigned];
 
   // Writer
-  bit                                  writing;
-  int unsigned                         write_id;
-  int unsigned                         write_row;
+  bit                                writing;
+  int unsigned                       write_id;
+  int unsigned                       write_row;
 
   // Releaser
-  bit                                  rel_pending;
-  int unsigned                         rel_id;
-  bit                                  rel_taken;
+  bit                                rel_pending;
+  int unsigned                       rel_id;
+  bit                                rel_taken;
 
   // Release behind a word whose last rows are still being written
-  bit                                  behind_mode;
-  int                                  behind_word;
-  int                                  behind_writer;
-  int                                  behind_written_cycle;
-  bit                                  behind_writer_out;
-  int unsigned                         behind_hits;
+  bit                                behind_mode;
+  int                                behind_word;
+  int                                behind_writer;
+  int                                behind_written_cycle;
+  bit                                behind_writer_out;
+  int unsigned                       behind_hits;
 
   // Output checker
-  int unsigned                         out_q                [    $];
-  int unsigned                         out_beat;
-  bit                                  beat_taken;
-  logic          [      DEC_OUT_W-1:0] held_data;
-  logic          [DEC_OUT_TUSER_W-1:0] held_user;
-  logic                                held_last;
-  bit                                  was_stalled;
-  int                                  done_slot_q          [    $];
-  int                                  done_first_q         [    $];
-  int                                  done_latest_q        [    $];
-  int                                  last_beat_cycle;
-  int unsigned                         max_tail;
-  int unsigned                         max_start;
-  int unsigned                         bubbles;
-  int unsigned                         max_word_gap;
-  bit                                  measure;
+  int unsigned                       out_q                [           $];
+  int unsigned                       out_beat;
+  bit                                beat_taken;
+  logic        [      DEC_OUT_W-1:0] held_data;
+  logic        [DEC_OUT_TUSER_W-1:0] held_user;
+  logic                              held_last;
+  bit                                was_stalled;
+  int                                done_slot_q          [           $];
+  int                                done_first_q         [           $];
+  int                                done_latest_q        [           $];
+  int                                last_beat_cycle;
+  int unsigned                       max_tail;
+  int unsigned                       max_start;
+  int unsigned                       bubbles;
+  int unsigned                       max_word_gap;
+  bit                                measure;
 
   brc_obuf #(
-      .OBUF_SLOTS(SLOTS)
+      .OBUF_SLOTS  (SLOTS),
+      .COMMIT_PORTS(COMMIT_PORTS)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .store_wr_valid_i(store_wr_valid),
       .store_wr_i      (store_wr),
-      .cm_rd_valid_i   (1'b0),
-      .cm_rd_slot_i    ('0),
-      .cm_rd_row_i     ('0),
-      .cm_rd_data_o    (),
-      .cm_wr_valid_i   (1'b0),
-      .cm_wr_i         ('0),
+      .cm_rd_valid_i   (cm_rd_valid),
+      .cm_rd_slot_i    (cm_rd_slot),
+      .cm_rd_row_i     (cm_rd_row),
+      .cm_rd_data_o    (cm_rd_data),
+      .cm_wr_valid_i   (cm_wr_valid),
+      .cm_wr_i         (cm_wr),
       .rel_valid_i     (rel_valid),
       .rel_ready_o     (rel_ready),
       .rel_i           (rel),
@@ -244,6 +279,10 @@ module tb_brc_obuf;
       end
     end
     word.cut_through = 1'b0;
+    if (commit_mode && $urandom_range(99) < COMMIT_PCT) begin
+      commit_need[word.id]  = 1'b1;
+      commit_taken[word.id] = 1'b0;
+    end
     slot_busy[word.slot] = 1'b1;
     words[word.id] = word;
     write_q.push_back(word.id);
@@ -290,6 +329,85 @@ module tb_brc_obuf;
     end
   endtask
 
+  // A word that needs no commit, or whose commit wrote its last row in an earlier cycle
+  function automatic bit commit_finished(int unsigned id);
+    if (!commit_need.exists(id)) return 1'b1;
+    return commit_end_cycle.exists(id) && commit_end_cycle[id] < int'(cycle);
+  endfunction
+
+  // Take a stored word that waits for its commit and that no other port holds
+  function automatic int pick_commit();
+    foreach (commit_need[id]) begin
+      if (!commit_taken[id] && written[id] && words[id].last_write_cycle < cycle) return int'(id);
+    end
+    return NONE;
+  endfunction
+
+  // Check the row read in the last cycle and write it back, then read the next row
+  task automatic drive_commits();
+    cm_rd_valid = '0;
+    cm_rd_slot  = '0;
+    cm_rd_row   = '0;
+    cm_wr_valid = '0;
+    cm_wr       = '0;
+    for (int port = 0; port < COMMIT_PORTS; port++) begin
+      if (!committers[port].active) begin
+        int id;
+        id = pick_commit();
+        if (id == NONE || $urandom_range(99) < 30) continue;
+        committers[port] = '{active: 1'b1, id: id, next_row: 0, read_issued: 1'b0, read_row: 0};
+        commit_taken[id] = 1'b1;
+      end
+      begin
+        int unsigned    id;
+        int             rows;
+        brc_store_row_t row;
+        id   = committers[port].id;
+        rows = int'(words[id].geom.rows);
+        if (committers[port].read_issued) begin
+          row = words[id].row[committers[port].read_row];
+          if (cm_rd_data[port] !== row) begin
+            $display("ERROR cycle %0d: commit port %0d read word %0d row %0d as %h, stored %h",
+                     cycle, port, id, committers[port].read_row, cm_rd_data[port], row);
+            errors++;
+          end
+          commit_rows_checked++;
+          if ($urandom_range(1) == 0) begin
+            row = brc_store_row_t'(STORE_ROW_W'({$urandom, $urandom}));
+            words[id].row[committers[port].read_row] = row;
+            commit_rows_changed++;
+          end
+          cm_wr_valid[port]            = 1'b1;
+          cm_wr[port].slot             = JOB_W'(words[id].slot);
+          cm_wr[port].row              = ROW_W'(committers[port].read_row);
+          cm_wr[port].last             = committers[port].read_row == rows - 1;
+          cm_wr[port].data             = row;
+          committers[port].read_issued = 1'b0;
+          if (cm_wr[port].last) begin
+            commit_end_cycle[id] = int'(cycle);
+            committers[port].active = 1'b0;
+            commits_done++;
+          end
+        end
+        if (committers[port].active && committers[port].next_row < rows && $urandom_range(
+                99
+            ) < 80) begin
+          cm_rd_valid[port]            = 1'b1;
+          cm_rd_slot[port]             = JOB_W'(words[id].slot);
+          cm_rd_row[port]              = ROW_W'(committers[port].next_row);
+          committers[port].read_issued = 1'b1;
+          committers[port].read_row    = committers[port].next_row;
+          committers[port].next_row++;
+        end
+      end
+    end
+
+    // Count commit writes beside each other, beside pass 2 and beside the output
+    if (cm_wr_valid == '1 && COMMIT_PORTS > 1) commit_both_writes++;
+    if (cm_wr_valid != '0 && store_wr_valid) commit_pass2_writes++;
+    if (cm_wr_valid != '0 && u_dut.busy_q) commit_output_writes++;
+  endtask
+
   // Release one word at a time, some before their rows are written
   task automatic drive_release();
     if (rel_pending && !rel_taken) return;
@@ -304,6 +422,7 @@ module tb_brc_obuf;
         int unsigned id;
         id = unreleased[i];
         if (release_first != NONE && int'(id) != release_first) continue;
+        if (!commit_finished(id)) continue;
         if (written[id] || (cut_through_ok && ((writing && write_id == id)
             || (!writing && write_q.size() > 0 && write_q[0] == id)))) begin
           candidates.push_back(i);
@@ -514,6 +633,7 @@ module tb_brc_obuf;
   task automatic step();
     @(negedge clk);
     if (words_to_make > 0 && write_q.size() < 3) make_word();
+    drive_commits();
     drive_writer();
     drive_release();
     m_tready = behind_mode ? behind_ready() : ($urandom_range(99) < ready_pct);
@@ -544,6 +664,8 @@ module tb_brc_obuf;
     rst_n = 1'b0;
     store_wr_valid = 1'b0;
     rel_valid = 1'b0;
+    cm_rd_valid = '0;
+    cm_wr_valid = '0;
     for (int unsigned i = 0; i < cycles; i++) begin
       @(negedge clk);
       #4;
@@ -568,6 +690,10 @@ module tb_brc_obuf;
     done_first_q.delete();
     done_latest_q.delete();
     pending_done.delete();
+    commit_need.delete();
+    commit_taken.delete();
+    commit_end_cycle.delete();
+    foreach (committers[port]) committers[port].active = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -826,6 +952,30 @@ module tb_brc_obuf;
     end
   endtask
 
+  // Random traffic in which most stored words are committed before their release, on every
+  // commit port at once, beside pass 2 and the output
+  task automatic run_commit();
+    $display("tb_brc_obuf: commits on %0d ports beside pass 2 and the output", COMMIT_PORTS);
+    commit_mode    = 1'b1;
+    ready_pct      = 70;
+    release_pct    = 50;
+    write_gap_pct  = 10;
+    word_gap_pct   = 10;
+    cut_through_ok = 1'b1;
+    run_words(words_per_phase);
+    commit_mode = 1'b0;
+    $display(
+        "tb_brc_obuf: %0d commits, %0d rows read back, %0d rows changed, %0d cycles with writes on every commit port",
+        commits_done, commit_rows_checked, commit_rows_changed, commit_both_writes);
+    $display("tb_brc_obuf: commit writes beside pass 2 in %0d cycles, beside the output in %0d",
+             commit_pass2_writes, commit_output_writes);
+    if (commits_done == 0 || commit_pass2_writes == 0 || commit_output_writes == 0
+        || (COMMIT_PORTS > 1 && commit_both_writes == 0)) begin
+      $display("ERROR commits did not meet each other, pass 2 and the output");
+      errors++;
+    end
+  endtask
+
   // Report the run and stop
   task automatic finish_run();
     $display("tb_brc_obuf: %0d words made, %0d output, %0d cut through, %0d beats", words_made,
@@ -881,6 +1031,19 @@ module tb_brc_obuf;
     rel_valid = 1'b0;
     rel = '0;
     m_tready = 1'b0;
+    cm_rd_valid = '0;
+    cm_rd_slot = '0;
+    cm_rd_row = '0;
+    cm_wr_valid = '0;
+    cm_wr = '0;
+    commit_mode = 1'b0;
+    commits_done = 0;
+    commit_rows_checked = 0;
+    commit_rows_changed = 0;
+    commit_both_writes = 0;
+    commit_pass2_writes = 0;
+    commit_output_writes = 0;
+    foreach (committers[port]) committers[port].active = 1'b0;
 
     // Reset from random state before the first edge
     rst_n = 1'b0;
@@ -893,6 +1056,8 @@ module tb_brc_obuf;
       run_behind();
     end else if ($test$plusargs("rel")) begin
       run_rel();
+    end else if ($test$plusargs("commit")) begin
+      run_commit();
     end else begin
       run_phases();
     end

@@ -22,3 +22,8 @@ TESTS += obuf_rel
 obuf_rel_TB   := dv/unit/obuf/tb.f
 obuf_rel_TOP  := tb_brc_obuf
 obuf_rel_ARGS := +seed=5 +rel
+
+TESTS += obuf_commit
+obuf_commit_TB   := dv/unit/obuf/tb.f
+obuf_commit_TOP  := tb_brc_obuf
+obuf_commit_ARGS := +seed=6 +commit +words=200
