@@ -21,7 +21,8 @@ module brc_sel_check
     parameter int ROWS_LIMIT  = ROWS_MAX,
     parameter int RECORD_ROWS = PAR_MAX,
     parameter int LATENCY     = 15,
-    parameter bit CHECK_DATA  = 1'b1
+    parameter bit CHECK_DATA  = 1'b1,
+    parameter int RD_PORTS    = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,23 +32,23 @@ module brc_sel_check
     input logic release_i,
 
     // Selector ports
-    input logic               verdict_valid_i,
-    input brc_verdict_t       verdict_i,
-    input logic               p2_valid_i,
-    input brc_p2_beat_t       p2_i,
-    input logic               admit_valid_i,
-    input brc_admit_t         admit_i,
-    input logic               abort_valid_i,
-    input brc_job_tag_t       abort_job_i,
-    input logic               rec_done_valid_i,
-    input brc_job_tag_t       rec_done_job_i,
-    input logic         [1:0] rec_rd_valid_i,
-    input brc_rec_rd_t  [1:0] rec_rd_i,
-    input brc_rec_row_t [1:0] rec_rd_data_i,
+    input logic                        verdict_valid_i,
+    input brc_verdict_t                verdict_i,
+    input logic                        p2_valid_i,
+    input brc_p2_beat_t                p2_i,
+    input logic                        admit_valid_i,
+    input brc_admit_t                  admit_i,
+    input logic                        abort_valid_i,
+    input brc_job_tag_t                abort_job_i,
+    input logic                        rec_done_valid_i,
+    input brc_job_tag_t                rec_done_job_i,
+    input logic         [RD_PORTS-1:0] rec_rd_valid_i,
+    input brc_rec_rd_t  [RD_PORTS-1:0] rec_rd_i,
+    input brc_rec_row_t [RD_PORTS-1:0] rec_rd_data_i,
 
-    output logic               following_o,
-    output brc_job_tag_t       following_job_o,
-    output logic         [1:0] checks_o
+    output logic                        following_o,
+    output brc_job_tag_t                following_job_o,
+    output logic         [RD_PORTS-1:0] checks_o
 );
 
   localparam int SYMBOLS = ROWS_LIMIT * LANES;
@@ -227,15 +228,15 @@ module brc_sel_check
       end
     end
 
-    logic [1:0]                check_q;
-    logic [1:0][REC_ROW_W-1:0] check_row_q;
+    logic [RD_PORTS-1:0]                check_q;
+    logic [RD_PORTS-1:0][REC_ROW_W-1:0] check_row_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         check_q     <= '0;
         check_row_q <= '0;
       end else begin
-        for (int port = 0; port < 2; port++) begin
+        for (int port = 0; port < RD_PORTS; port++) begin
           check_q[port] <= rec_rd_valid_i[port] && (state_q == TRACK_DONE)
               && (rec_rd_i[port].entry == entry_q);
           check_row_q[port] <= rec_rd_i[port].row;
@@ -260,7 +261,7 @@ module brc_sel_check
       end
     end
 
-    for (genvar port = 0; port < 2; port++) begin : g_port
+    for (genvar port = 0; port < RD_PORTS; port++) begin : g_port
       brc_rec_row_t               data;
       int                         row;
       int                         arrival;

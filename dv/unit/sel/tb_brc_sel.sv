@@ -4,9 +4,13 @@ module tb_brc_sel
   import brc_pkg::*;
   import brc_soft_pkg::*;
   import brc_model_pkg::*;
-;
+#(
+    parameter int SOFT_ENGINES = 1
+);
 
-  localparam int ENTRIES = 8;
+  // Record entries, and a re-encoder and a corrector read port for each engine
+  localparam int ENTRIES = soft_entries(SOFT_ENGINES);
+  localparam int RD_PORTS = 2 * SOFT_ENGINES;
   localparam int RESET_CYCLES = 3;
   localparam int DRAIN_CYCLES = 400;
   // Cycles from a word's last pass-2 row to its record done, queued behind other records or not
@@ -29,22 +33,23 @@ module tb_brc_sel
   always #5 clk = !clk;
 
   // DUT
-  logic               verdict_valid;
-  brc_verdict_t       verdict;
-  logic               p2_valid;
-  brc_p2_beat_t       p2;
-  logic               admit_valid;
-  brc_admit_t         admit;
-  logic               rec_done_valid;
-  brc_job_tag_t       rec_done_job;
-  logic         [1:0] rd_valid;
-  brc_rec_rd_t  [1:0] rd;
-  brc_rec_row_t [1:0] rd_data;
-  logic               abort_valid;
-  brc_job_tag_t       abort_job;
+  logic                        verdict_valid;
+  brc_verdict_t                verdict;
+  logic                        p2_valid;
+  brc_p2_beat_t                p2;
+  logic                        admit_valid;
+  brc_admit_t                  admit;
+  logic                        rec_done_valid;
+  brc_job_tag_t                rec_done_job;
+  logic         [RD_PORTS-1:0] rd_valid;
+  brc_rec_rd_t  [RD_PORTS-1:0] rd;
+  brc_rec_row_t [RD_PORTS-1:0] rd_data;
+  logic                        abort_valid;
+  brc_job_tag_t                abort_job;
 
   brc_sel #(
-      .REC_ENTRIES(ENTRIES)
+      .REC_ENTRIES(ENTRIES),
+      .RD_PORTS   (RD_PORTS)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -64,15 +69,16 @@ module tb_brc_sel
   );
 
   // Record and progress properties at full size, following one candidate at a time
-  logic               track = 1'b1;
-  logic         [1:0] check_rows;
-  logic               following;
-  brc_job_tag_t       following_job;
+  logic                        track = 1'b1;
+  logic         [RD_PORTS-1:0] check_rows;
+  logic                        following;
+  brc_job_tag_t                following_job;
 
   brc_sel_check #(
       .ROWS_LIMIT (ROWS_MAX),
       .RECORD_ROWS(PAR_MAX),
-      .LATENCY    (RECORD_LATENCY)
+      .LATENCY    (RECORD_LATENCY),
+      .RD_PORTS   (RD_PORTS)
   ) u_check (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -174,12 +180,16 @@ module tb_brc_sel
     int word;
     bit sweep;
   } read_t;
-  read_t sweep_q              [2]      [$];
-  read_t issued               [2];
-  bit    issued_valid         [2];
+  read_t sweep_q              [RD_PORTS] [$];
+  read_t issued               [RD_PORTS];
+  bit    issued_valid         [RD_PORTS];
 
   // Counters
   int    errors = 0;
+  int    all_ports_reads = 0;
+  int    all_ports_apart = 0;
+  bit    every_entry;
+  bit    entry_used           [ ENTRIES];
   int    recs_done = 0;
   int    rows_read = 0;
   int    sweeps_done = 0;
@@ -194,7 +204,7 @@ module tb_brc_sel
   int    starved = 0;
   int    starved_selected = 0;
   int    arrays_refused = 0;
-  int    starve_windows       [$]      [4];
+  int    starve_windows       [       $] [4];
   int    followed = 0;
   int    followed_rows = 0;
   int    oldest_open = 0;
@@ -502,17 +512,20 @@ module tb_brc_sel
     end
     if (r.sweep) begin
       w.rows_checked++;
-      if (w.rows_checked == 2 * w.parity) sweeps_done++;
+      if (w.rows_checked == RD_PORTS * w.parity) sweeps_done++;
     end
   endfunction
 
   // Free record entry for an admitted job
   function automatic int pick_entry();
     int best;
+    int free;
     best = -1;
+    free = 0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (!entry_writing[e] && entry_sweeps[e] == 0) begin
-        if (best < 0 || $urandom_range(1, 0) == 0) best = e;
+        free++;
+        if ($urandom_range(free - 1, 0) == 0) best = e;
       end
     end
     return best;
@@ -531,7 +544,7 @@ module tb_brc_sel
       entry_writing[e] = 1'b0;
       entry_sweeps[e] = 0;
     end
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < RD_PORTS; p++) begin
       sweep_q[p].delete();
       issued_valid[p] = 1'b0;
     end
@@ -543,7 +556,7 @@ module tb_brc_sel
     sel_word w;
 
     // Reads issued last cycle
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < RD_PORTS; p++) begin
       if (issued_valid[p] && !in_reset) begin
         check_read(p, issued[p], rd_data[p]);
         if (issued[p].sweep) entry_sweeps[issued[p].entry]--;
@@ -554,7 +567,7 @@ module tb_brc_sel
     // Records and rows that the property checker saw
     if (!in_reset) begin
       if (rec_done_valid && following && (rec_done_job == following_job)) followed++;
-      followed_rows += int'(check_rows[0]) + int'(check_rows[1]);
+      followed_rows += $countones(check_rows);
     end
 
     // Record done
@@ -603,7 +616,7 @@ module tb_brc_sel
           end
           entry_word[w.rec] = w.index;
           entry_writing[w.rec] = 1'b0;
-          for (int p = 0; p < 2; p++) begin
+          for (int p = 0; p < RD_PORTS; p++) begin
             for (int r = 0; r < w.parity; r++) begin
               sweep_q[p].push_back('{entry: w.rec, row: r, word: w.index, sweep: 1'b1});
               entry_sweeps[w.rec]++;
@@ -712,6 +725,7 @@ module tb_brc_sel
         end else begin
           entry_writing[w.rec] = 1'b1;
           entry_word[w.rec] = -1;
+          entry_used[w.rec] = 1'b1;
         end
       end
       admit.admitted = w.admitted;
@@ -739,7 +753,7 @@ module tb_brc_sel
     end
 
     // Reads: queued sweeps first, then random rows of finished records
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < RD_PORTS; p++) begin
       read_t r;
       bit    go;
       go = 1'b0;
@@ -766,6 +780,19 @@ module tb_brc_sel
         issued[p] = r;
         issued_valid[p] = 1'b1;
       end
+    end
+
+    // Count cycles in which every port reads, and those in which they read different entries
+    if (rd_valid == '1) begin
+      bit apart;
+      all_ports_reads++;
+      apart = 1'b1;
+      for (int p = 0; p < RD_PORTS; p++) begin
+        for (int q = p + 1; q < RD_PORTS; q++) begin
+          if (rd[p].entry == rd[q].entry) apart = 1'b0;
+        end
+      end
+      if (apart) all_ports_apart++;
     end
   endtask
 
@@ -801,6 +828,7 @@ module tb_brc_sel
     if (!$value$plusargs("kind=%d", kind_fixed)) kind_fixed = -1;
     tight = $test$plusargs("tight");
     queue_trace = $test$plusargs("queue_trace");
+    every_entry = $test$plusargs("every_entry");
     if (!$value$plusargs("starve_every=%d", starve_every)) starve_every = 0;
     if (!$value$plusargs("codes=%s", codes)) codes = "458:410";
     parse_codes(codes);
@@ -808,6 +836,7 @@ module tb_brc_sel
     $display(
         "tb_brc_sel: seed %0d, %0d words, codes %s, kind %0d, candidates %0d%%, admitted %0d%%, aborts %0d%%, idle %0d%%, gaps %0d%%",
         seed, words, codes, kind_fixed, cand_pct, admit_pct, abort_pct, idle_pct, gap_pct);
+    $display("tb_brc_sel: %0d record entries, %0d read ports", ENTRIES, RD_PORTS);
 
     // Plan every word
     for (int i = 0; i < words; i++) begin
@@ -891,9 +920,12 @@ module tb_brc_sel
         if (!w.done) begin
           not_selected++;
           fail($sformatf("word %0d (%0d,%0d): no rec_done", w.index, w.n, w.k));
-        end else if (w.rows_checked != 2 * w.parity) begin
+        end else if (w.rows_checked != RD_PORTS * w.parity) begin
           fail($sformatf(
-               "word %0d: %0d of %0d record rows read back", w.index, w.rows_checked, 2 * w.parity
+               "word %0d: %0d of %0d record rows read back",
+               w.index,
+               w.rows_checked,
+               RD_PORTS * w.parity
                ));
         end
       end
@@ -921,6 +953,16 @@ module tb_brc_sel
     end
     $display("tb_brc_sel: property checker followed %0d records and checked %0d rows read",
              followed, followed_rows);
+    $display("tb_brc_sel: every port read in %0d cycles, %0d of them on %0d different entries",
+             all_ports_reads, all_ports_apart, RD_PORTS);
+    if (every_entry) begin
+      int used;
+      used = 0;
+      foreach (entry_used[e]) used += int'(entry_used[e]);
+      $display("tb_brc_sel: %0d of %0d entries held a record", used, ENTRIES);
+      if (used != ENTRIES) fail("some record entries were never used");
+      if (all_ports_apart == 0) fail("the ports never read different entries in one cycle");
+    end
     if (no_entry > 0) begin
       $display("tb_brc_sel: %0d candidates refused for want of a free record entry", no_entry);
     end
