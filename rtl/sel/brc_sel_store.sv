@@ -51,6 +51,19 @@ module brc_sel_store
   logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank_q;
   brc_rec_row_t [RD_PORTS-1:0][ SEL_BANKS-1:0] bank_data;
 
+  // Look up the copy that an entry names. Every entry is compared in turn, so that an entry
+  // number past the last one reads as copy 0 rather than an undefined value.
+  function automatic phys_t copy_of(input phys_t [ENTRIES-1:0] map, input rec_idx_t entry);
+    phys_t copy;
+    copy = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry == rec_idx_t'(e)) begin
+        copy = map[e];
+      end
+    end
+    return copy;
+  endfunction
+
   // Pick the lowest free spare
   always_comb begin
     alloc_phys = '0;
@@ -75,8 +88,12 @@ module brc_sel_store
       free_d[alloc_phys] = 1'b0;
     end
     if (commit_i) begin
-      map_d[commit_entry_i]         = commit_phys_i;
-      free_d[map_q[commit_entry_i]] = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (commit_entry_i == rec_idx_t'(e)) begin
+          map_d[e] = commit_phys_i;
+        end
+      end
+      free_d[copy_of(map_q, commit_entry_i)] = 1'b1;
     end
     if (release_i) begin
       free_d[release_phys_i] = 1'b1;
@@ -102,8 +119,9 @@ module brc_sel_store
 
   for (genvar port = 0; port < RD_PORTS; port++) begin : g_port
     assign rd_bank[port] = rd_i[port].row[SEL_BANK_W-1:0];
-    assign rd_addr[port] = addr_t'(map_q[rd_i[port].entry]) * addr_t'(BANK_ROWS)
-        + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
+    assign rd_addr[port] = addr_t'(copy_of(
+        map_q, rd_i[port].entry
+    )) * addr_t'(BANK_ROWS) + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
 
     // One copy of every bank for each read port, written together
     for (genvar bank = 0; bank < SEL_BANKS; bank++) begin : g_bank
@@ -135,9 +153,8 @@ module brc_sel_store
                 rst_ni)
     `BRC_ASSERT(a_rd_entry_range, !rd_valid_i[port] || (int'(rd_i[port].entry) < ENTRIES), clk_i,
                 rst_ni)
-    `BRC_ASSERT(a_rd_not_written,
-                !(rd_valid_i[port] && (|wr_valid_i) && (map_q[rd_i[port].entry] == wr_phys_i)),
-                clk_i, rst_ni)
+    `BRC_ASSERT(a_rd_not_written, !(rd_valid_i[port] && (|wr_valid_i) && (copy_of(
+                map_q, rd_i[port].entry) == wr_phys_i)), clk_i, rst_ni)
 `ifndef FORMAL
     `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i[port], clk_i, rst_ni)
 `endif
