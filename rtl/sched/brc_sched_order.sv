@@ -35,6 +35,9 @@ module brc_sched_order
     // Guarded urgency of every stream
     output time_t ug_o[STREAMS],
 
+    // Streams served before each stream
+    output logic [STREAMS-1:0] before_o[STREAMS],
+
     // Stream choice
     input  logic [STREAMS-1:0] eligible_i,
     output logic [STREAMS-1:0] winner_o
@@ -301,6 +304,14 @@ module brc_sched_order
     end
     for (int s = 0; s < STREAMS; s++) begin
       winner_o[s] = eligible_i[s] && (&(ahead[s] | ~eligible_i));
+    end
+  end
+
+  // Export the order as the streams served before each stream. The diagonal of ahead is set, so
+  // no stream is counted before itself.
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      before_o[s] = ~ahead[s];
     end
   end
 

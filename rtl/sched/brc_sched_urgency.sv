@@ -4,6 +4,7 @@
 
 module brc_sched_urgency
   import brc_pkg::*;
+  import brc_soft_pkg::*;
 #(
     parameter int OBUF_SLOTS = 64,
     parameter bit GUARD_EN   = 1'b1
@@ -41,12 +42,21 @@ module brc_sched_urgency
     // Guarded urgency of every stream
     output time_t ug_o[STREAMS],
 
+    // Output order and the beats still to leave in each stream
+    output logic     [STREAMS-1:0] before_o[STREAMS],
+    output backlog_t               rem_o   [STREAMS],
+
     // Stream choice
     input  logic [STREAMS-1:0] eligible_i,
     output logic [STREAMS-1:0] winner_o
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
+  localparam int REM_MAX = OBUF_SLOTS * ROWS_MAX;
+
+  if (REM_MAX >= 2 ** BACKLOG_W) begin : g_bad_slots
+    $error("OBUF_SLOTS words of ROWS_MAX beats do not fit backlog_t");
+  end
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [STREAM_W-1:0] stream_t;
@@ -76,6 +86,7 @@ module brc_sched_urgency
   logic                     e2_valid_q;
   slot_t                    e2_slot_q;
   stream_t                  e2_stream_q;
+  logic    [  ROWCNT_W-1:0] e2_beats_q;
   time_t                    e2_deadline_q;
   time_t                    e2_guarded_q;
   time_t                    e2_joined_q;
@@ -83,6 +94,7 @@ module brc_sched_urgency
   logic                     e3_valid_q;
   slot_t                    e3_slot_q;
   stream_t                  e3_stream_q;
+  logic    [  ROWCNT_W-1:0] e3_beats_q;
   time_t                    e3_key_q;
   time_t                    e3_key_g_q;
   time_t                    e3_urgency_q;
@@ -128,6 +140,7 @@ module brc_sched_urgency
     if (e1_valid_q) begin
       e2_slot_q     <= e1_slot_q;
       e2_stream_q   <= slot_stream_i[e1_slot_q];
+      e2_beats_q    <= slot_beats_i[e1_slot_q];
       e2_deadline_q <= e1_time_q + time_t'(slot_deadline_i[e1_slot_q]);
       e2_guarded_q  <= e1_guarded;
       e2_joined_q   <= joined_q[slot_stream_i[e1_slot_q]] + time_t'(slot_beats_i[e1_slot_q]);
@@ -135,6 +148,7 @@ module brc_sched_urgency
     if (e2_valid_q) begin
       e3_slot_q      <= e2_slot_q;
       e3_stream_q    <= e2_stream_q;
+      e3_beats_q     <= e2_beats_q;
       e3_key_q       <= e2_key;
       e3_key_g_q     <= e2_key_g;
       e3_urgency_q   <= e2_urgency;
@@ -327,9 +341,66 @@ module brc_sched_urgency
       .keyed_valid_o(keyed_valid_o),
       .keyed_job_o  (keyed_job_o),
       .ug_o         (ug_o),
+      .before_o     (before_o),
       .eligible_i   (eligible_i),
       .winner_o     (winner_o)
   );
+
+  // -------------------------------------------------------------------------
+  // Remaining beats
+  //
+  // A word's beats are added in the cycle that brc_sched_order counts its key, so rem_o and
+  // before_o take the word at the same edge. They are removed at the edge where its release
+  // starts. The count is joined_q less left_q, without the two words in E3 and E4.
+
+  logic                    e4_valid_q;
+  stream_t                 e4_stream_q;
+  logic     [ROWCNT_W-1:0] e4_beats_q;
+  backlog_t                rem_q           [STREAMS];
+  backlog_t                rem_joined;
+  backlog_t                rem_joined_gone;
+  backlog_t                rem_left;
+  logic                    rem_both;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e4_valid_q <= 1'b0;
+    end else begin
+      e4_valid_q <= e3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e3_valid_q) begin
+      e4_stream_q <= e3_stream_q;
+      e4_beats_q  <= e3_beats_q;
+    end
+  end
+
+  // Form both sums ahead, because the leave arrives late in the cycle
+  always_comb begin
+    rem_joined      = rem_q[e4_stream_q] + backlog_t'(e4_beats_q);
+    rem_joined_gone = rem_joined - backlog_t'(leave_beats_i);
+    rem_left        = rem_q[leave_stream_i] - backlog_t'(leave_beats_i);
+    rem_both        = leave_valid_i && (leave_stream_i == e4_stream_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        rem_q[s] <= '0;
+      end
+    end else begin
+      if (leave_valid_i) begin
+        rem_q[leave_stream_i] <= rem_left;
+      end
+      if (e4_valid_q) begin
+        rem_q[e4_stream_q] <= rem_both ? rem_joined_gone : rem_joined;
+      end
+    end
+  end
+
+  assign rem_o = rem_q;
 
   // -------------------------------------------------------------------------
   // Checks
@@ -338,9 +409,34 @@ module brc_sched_urgency
   `BRC_ASSERT(a_leave_spacing, !(leave_valid_i && p1_valid_q), clk_i, rst_ni)
   `BRC_ASSERT(a_key_before_free, !(free_valid_i && e3_valid_q && (free_slot_i == e3_slot_q)),
               clk_i, rst_ni)
+  `BRC_ASSERT(a_keyed_e4, keyed_valid_o == e4_valid_q, clk_i, rst_ni)
+  `BRC_COVER(c_join_and_leave, e4_valid_q && rem_both, clk_i, rst_ni)
   `BRC_COVER(c_tap_p1, p1_valid_q && p1_tap, clk_i, rst_ni)
   `BRC_COVER(c_tap_p2, p2_valid_q && p2_tap, clk_i, rst_ni)
   `BRC_COVER(c_leave_unkeyed_head, p1_valid_q && listed_i[p1_stream_q] && !suffix_ok_q[p1_head],
              clk_i, rst_ni)
+
+  // Check the remaining beats against the urgency frame. The formal flow cuts joined_q and left_q,
+  // so these hold in simulation only.
+`ifndef FORMAL
+  for (genvar s = 0; s < STREAMS; s++) begin : g_rem_check
+    time_t    frame_rem;
+    backlog_t pending;
+
+    always_comb begin
+      frame_rem = joined_q[s] - left_q[s];
+      pending   = '0;
+      if (e3_valid_q && (e3_stream_q == stream_t'(s))) begin
+        pending = pending + backlog_t'(e3_beats_q);
+      end
+      if (e4_valid_q && (e4_stream_q == stream_t'(s))) begin
+        pending = pending + backlog_t'(e4_beats_q);
+      end
+    end
+
+    `BRC_ASSERT(a_frame_fits, frame_rem <= time_t'(REM_MAX), clk_i, rst_ni)
+    `BRC_ASSERT(a_rem_frame, rem_q[s] + pending == backlog_t'(frame_rem), clk_i, rst_ni)
+  end
+`endif
 
 endmodule : brc_sched_urgency
