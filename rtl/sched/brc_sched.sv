@@ -6,10 +6,11 @@ module brc_sched
   import brc_pkg::*;
   import brc_soft_pkg::*;
 #(
-    parameter int OBUF_SLOTS = 64,
-    parameter bit SOFT_EN    = 1'b1,
-    parameter int RESERVE    = 4,
-    parameter int P          = 8
+    parameter int OBUF_SLOTS   = 64,
+    parameter bit SOFT_EN      = 1'b1,
+    parameter int RESERVE      = 4,
+    parameter int P            = 8,
+    parameter int SOFT_ENGINES = 2
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -58,40 +59,43 @@ module brc_sched
     input  logic         rec_done_valid_i,
     input  brc_job_tag_t rec_done_job_i,
 
-    // Re-encoder
-    output logic          reenc_start_valid_o,
-    output brc_soft_job_t reenc_start_o,
-    input  logic          reenc_start_ready_i,
-    input  logic          reenc_done_valid_i,
-    input  brc_job_tag_t  reenc_done_job_i,
+    // Re-encoders
+    output logic          [SOFT_ENGINES-1:0] reenc_start_valid_o,
+    output brc_soft_job_t [SOFT_ENGINES-1:0] reenc_start_o,
+    input  logic          [SOFT_ENGINES-1:0] reenc_start_ready_i,
+    input  logic          [SOFT_ENGINES-1:0] reenc_done_valid_i,
+    input  brc_job_tag_t  [SOFT_ENGINES-1:0] reenc_done_job_i,
 
     // Interpolators
-    input  logic          interp_load_free_i,
-    output logic          interp_start_valid_o,
-    output brc_soft_job_t interp_start_o,
-    input  logic          interp_start_ready_i,
-    input  logic          interp_done_valid_i,
-    input  brc_job_tag_t  interp_done_job_i,
+    input  logic          [SOFT_ENGINES-1:0] interp_load_free_i,
+    output logic          [SOFT_ENGINES-1:0] interp_start_valid_o,
+    output brc_soft_job_t [SOFT_ENGINES-1:0] interp_start_o,
+    input  logic          [SOFT_ENGINES-1:0] interp_start_ready_i,
+    input  logic          [SOFT_ENGINES-1:0] interp_done_valid_i,
+    input  brc_job_tag_t  [SOFT_ENGINES-1:0] interp_done_job_i,
 
     // Polynomial selection
-    input  logic          dec_valid_i,
-    input  brc_decision_t dec_i,
-    output logic          dec_ready_o,
+    input  logic          [SOFT_ENGINES-1:0] dec_valid_i,
+    input  brc_decision_t [SOFT_ENGINES-1:0] dec_i,
+    output logic          [SOFT_ENGINES-1:0] dec_ready_o,
 
-    // Corrector and commit
-    output logic             corr_start_valid_o,
-    output brc_soft_job_t    corr_start_o,
-    input  logic             corr_start_ready_i,
-    input  logic             corr_result_valid_i,
-    input  brc_corr_result_t corr_result_i,
-    output logic             commit_go_o,
-    output brc_job_tag_t     commit_job_o,
-    input  logic             commit_done_valid_i,
-    input  brc_commit_done_t commit_done_i,
+    // Correctors and commits
+    output logic             [SOFT_ENGINES-1:0] corr_start_valid_o,
+    output brc_soft_job_t    [SOFT_ENGINES-1:0] corr_start_o,
+    input  logic             [SOFT_ENGINES-1:0] corr_start_ready_i,
+    input  logic             [SOFT_ENGINES-1:0] corr_result_valid_i,
+    input  brc_corr_result_t [SOFT_ENGINES-1:0] corr_result_i,
+    output logic             [SOFT_ENGINES-1:0] commit_go_o,
+    output brc_job_tag_t     [SOFT_ENGINES-1:0] commit_job_o,
+    input  logic             [SOFT_ENGINES-1:0] commit_done_valid_i,
+    input  brc_commit_done_t [SOFT_ENGINES-1:0] commit_done_i,
 
-    // Abort of an expired job
-    output logic         abort_valid_o,
-    output brc_job_tag_t abort_job_o
+    // Abort of an expired job, to the engine that holds it
+    output logic         [SOFT_ENGINES-1:0] abort_valid_o,
+    output brc_job_tag_t [SOFT_ENGINES-1:0] abort_job_o,
+
+    // Engines holding a job past its queue
+    output logic [SOFT_ENGINES_MAX-1:0] engine_busy_o
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
@@ -155,6 +159,7 @@ module brc_sched
   // Soft job events
   logic                            soft_done_valid;
   brc_job_tag_t                    soft_done_job;
+  soft_engine_t                    soft_done_engine;
   slot_t                           soft_done_slot;
   brc_outcome_e                    soft_done_outcome;
   brc_reason_e                     soft_done_reason;
@@ -282,6 +287,8 @@ module brc_sched
   brc_release_t                  rel_d;
 
   time_t                         urgency_g     [   STREAMS];
+  logic         [   STREAMS-1:0] order_before  [   STREAMS];
+  backlog_t                      stream_rem    [   STREAMS];
   logic         [   STREAMS-1:0] listed;
   time_t                         slot_guard_gap[OBUF_SLOTS];
   logic         [     JOB_W-1:0] keyed_job;
@@ -316,6 +323,8 @@ module brc_sched
       .keyed_valid_o   (keyed_valid),
       .keyed_job_o     (keyed_job),
       .ug_o            (urgency_g),
+      .before_o        (order_before),
+      .rem_o           (stream_rem),
       .eligible_i      (eligible),
       .winner_o        (winner)
   );
@@ -481,6 +490,7 @@ module brc_sched
       .verdict_erasures_i  (verdict_i.erasures),
       .soft_done_valid_i   (soft_done_valid),
       .soft_done_slot_i    (soft_done_slot),
+      .soft_done_engine_i  (soft_done_engine),
       .soft_done_tv_index_i(soft_done_tv_index),
       .retain_valid_i      (retain_valid_i),
       .retain_word_i       (retain_slot_id),
@@ -554,8 +564,9 @@ module brc_sched
     );
 
     brc_sched_soft #(
-        .OBUF_SLOTS(OBUF_SLOTS),
-        .P         (P)
+        .OBUF_SLOTS  (OBUF_SLOTS),
+        .P           (P),
+        .SOFT_ENGINES(SOFT_ENGINES)
     ) u_soft (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
@@ -573,6 +584,8 @@ module brc_sched
         .pass_valid_i        (pass_valid),
         .pass_job_i          (cand_job),
         .ug_i                (urgency_g),
+        .before_i            (order_before),
+        .rem_i               (stream_rem),
         .reserve_low_i       (reserve_low),
         .slot_freed_i        (out_done_i),
         .slot_freed_slot_i   (out_done_slot_i),
@@ -582,6 +595,7 @@ module brc_sched
         .pass_job_o          (pass_job),
         .done_valid_o        (soft_done_valid),
         .done_job_o          (soft_done_job),
+        .done_engine_o       (soft_done_engine),
         .done_outcome_o      (soft_done_outcome),
         .done_reason_o       (soft_done_reason),
         .done_err_count_o    (soft_done_err_count),
@@ -612,7 +626,8 @@ module brc_sched
         .commit_done_valid_i (commit_done_valid_i),
         .commit_done_i       (commit_done_i),
         .abort_valid_o       (abort_valid_o),
-        .abort_job_o         (abort_job_o)
+        .abort_job_o         (abort_job_o),
+        .engine_busy_o       (engine_busy_o)
     );
 
   end else begin : g_hard
@@ -623,23 +638,25 @@ module brc_sched
     assign pass_job             = '0;
     assign soft_done_valid      = 1'b0;
     assign soft_done_job        = '0;
+    assign soft_done_engine     = '0;
     assign soft_done_outcome    = OUTCOME_UNCORRECTABLE;
     assign soft_done_reason     = REASON_NONE;
     assign soft_done_err_count  = '0;
     assign soft_done_tv_index   = '0;
     assign admit_valid_o        = 1'b0;
     assign admit_o              = '0;
-    assign reenc_start_valid_o  = 1'b0;
+    assign reenc_start_valid_o  = '0;
     assign reenc_start_o        = '0;
-    assign interp_start_valid_o = 1'b0;
+    assign interp_start_valid_o = '0;
     assign interp_start_o       = '0;
-    assign dec_ready_o          = 1'b0;
-    assign corr_start_valid_o   = 1'b0;
+    assign dec_ready_o          = '0;
+    assign corr_start_valid_o   = '0;
     assign corr_start_o         = '0;
-    assign commit_go_o          = 1'b0;
+    assign commit_go_o          = '0;
     assign commit_job_o         = '0;
-    assign abort_valid_o        = 1'b0;
+    assign abort_valid_o        = '0;
     assign abort_job_o          = '0;
+    assign engine_busy_o        = '0;
 
     // The soft ports are idle in a hard-only build
     logic unused_soft;
@@ -648,7 +665,7 @@ module brc_sched
                            interp_start_ready_i, interp_done_valid_i, interp_done_job_i,
                            dec_valid_i, dec_i, corr_start_ready_i, corr_result_valid_i,
                            corr_result_i, commit_done_valid_i, commit_done_i, reserve_low,
-                           urgency_g[0]};
+                           urgency_g[0], order_before[0], stream_rem[0]};
   end
 
   // -------------------------------------------------------------------------

@@ -6,7 +6,9 @@ module brc_sched_admit
   import brc_pkg::*;
   import brc_soft_pkg::*;
 #(
-    parameter int P = 8
+    parameter int P            = 8,
+    parameter int SOFT_ENGINES = 2,
+    parameter int ENTRIES      = soft_entries(SOFT_ENGINES)
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -28,21 +30,23 @@ module brc_sched_admit
     input logic         pass_valid_i,
     input brc_job_tag_t pass_job_i,
 
-    // Guarded urgency of every stream
-    input time_t ug_i[STREAMS],
+    // Guarded urgency of every stream, and the output beats ahead of the candidate's stream
+    input  time_t                   ug_i          [STREAMS],
+    output logic     [STREAM_W-1:0] query_stream_o,
+    input  backlog_t                backlog_i,
 
-    // Load of the jobs ahead
-    input time_t                        start_base_i,
-    input logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_i,
-    input time_t                        corr_free_i,
+    // Load of the jobs ahead on each engine
+    input time_t                        start_base_i    [SOFT_ENGINES],
+    input logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_i[SOFT_ENGINES],
+    input time_t                        corr_free_i     [SOFT_ENGINES],
     input logic                         room_i,
-    input logic  [     REC_ENTRIES-1:0] free_i,
+    input logic  [         ENTRIES-1:0] free_i,
     input logic                         ahead_i,
 
     // New job table entry
-    output logic             [REC_ENTRIES-1:0] alloc_o,
-    output brc_sched_entry_t                   entry_o,
-    output time_t                              estimate_o,
+    output logic             [ENTRIES-1:0] alloc_o,
+    output brc_sched_entry_t               entry_o,
+    output time_t                          estimate_o,
 
     // Decision, and the verdict passed through beside it
     output logic         admit_valid_o,
@@ -51,14 +55,13 @@ module brc_sched_admit
     output brc_job_tag_t pass_job_o
 );
 
-  localparam int ENTRIES = REC_ENTRIES;
-  localparam logic [ENGINE_W-1:0] ENGINES_LOG2 = ENGINE_W'($clog2(P));
+  localparam logic [INTERP_LOG_W-1:0] INTERPS_LOG2 = INTERP_LOG_W'($clog2(P));
   localparam int PACE_W = 7;
   localparam int FIRST_W = 12;
   localparam int GROUP_W = TV_W + 1;
   localparam int PRODUCT_W = N_W + 14;
 
-  // Engine handover gap after the last iteration of a job
+  // Interpolator handover gap after the last iteration of a job
   localparam int HANDOVER = 25;
 
   // Last root count and decision after the last iteration
@@ -81,6 +84,10 @@ module brc_sched_admit
 
   if (P < 1 || P > P_MAX || (1 << $clog2(P)) != P) begin : g_bad_p
     $error("P must be a power of two from 1 to %0d", P_MAX);
+  end
+
+  if (SOFT_ENGINES < 1 || SOFT_ENGINES > SOFT_ENGINES_MAX) begin : g_bad_engines
+    $error("SOFT_ENGINES must be from 1 to %0d", SOFT_ENGINES_MAX);
   end
 
   logic a1_valid;
@@ -131,10 +138,10 @@ module brc_sched_admit
   job_span_t                 a5_own_q;
   time_t                     a5_prep_end_q;
   time_t                     a5_finish_prep_q;
-  time_t                     a5_finish_queue_q;
   time_t                     a5_finish_prep_own_q;
-  time_t                     a5_finish_queue_own_q;
-  time_t                     a5_finish_corr_q;
+  time_t                     a5_finish_queue_q    [SOFT_ENGINES];
+  time_t                     a5_finish_queue_own_q[SOFT_ENGINES];
+  time_t                     a5_finish_corr_q     [SOFT_ENGINES];
   time_t                     a5_limit_q;
 
   // Points, test-vector exponent and root counter pace
@@ -165,14 +172,18 @@ module brc_sched_admit
     a1.allowed = cand_soft_en_i && (a1_rho_limit <= (ERASCNT_W + 1)'(cand_geom_i.parity));
   end
 
-  // Iteration length and the first interpolation
+  // Iteration length, the root counter's pace limit on it, and the interpolator groups
   logic [  PTS_W-1:0] a2_iter;
+  logic [ PACE_W-1:0] a2_step;
   logic [GROUP_W-1:0] a2_group;
 
   always_comb begin
     a2_iter  = PTS_W'((a2_q.info.points + PTS_W'(3)) >> 1) + PTS_W'(4);
-    a2_group = group_size(a2_q.info.eta_job, ENGINES_LOG2);
+    a2_step  = (PACE_W'(a2_iter) > a2_pace_q) ? PACE_W'(a2_iter) : a2_pace_q;
+    a2_group = group_size(a2_q.info.eta_job, INTERPS_LOG2);
   end
+
+  assign query_stream_o = a2_q.stream;
 
   // Verdicts of both kinds share the valid pipeline, so a pass leaves in the decision's cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,9 +228,9 @@ module brc_sched_admit
     end
     if (a2_valid_q) begin
       a3_q <= a2_q;
-      a3_first_q <= FIRST_W'(a2_q.info.points * a2_iter);
+      a3_first_q <= FIRST_W'(a2_q.info.points * a2_step);
       a3_groups_q <= a2_group - 1'b1;
-      a3_step_q <= (PACE_W'(a2_iter) > a2_pace_q) ? PACE_W'(a2_iter) : a2_pace_q;
+      a3_step_q <= a2_step;
       a3_pace_q <= a2_pace_q;
       a3_corr_q <= corr_time(a2_q.info.n, a2_q.info.parity, a2_q.info.rho);
       a3_prep_len_q <= job_span_t'(a2_rows_q) + job_span_t'(a2_q.info.parity)
@@ -250,25 +261,30 @@ module brc_sched_admit
       a5_own_q <= a4_own;
       a5_prep_end_q <= a4_prep_end_q;
       a5_finish_prep_q <= a4_finish_prep_q;
-      a5_finish_queue_q <= start_base_i + time_t'(waiting_charge_i) + time_t'(a4_q.budget);
       a5_finish_prep_own_q <= a4_prep_end_q + time_t'(a4_own);
-      a5_finish_queue_own_q <= start_base_i + time_t'(waiting_charge_i) + time_t'(a4_own);
-      a5_finish_corr_q <= corr_free_i + time_t'(waiting_charge_i) + time_t'(a4_corr_q);
-      a5_limit_q <= ug_i[a4_q.stream] - time_t'(REACH_LEAD);
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        a5_finish_queue_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k])
+                                + time_t'(a4_q.budget);
+        a5_finish_queue_own_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_own);
+        a5_finish_corr_q[k] <= corr_free_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_corr_q);
+      end
+      a5_limit_q <= ug_i[a4_q.stream] - time_t'(REACH_LEAD) - time_t'(backlog_i);
     end
   end
 
   // Decision
-  logic  a5_late_prep_budget;
-  logic  a5_late_prep_own;
-  logic  a5_late_queue_budget;
-  logic  a5_late_queue_own;
-  logic  a5_late_prep;
-  logic  a5_late_queue;
-  logic  a5_late_corr;
-  logic  a5_fits;
-  logic  a5_admit;
-  mask_t free_pick;
+  logic                            a5_late_prep;
+  logic         [SOFT_ENGINES-1:0] a5_late_queue;
+  logic         [SOFT_ENGINES-1:0] a5_late_corr;
+  time_t                           a5_prep;
+  time_t                           a5_engine           [SOFT_ENGINES];
+  soft_engine_t                    a5_bind;
+  logic                            a5_late_queue_bound;
+  logic                            a5_late_corr_bound;
+  time_t                           a5_bound;
+  logic                            a5_fits;
+  logic                            a5_admit;
+  mask_t                           free_pick;
 
   always_comb begin
     free_pick = '0;
@@ -281,20 +297,53 @@ module brc_sched_admit
 
   // Test the budget and own-bound finishes apart rather than the finish of their larger one,
   // because taking the larger before the sums would put a compare in front of the adders
-  assign a5_late_prep_budget  = earlier(a5_limit_q, a5_finish_prep_q);
-  assign a5_late_prep_own     = earlier(a5_limit_q, a5_finish_prep_own_q);
-  assign a5_late_queue_budget = earlier(a5_limit_q, a5_finish_queue_q);
-  assign a5_late_queue_own    = earlier(a5_limit_q, a5_finish_queue_own_q);
-  assign a5_late_prep         = a5_late_prep_budget || a5_late_prep_own;
-  assign a5_late_queue        = a5_late_queue_budget || a5_late_queue_own;
-  assign a5_late_corr         = earlier(a5_limit_q, a5_finish_corr_q);
-  assign a5_fits              = !a5_late_prep && !a5_late_queue && !a5_late_corr;
-  assign a5_admit             = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
-  assign alloc_o              = free_pick & {ENTRIES{a5_admit}};
+  always_comb begin
+    a5_late_prep = earlier(a5_limit_q, a5_finish_prep_q) ||
+        earlier(a5_limit_q, a5_finish_prep_own_q);
+    a5_prep = time_max(a5_finish_prep_q, a5_finish_prep_own_q);
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      a5_late_queue[k] = earlier(a5_limit_q, a5_finish_queue_q[k]) ||
+          earlier(a5_limit_q, a5_finish_queue_own_q[k]);
+      a5_late_corr[k] = earlier(a5_limit_q, a5_finish_corr_q[k]);
+      a5_engine[k] =
+          time_max(time_max(a5_finish_queue_q[k], a5_finish_queue_own_q[k]), a5_finish_corr_q[k]);
+    end
+  end
+
+  // Bind to the engine with the earlier finish, engine 0 on a tie. The preparation bound is
+  // common, so engine 1 wins only when its own bound is earlier and engine 0's is the later one.
+  if (SOFT_ENGINES > 1) begin : g_bind
+    assign a5_bind = soft_engine_t'(earlier(
+        a5_engine[1], a5_engine[0]
+    ) && earlier(
+        a5_prep, a5_engine[0]
+    ));
+  end else begin : g_bind_one
+    assign a5_bind = '0;
+  end
+
+  // Select the bound engine's tests
+  always_comb begin
+    a5_late_queue_bound = a5_late_queue[0];
+    a5_late_corr_bound  = a5_late_corr[0];
+    a5_bound            = a5_engine[0];
+    for (int k = 1; k < SOFT_ENGINES; k++) begin
+      if (a5_bind == soft_engine_t'(k)) begin
+        a5_late_queue_bound = a5_late_queue[k];
+        a5_late_corr_bound  = a5_late_corr[k];
+        a5_bound            = a5_engine[k];
+      end
+    end
+  end
+
+  assign a5_fits  = !a5_late_prep && !a5_late_queue_bound && !a5_late_corr_bound;
+  assign a5_admit = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
+  assign alloc_o  = free_pick & {ENTRIES{a5_admit}};
 
   // New entry
   always_comb begin
     entry_o.info     = a5_q.info;
+    entry_o.engine   = a5_bind;
     entry_o.stream   = a5_q.stream;
     entry_o.budget   = (a5_own_q > job_span_t'(a5_q.budget)) ? BUDGET_W'(a5_own_q) : a5_q.budget;
     entry_o.charge   = (a5_span_q > a5_floor_q) ? a5_span_q : a5_floor_q;
@@ -303,14 +352,8 @@ module brc_sched_admit
     entry_o.prep_end = a5_prep_end_q;
   end
 
-  // Latest of the finish estimates, kept only for the checks
-  assign estimate_o = time_max(
-      time_max(
-          a5_finish_prep_q, a5_finish_prep_own_q
-      ),
-      time_max(
-          time_max(a5_finish_queue_q, a5_finish_queue_own_q), a5_finish_corr_q)
-  );
+  // Finish estimate on the bound engine, kept only for the checks
+  assign estimate_o = time_max(a5_prep, a5_bound);
 
   // -------------------------------------------------------------------------
   // Outputs
@@ -333,6 +376,7 @@ module brc_sched_admit
   always_ff @(posedge clk_i) begin
     if (a5_valid_q) begin
       admit_q.admitted <= a5_admit;
+      admit_q.engine   <= a5_admit ? a5_bind : '0;
       admit_q.info     <= a5_q.info;
       admit_q.info.rec <= '0;
       pass_job_q       <= a5_q.info.job;
@@ -385,8 +429,15 @@ module brc_sched_admit
   `BRC_COVER(c_admit_corr_slower, a5_admit && ahead_i && (a5_corr_q > a5_span_q), clk_i, rst_ni)
   `BRC_COVER(
       c_refuse_corr,
-      a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !a5_late_queue && a5_late_corr,
+      a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !a5_late_queue_bound && a5_late_corr_bound,
       clk_i, rst_ni)
+
+  // Binding to the second engine, and a tie that the preparation bound makes
+  if (SOFT_ENGINES > 1) begin : g_bind_cover
+    `BRC_COVER(c_bind_second, a5_admit && (a5_bind == soft_engine_t'(1)), clk_i, rst_ni)
+    `BRC_COVER(c_bind_prep_tie, a5_admit && earlier(a5_engine[1], a5_engine[0]) && !earlier(
+               a5_prep, a5_engine[0]), clk_i, rst_ni)
+  end
 `endif
 
 endmodule : brc_sched_admit

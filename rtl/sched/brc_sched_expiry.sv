@@ -6,7 +6,9 @@ module brc_sched_expiry
   import brc_pkg::*;
   import brc_soft_pkg::*;
 #(
-    parameter int OBUF_SLOTS = 64
+    parameter int OBUF_SLOTS   = 64,
+    parameter int SOFT_ENGINES = 2,
+    parameter int ENTRIES      = soft_entries(SOFT_ENGINES)
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -16,19 +18,23 @@ module brc_sched_expiry
     input time_t ug_i[STREAMS],
 
     // Job table
-    input logic         [REC_ENTRIES-1:0] alloc_i,
-    input logic         [REC_ENTRIES-1:0] pending_i,
-    input logic         [REC_ENTRIES-1:0] waiting_i,
-    input logic         [REC_ENTRIES-1:0] oldest_i,
-    input logic         [REC_ENTRIES-1:0] dispatch_try_i,
-    input logic         [   STREAM_W-1:0] stream_i      [REC_ENTRIES],
-    input logic         [   BUDGET_W-1:0] budget_i      [REC_ENTRIES],
-    input job_span_t                      corr_i        [REC_ENTRIES],
-    input brc_job_tag_t                   job_i         [REC_ENTRIES],
+    input logic         [ ENTRIES-1:0] alloc_i,
+    input logic         [ ENTRIES-1:0] pending_i,
+    input logic         [ ENTRIES-1:0] waiting_i,
+    input logic         [ ENTRIES-1:0] oldest_i,
+    input logic         [ ENTRIES-1:0] dispatch_try_i,
+    input logic         [STREAM_W-1:0] stream_i      [ENTRIES],
+    input soft_engine_t                engine_i      [ENTRIES],
+    input logic         [BUDGET_W-1:0] budget_i      [ENTRIES],
+    input job_span_t                   corr_i        [ENTRIES],
+    input brc_job_tag_t                job_i         [ENTRIES],
 
-    // Load
-    input logic  engine_busy_i,
-    input time_t corr_free_i,
+    // Output beats ahead of each entry's stream
+    input backlog_t backlog_i[ENTRIES],
+
+    // Load of each engine
+    input logic  [SOFT_ENGINES-1:0] interp_busy_i,
+    input time_t                    corr_free_i  [SOFT_ENGINES],
 
     // Store level
     input logic             reserve_low_i,
@@ -36,10 +42,9 @@ module brc_sched_expiry
     input logic [JOB_W-1:0] slot_freed_slot_i,
 
     // Jobs to expire now
-    output logic [REC_ENTRIES-1:0] expire_o
+    output logic [ENTRIES-1:0] expire_o
 );
 
-  localparam int ENTRIES = REC_ENTRIES;
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
 
   // The tests register their result a cycle after they read the clock
@@ -50,31 +55,52 @@ module brc_sched_expiry
   // -------------------------------------------------------------------------
   // Tests
   //
-  // X1 looks up the guarded urgency of each job's stream, X2 tests it against the
-  // clock and subtracts the budget and the correction time, X3 tests whether the
-  // job can still finish, behind the corrector backlog too. A new entry is tested
+  // X1 looks up the guarded urgency of each job's stream, X2 takes off the
+  // output backlog ahead of the stream and tests the result against the clock,
+  // less the budget and the correction time, X3 tests whether the job can still
+  // finish, behind its engine's corrector backlog too. A new entry is tested
   // only once its own values have passed all three stages.
 
-  time_t       ug_job_q   [ENTRIES];
-  time_t       ug_budget_q[ENTRIES];
-  time_t       ug_corr_q  [ENTRIES];
+  time_t       ug_job_q    [     ENTRIES];
+  time_t       ug_reach    [     ENTRIES];
+  time_t       ug_budget_q [     ENTRIES];
+  time_t       ug_corr_q   [     ENTRIES];
   mask_t       reached_q;
   mask_t       hopeless_q;
-  logic  [1:0] settle_q   [ENTRIES];
+  logic  [1:0] settle_q    [     ENTRIES];
   mask_t       settled;
   time_t       time_lead;
-  time_t       corr_lead;
+  time_t       corr_lead   [SOFT_ENGINES];
+  time_t       entry_lead  [     ENTRIES];
+  mask_t       interp_idle;
 
   assign time_lead = time_i + LEAD;
-  assign corr_lead = corr_free_i + time_t'(REACH_LEAD);
+
+  // Gather each entry's engine load
+  always_comb begin
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      corr_lead[k] = corr_free_i[k] + time_t'(REACH_LEAD);
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_lead[e]  = corr_lead[0];
+      interp_idle[e] = !interp_busy_i[0];
+      for (int k = 1; k < SOFT_ENGINES; k++) begin
+        if (engine_i[e] == soft_engine_t'(k)) begin
+          entry_lead[e]  = corr_lead[k];
+          interp_idle[e] = !interp_busy_i[k];
+        end
+      end
+      ug_reach[e] = ug_job_q[e] - time_t'(backlog_i[e]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
       ug_job_q[e]    <= ug_i[stream_i[e]];
-      ug_budget_q[e] <= ug_job_q[e] - time_t'(budget_i[e]);
-      ug_corr_q[e]   <= ug_job_q[e] - time_t'(corr_i[e]);
-      reached_q[e]   <= !earlier(time_lead, ug_job_q[e]);
-      hopeless_q[e]  <= earlier(ug_budget_q[e], time_lead) || earlier(ug_corr_q[e], corr_lead);
+      ug_budget_q[e] <= ug_reach[e] - time_t'(budget_i[e]);
+      ug_corr_q[e]   <= ug_reach[e] - time_t'(corr_i[e]);
+      reached_q[e]   <= !earlier(time_lead, ug_reach[e]);
+      hopeless_q[e]  <= earlier(ug_budget_q[e], time_lead) || earlier(ug_corr_q[e], entry_lead[e]);
     end
   end
 
@@ -113,8 +139,7 @@ module brc_sched_expiry
 
   always_comb begin
     expire_reach = pending_i & settled & reached_q;
-    expire_hopeless = waiting_i & settled & hopeless_q
-                      & ({ENTRIES{!engine_busy_i}} | dispatch_try_i);
+    expire_hopeless = waiting_i & settled & hopeless_q & (interp_idle | dispatch_try_i);
     expire_reserve = pending_i & oldest_i & {ENTRIES{reserve_low_q && reserve_armed_q}};
     reserve_fire = (expire_reserve != '0);
 
@@ -162,7 +187,8 @@ module brc_sched_expiry
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      backlog_only_q[e] <= earlier(ug_corr_q[e], corr_lead) && !earlier(ug_budget_q[e], time_lead);
+      backlog_only_q[e] <= earlier(ug_corr_q[e], entry_lead[e]) &&
+          !earlier(ug_budget_q[e], time_lead);
     end
   end
 

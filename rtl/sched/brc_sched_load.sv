@@ -5,43 +5,44 @@
 module brc_sched_load
   import brc_pkg::*;
   import brc_soft_pkg::*;
-(
+#(
+    parameter int ENTRIES = 8
+) (
     input logic  clk_i,
     input logic  rst_ni,
     input time_t time_i,
 
     // Job table
-    input logic      [REC_ENTRIES-1:0] waiting_i,
-    input logic      [REC_ENTRIES-1:0] queued_i,
-    input logic      [REC_ENTRIES-1:0] reenc_i,
-    input logic      [REC_ENTRIES-1:0] ready_i,
-    input logic      [REC_ENTRIES-1:0] interp_i,
-    input logic      [REC_ENTRIES-1:0] started_i,
-    input logic      [REC_ENTRIES-1:0] queue_head_i,
-    input job_span_t                   charge_i    [REC_ENTRIES],
-    input job_span_t                   decide_i    [REC_ENTRIES],
-    input job_span_t                   corr_i      [REC_ENTRIES],
-    input time_t                       prep_end_i  [REC_ENTRIES],
+    input logic      [ENTRIES-1:0] waiting_i,
+    input logic      [ENTRIES-1:0] queued_i,
+    input logic      [ENTRIES-1:0] reenc_i,
+    input logic      [ENTRIES-1:0] ready_i,
+    input logic      [ENTRIES-1:0] interp_i,
+    input logic      [ENTRIES-1:0] started_i,
+    input logic      [ENTRIES-1:0] queue_head_i,
+    input job_span_t               charge_i    [ENTRIES],
+    input job_span_t               decide_i    [ENTRIES],
+    input job_span_t               corr_i      [ENTRIES],
+    input time_t                   prep_end_i  [ENTRIES],
 
     // Handoffs
-    input logic                           interp_go_i,
-    input logic         [REC_ENTRIES-1:0] interp_pick_i,
-    input brc_job_tag_t                   interp_job_i,
-    input logic                           interp_done_valid_i,
-    input brc_job_tag_t                   interp_done_job_i,
-    input logic                           engine_abort_i,
-    input brc_job_tag_t                   engine_abort_job_i,
-    input logic                           corr_go_i,
-    input logic         [REC_ENTRIES-1:0] corr_pick_i,
+    input logic                       interp_go_i,
+    input logic         [ENTRIES-1:0] interp_pick_i,
+    input brc_job_tag_t               interp_job_i,
+    input logic                       interp_done_valid_i,
+    input brc_job_tag_t               interp_done_job_i,
+    input logic                       interp_abort_i,
+    input brc_job_tag_t               interp_abort_job_i,
+    input logic                       corr_go_i,
+    input logic         [ENTRIES-1:0] corr_pick_i,
 
     // Load seen by the admission test and the dispatch test
-    output logic                         engine_busy_o,
+    output logic                         interp_busy_o,
     output time_t                        start_base_o,
     output logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
     output time_t                        corr_free_o
 );
 
-  localparam int ENTRIES = REC_ENTRIES;
   localparam int SUM_W = JOB_SPAN_W + REC_W;
 
   // Cycles from the precomputed start values to the handoff that uses them
@@ -79,18 +80,18 @@ module brc_sched_load
   endfunction
 
   // -------------------------------------------------------------------------
-  // Engines and the charges of the waiting jobs
+  // Interpolators and the charges of the waiting jobs
 
-  logic                     engine_busy_q;
-  brc_job_tag_t             engine_job_q;
-  time_t                    engine_end_q;
+  logic                     interp_busy_q;
+  brc_job_tag_t             interp_job_q;
+  time_t                    interp_end_q;
   logic         [SUM_W-1:0] waiting_charge_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      engine_busy_q    <= 1'b0;
-      engine_job_q     <= '0;
-      engine_end_q     <= '0;
+      interp_busy_q    <= 1'b0;
+      interp_job_q     <= '0;
+      interp_end_q     <= '0;
       waiting_charge_q <= '0;
     end else begin
       logic [SUM_W-1:0] sum;
@@ -103,13 +104,13 @@ module brc_sched_load
       waiting_charge_q <= sum;
 
       if (interp_go_i) begin
-        engine_busy_q <= 1'b1;
-        engine_job_q  <= interp_job_i;
-        engine_end_q  <= time_i + time_t'(pick_span(interp_pick_i, charge_i));
-      end else if (interp_done_valid_i && (interp_done_job_i == engine_job_q)) begin
-        engine_busy_q <= 1'b0;
-      end else if (engine_abort_i && (engine_abort_job_i == engine_job_q)) begin
-        engine_busy_q <= 1'b0;
+        interp_busy_q <= 1'b1;
+        interp_job_q  <= interp_job_i;
+        interp_end_q  <= time_i + time_t'(pick_span(interp_pick_i, charge_i));
+      end else if (interp_done_valid_i && (interp_done_job_i == interp_job_q)) begin
+        interp_busy_q <= 1'b0;
+      end else if (interp_abort_i && (interp_abort_job_i == interp_job_q)) begin
+        interp_busy_q <= 1'b0;
       end
     end
   end
@@ -118,13 +119,13 @@ module brc_sched_load
   // Start of the first waiting job
   //
   // The oldest waiting job starts no earlier than the end of its own preparation
-  // and the charge of the job in the engines. A job in READY has its points
+  // and the charge of the job in the interpolators. A job in READY has its points
   // loaded, so only the other two states count.
 
   mask_t head_pick;
   time_t start_base_q;
   time_t time_base;
-  time_t engine_base;
+  time_t interp_base;
   time_t head_base;
 
   // Pick the head from this cycle's states, as the waiting charge does, so that a job admitted
@@ -137,14 +138,14 @@ module brc_sched_load
   end
 
   assign time_base   = time_i + time_t'(DECIDE_LEAD);
-  assign engine_base = engine_busy_q ? engine_end_q : time_base;
+  assign interp_base = interp_busy_q ? interp_end_q : time_base;
   assign head_base   = (head_pick != '0) ? pick_time(head_pick, prep_end_i) : time_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_base_q <= '0;
     end else begin
-      start_base_q <= time_max(engine_base, head_base);
+      start_base_q <= time_max(interp_base, head_base);
     end
   end
 
@@ -261,7 +262,7 @@ module brc_sched_load
     end
   end
 
-  assign engine_busy_o    = engine_busy_q;
+  assign interp_busy_o    = interp_busy_q;
   assign start_base_o     = start_base_q;
   assign waiting_charge_o = waiting_charge_q;
   assign corr_free_o      = corr_free_q;

@@ -4,6 +4,7 @@
 
 module brc_sched_record
   import brc_pkg::*;
+  import brc_soft_pkg::*;
 #(
     parameter int OBUF_SLOTS = 64,
     parameter bit SOFT_EN    = 1'b1
@@ -27,9 +28,10 @@ module brc_sched_record
     input logic [         ERASCNT_W-1:0] verdict_erasures_i,
 
     // End of a soft job
-    input logic                          soft_done_valid_i,
-    input logic [$clog2(OBUF_SLOTS)-1:0] soft_done_slot_i,
-    input logic [              TV_W-1:0] soft_done_tv_index_i,
+    input logic                                  soft_done_valid_i,
+    input logic         [$clog2(OBUF_SLOTS)-1:0] soft_done_slot_i,
+    input soft_engine_t                          soft_done_engine_i,
+    input logic         [              TV_W-1:0] soft_done_tv_index_i,
 
     // Retained LLRs of a word
     input logic                          retain_valid_i,
@@ -68,6 +70,7 @@ module brc_sched_record
   logic           [OBUF_SLOTS-1:0] retained_q;
   logic           [  RETAIN_W-1:0] retain_slot_q       [OBUF_SLOTS];
   logic           [      TV_W-1:0] done_tv_index;
+  soft_engine_t                    done_engine;
 
   logic                            done_valid_q;
   logic                            done_failed_q;
@@ -90,26 +93,32 @@ module brc_sched_record
     end
   end
 
-  // Chosen test vector of a soft-corrected word
+  // Chosen test vector of a soft-corrected word, and the engine of every soft job
   if (SOFT_EN) begin : g_tv_index
-    logic [TV_W-1:0] tv_index_q[OBUF_SLOTS];
+    logic         [TV_W-1:0] tv_index_q[OBUF_SLOTS];
+    soft_engine_t            engine_q  [OBUF_SLOTS];
 
     always_ff @(posedge clk_i) begin
       if (verdict_valid_i) begin
         tv_index_q[verdict_slot_i] <= '0;
+        engine_q[verdict_slot_i]   <= '0;
       end
       if (soft_done_valid_i) begin
         tv_index_q[soft_done_slot_i] <= soft_done_tv_index_i;
+        engine_q[soft_done_slot_i]   <= soft_done_engine_i;
       end
     end
 
     assign done_tv_index = tv_index_q[done_slot_i];
+    assign done_engine   = engine_q[done_slot_i];
   end else begin : g_no_tv_index
     assign done_tv_index = '0;
+    assign done_engine   = '0;
 
     // No soft job ends in a hard-only build
     logic unused_soft_done;
-    assign unused_soft_done = ^{soft_done_valid_i, soft_done_slot_i, soft_done_tv_index_i};
+    assign unused_soft_done = ^{soft_done_valid_i, soft_done_slot_i, soft_done_engine_i,
+                                soft_done_tv_index_i};
   end
 
   // Keep the retained slot of each word for its record
@@ -149,6 +158,7 @@ module brc_sched_record
         soft_dec: slot_soft_i[done_slot_i]
     };
     done_record.tv_index = done_tv_index;
+    done_record.soft_engine = done_engine;
     done_record.err_count = slot_err_count_i[done_slot_i];
     done_record.margin = slot_margin_i[done_slot_i];
     done_record.erasures = erasures_q[done_slot_i];

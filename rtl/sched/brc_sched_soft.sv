@@ -6,8 +6,9 @@ module brc_sched_soft
   import brc_pkg::*;
   import brc_soft_pkg::*;
 #(
-    parameter int OBUF_SLOTS = 64,
-    parameter int P          = 8
+    parameter int OBUF_SLOTS   = 64,
+    parameter int P            = 8,
+    parameter int SOFT_ENGINES = 2
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -29,8 +30,10 @@ module brc_sched_soft
     input logic         pass_valid_i,
     input brc_job_tag_t pass_job_i,
 
-    // Guarded urgency of every stream
-    input time_t ug_i[STREAMS],
+    // Guarded urgency of every stream, the output order and the beats each stream holds
+    input time_t                  ug_i    [STREAMS],
+    input logic     [STREAMS-1:0] before_i[STREAMS],
+    input backlog_t               rem_i   [STREAMS],
 
     // Store level
     input logic             reserve_low_i,
@@ -48,48 +51,58 @@ module brc_sched_soft
     // End of a soft job
     output logic                        done_valid_o,
     output brc_job_tag_t                done_job_o,
+    output soft_engine_t                done_engine_o,
     output brc_outcome_e                done_outcome_o,
     output brc_reason_e                 done_reason_o,
     output logic         [ERRCNT_W-1:0] done_err_count_o,
     output logic         [    TV_W-1:0] done_tv_index_o,
 
-    // Soft units
-    input  logic             rec_done_valid_i,
-    input  brc_job_tag_t     rec_done_job_i,
-    output logic             reenc_start_valid_o,
-    output brc_soft_job_t    reenc_start_o,
-    input  logic             reenc_start_ready_i,
-    input  logic             reenc_done_valid_i,
-    input  brc_job_tag_t     reenc_done_job_i,
-    input  logic             interp_load_free_i,
-    output logic             interp_start_valid_o,
-    output brc_soft_job_t    interp_start_o,
-    input  logic             interp_start_ready_i,
-    input  logic             interp_done_valid_i,
-    input  brc_job_tag_t     interp_done_job_i,
-    input  logic             dec_valid_i,
-    input  brc_decision_t    dec_i,
-    output logic             dec_ready_o,
-    output logic             corr_start_valid_o,
-    output brc_soft_job_t    corr_start_o,
-    input  logic             corr_start_ready_i,
-    input  logic             corr_result_valid_i,
-    input  brc_corr_result_t corr_result_i,
-    output logic             commit_go_o,
-    output brc_job_tag_t     commit_job_o,
-    input  logic             commit_done_valid_i,
-    input  brc_commit_done_t commit_done_i,
-    output logic             abort_valid_o,
-    output brc_job_tag_t     abort_job_o
+    // Record written
+    input logic         rec_done_valid_i,
+    input brc_job_tag_t rec_done_job_i,
+
+    // Soft engines
+    output logic             [SOFT_ENGINES-1:0] reenc_start_valid_o,
+    output brc_soft_job_t    [SOFT_ENGINES-1:0] reenc_start_o,
+    input  logic             [SOFT_ENGINES-1:0] reenc_start_ready_i,
+    input  logic             [SOFT_ENGINES-1:0] reenc_done_valid_i,
+    input  brc_job_tag_t     [SOFT_ENGINES-1:0] reenc_done_job_i,
+    input  logic             [SOFT_ENGINES-1:0] interp_load_free_i,
+    output logic             [SOFT_ENGINES-1:0] interp_start_valid_o,
+    output brc_soft_job_t    [SOFT_ENGINES-1:0] interp_start_o,
+    input  logic             [SOFT_ENGINES-1:0] interp_start_ready_i,
+    input  logic             [SOFT_ENGINES-1:0] interp_done_valid_i,
+    input  brc_job_tag_t     [SOFT_ENGINES-1:0] interp_done_job_i,
+    input  logic             [SOFT_ENGINES-1:0] dec_valid_i,
+    input  brc_decision_t    [SOFT_ENGINES-1:0] dec_i,
+    output logic             [SOFT_ENGINES-1:0] dec_ready_o,
+    output logic             [SOFT_ENGINES-1:0] corr_start_valid_o,
+    output brc_soft_job_t    [SOFT_ENGINES-1:0] corr_start_o,
+    input  logic             [SOFT_ENGINES-1:0] corr_start_ready_i,
+    input  logic             [SOFT_ENGINES-1:0] corr_result_valid_i,
+    input  brc_corr_result_t [SOFT_ENGINES-1:0] corr_result_i,
+    output logic             [SOFT_ENGINES-1:0] commit_go_o,
+    output brc_job_tag_t     [SOFT_ENGINES-1:0] commit_job_o,
+    input  logic             [SOFT_ENGINES-1:0] commit_done_valid_i,
+    input  brc_commit_done_t [SOFT_ENGINES-1:0] commit_done_i,
+    output logic             [SOFT_ENGINES-1:0] abort_valid_o,
+    output brc_job_tag_t     [SOFT_ENGINES-1:0] abort_job_o,
+
+    // Engines holding a job past its queue
+    output logic [SOFT_ENGINES_MAX-1:0] engine_busy_o
 );
 
-  localparam int ENTRIES = REC_ENTRIES;
+  localparam int ENTRIES = soft_entries(SOFT_ENGINES);
   localparam int SUM_W = JOB_SPAN_W + REC_W;
   localparam int WAIT_MAX = 4;
   localparam int COUNT_W = REC_W + 1;
 
   typedef logic [REC_W-1:0] entry_t;
   typedef logic [ENTRIES-1:0] mask_t;
+
+  if (SOFT_ENGINES < 1 || SOFT_ENGINES > SOFT_ENGINES_MAX) begin : g_bad_engines
+    $error("SOFT_ENGINES must be from 1 to %0d", SOFT_ENGINES_MAX);
+  end
 
   function automatic logic [COUNT_W-1:0] popcount(input mask_t mask);
     logic [COUNT_W-1:0] count;
@@ -103,26 +116,27 @@ module brc_sched_soft
   // -------------------------------------------------------------------------
   // Job entries
 
-  brc_job_state_e                state_q      [ENTRIES];
-  brc_job_state_e                state_d      [ENTRIES];
-  brc_soft_job_t                 info_q       [ENTRIES];
-  logic           [STREAM_W-1:0] stream_q     [ENTRIES];
-  logic           [BUDGET_W-1:0] budget_q     [ENTRIES];
-  job_span_t                     charge_q     [ENTRIES];
-  job_span_t                     decide_q     [ENTRIES];
-  job_span_t                     corr_q       [ENTRIES];
-  time_t                         prep_end_q   [ENTRIES];
-  brc_job_tag_t                  job_q        [ENTRIES];
+  brc_job_state_e                state_q      [     ENTRIES];
+  brc_job_state_e                state_d      [     ENTRIES];
+  brc_soft_job_t                 info_q       [     ENTRIES];
+  soft_engine_t                  engine_q     [     ENTRIES];
+  logic           [STREAM_W-1:0] stream_q     [     ENTRIES];
+  logic           [BUDGET_W-1:0] budget_q     [     ENTRIES];
+  job_span_t                     charge_q     [     ENTRIES];
+  job_span_t                     decide_q     [     ENTRIES];
+  job_span_t                     corr_q       [     ENTRIES];
+  time_t                         prep_end_q   [     ENTRIES];
+  brc_job_tag_t                  job_q        [     ENTRIES];
   mask_t                         rec_done_q;
   mask_t                         rec_done_d;
   mask_t                         abort_need_q;
   mask_t                         abort_need_d;
-  brc_outcome_e                  outcome_q    [ENTRIES];
-  brc_outcome_e                  outcome_d    [ENTRIES];
-  brc_reason_e                   reason_q     [ENTRIES];
-  brc_reason_e                   reason_d     [ENTRIES];
-  logic           [ERRCNT_W-1:0] err_count_q  [ENTRIES];
-  logic           [    TV_W-1:0] tv_index_q   [ENTRIES];
+  brc_outcome_e                  outcome_q    [     ENTRIES];
+  brc_outcome_e                  outcome_d    [     ENTRIES];
+  brc_reason_e                   reason_q     [     ENTRIES];
+  brc_reason_e                   reason_d     [     ENTRIES];
+  logic           [ERRCNT_W-1:0] err_count_q  [     ENTRIES];
+  logic           [    TV_W-1:0] tv_index_q   [     ENTRIES];
 
   mask_t                         is_free;
   mask_t                         is_queued;
@@ -134,7 +148,7 @@ module brc_sched_soft
   mask_t                         is_final;
   mask_t                         waiting;
   mask_t                         pending;
-  mask_t                         started;
+  mask_t                         own          [SOFT_ENGINES];
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -149,9 +163,13 @@ module brc_sched_soft
     end
     waiting = is_queued | is_reenc | is_ready;
     pending = waiting | is_interp | is_corr;
-    started = is_interp | is_corr | is_commit;
     for (int e = 0; e < ENTRIES; e++) begin
       job_q[e] = info_q[e].job;
+    end
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        own[k][e] = !is_free[e] && (engine_q[e] == soft_engine_t'(k));
+      end
     end
   end
 
@@ -168,34 +186,30 @@ module brc_sched_soft
     return found;
   endfunction
 
-  // Order of the jobs, a cycle behind, and the queue head of this cycle
-  mask_t oldest_q;
-  mask_t queue_head_q;
-  mask_t queue_head;
-
-  assign queue_head = is_queued & ~older_any(is_queued, age_q);
-
-  // The engines take a job only while brc_psel can hold one more decision
-  logic interp_room;
-
-  assign interp_room = (popcount(is_interp) < COUNT_W'(2));
+  // Oldest pending job, a cycle behind
+  mask_t                               oldest_q;
 
   // -------------------------------------------------------------------------
   // Admission
 
-  logic                         engine_busy;
-  time_t                        start_base;
-  logic             [SUM_W-1:0] waiting_charge;
-  time_t                        corr_free;
-  logic                         admit_room;
-  mask_t                        alloc_pick;
-  brc_sched_entry_t             new_entry;
-  time_t                        new_estimate;
+  time_t                               start_base    [SOFT_ENGINES];
+  logic             [       SUM_W-1:0] waiting_charge[SOFT_ENGINES];
+  time_t                               corr_free     [SOFT_ENGINES];
+  logic             [SOFT_ENGINES-1:0] interp_busy;
+  logic                                admit_room;
+  mask_t                               alloc_pick;
+  brc_sched_entry_t                    new_entry;
+  time_t                               new_estimate;
+  logic             [    STREAM_W-1:0] cand_query;
+  backlog_t                            cand_backlog;
 
+  // The queue holds four waiting jobs, whatever their engines
   assign admit_room = (popcount(waiting) < COUNT_W'(WAIT_MAX));
 
   brc_sched_admit #(
-      .P(P)
+      .P           (P),
+      .SOFT_ENGINES(SOFT_ENGINES),
+      .ENTRIES     (ENTRIES)
   ) u_admit (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -213,6 +227,8 @@ module brc_sched_soft
       .pass_valid_i    (pass_valid_i),
       .pass_job_i      (pass_job_i),
       .ug_i            (ug_i),
+      .query_stream_o  (cand_query),
+      .backlog_i       (cand_backlog),
       .start_base_i    (start_base),
       .waiting_charge_i(waiting_charge),
       .corr_free_i     (corr_free),
@@ -229,15 +245,52 @@ module brc_sched_soft
   );
 
   // -------------------------------------------------------------------------
+  // Output backlog ahead of each job's stream
+
+  localparam int QUERIES = ENTRIES + 1;
+
+  logic     [STREAM_W-1:0] query_stream [QUERIES];
+  backlog_t                backlog      [QUERIES];
+  backlog_t                entry_backlog[ENTRIES];
+
+  // A free entry asks for the stream of the job being decided. The entry that takes the job then
+  // has its sum in time for the first expiry test that reads its own urgency.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      query_stream[e] = is_free[e] ? new_entry.stream : stream_q[e];
+    end
+    query_stream[ENTRIES] = cand_query;
+  end
+
+  brc_sched_backlog #(
+      .QUERIES(QUERIES)
+  ) u_backlog (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .before_i      (before_i),
+      .rem_i         (rem_i),
+      .query_stream_i(query_stream),
+      .backlog_o     (backlog)
+  );
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_backlog[e] = backlog[e];
+    end
+  end
+
+  assign cand_backlog = backlog[ENTRIES];
+
+  // -------------------------------------------------------------------------
   // Expiry
 
   mask_t expire;
   mask_t dispatch_try;
 
-  assign dispatch_try = is_ready & {ENTRIES{interp_start_ready_i && interp_room}};
-
   brc_sched_expiry #(
-      .OBUF_SLOTS(OBUF_SLOTS)
+      .OBUF_SLOTS  (OBUF_SLOTS),
+      .SOFT_ENGINES(SOFT_ENGINES),
+      .ENTRIES     (ENTRIES)
   ) u_expiry (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -249,10 +302,12 @@ module brc_sched_soft
       .oldest_i         (oldest_q),
       .dispatch_try_i   (dispatch_try),
       .stream_i         (stream_q),
+      .engine_i         (engine_q),
       .budget_i         (budget_q),
       .corr_i           (corr_q),
       .job_i            (job_q),
-      .engine_busy_i    (engine_busy),
+      .backlog_i        (entry_backlog),
+      .interp_busy_i    (interp_busy),
       .corr_free_i      (corr_free),
       .reserve_low_i    (reserve_low_i),
       .slot_freed_i     (slot_freed_i),
@@ -261,84 +316,118 @@ module brc_sched_soft
   );
 
   // -------------------------------------------------------------------------
-  // Stage handoffs
+  // Engines
 
-  function automatic brc_soft_job_t pick_info(input mask_t pick,
-                                              input brc_soft_job_t info[ENTRIES]);
-    brc_soft_job_t value;
-    value = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (pick[e]) begin
-        value = value | info[e];
-      end
-    end
-    return value;
-  endfunction
+  mask_t          match_rec;
+  mask_t          retire_pick;
+  brc_job_tag_t   retire_job;
+  mask_t          retire_abort;
 
-  mask_t match_rec;
-  mask_t match_reenc;
-  mask_t match_dec;
-  mask_t match_result;
-  mask_t match_commit;
-  mask_t reenc_pick;
-  mask_t interp_pick;
-  logic  reenc_go;
-  logic  interp_go;
-  logic  dec_hit;
-  logic  corr_go;
-  logic  commit_grant;
+  mask_t          move         [SOFT_ENGINES];
+  brc_job_state_e move_state   [SOFT_ENGINES] [ENTRIES];
+  brc_outcome_e   move_outcome [SOFT_ENGINES] [ENTRIES];
+  brc_reason_e    move_reason  [SOFT_ENGINES] [ENTRIES];
+  mask_t          commit_take  [SOFT_ENGINES];
+  mask_t          engine_try   [SOFT_ENGINES];
 
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      match_rec[e]    = rec_done_valid_i && is_queued[e] && !rec_done_q[e]
-                        && (info_q[e].job == rec_done_job_i);
-      match_reenc[e] = reenc_done_valid_i && is_reenc[e] && (info_q[e].job == reenc_done_job_i);
-      match_dec[e] = dec_valid_i && is_interp[e] && (info_q[e].job == dec_i.job);
-      match_result[e] = corr_result_valid_i && is_corr[e] && (info_q[e].job == corr_result_i.job);
-      match_commit[e] = commit_done_valid_i && is_commit[e] && (info_q[e].job == commit_done_i.job);
-    end
-
-    // Oldest queued job whose record is written, one job in REENC or READY at a time
-    reenc_pick = queue_head_q & is_queued & rec_done_q & ~expire;
-    reenc_go    = (reenc_pick != '0) && ((is_reenc | is_ready) == '0) && interp_load_free_i
-                  && reenc_start_ready_i;
-
-    // Ready job that passed the dispatch test, while brc_psel has room for its decision
-    interp_pick = is_ready & ~expire;
-    interp_go = (interp_pick != '0) && interp_start_ready_i && interp_room;
-
-    // A passing decision moves on together with the corrector start
-    dec_hit = (match_dec != '0);
-    corr_go     = dec_hit && dec_i.pass && ((match_dec & expire) == '0) && corr_start_ready_i
-                  && ((is_corr | is_commit) == '0);
-
-    // Commit only a result that is still in time
-    commit_grant = ((match_result & ~expire) != '0) && corr_result_i.ok;
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_engine
+    brc_sched_engine #(
+        .ENTRIES(ENTRIES)
+    ) u_engine (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .time_i              (time_i),
+        .own_i               (own[k]),
+        .queued_i            (is_queued),
+        .reenc_i             (is_reenc),
+        .ready_i             (is_ready),
+        .interp_i            (is_interp),
+        .corr_i              (is_corr),
+        .commit_i            (is_commit),
+        .final_i             (is_final),
+        .rec_done_i          (rec_done_q),
+        .expire_i            (expire),
+        .age_i               (age_q),
+        .info_i              (info_q),
+        .charge_i            (charge_q),
+        .decide_i            (decide_q),
+        .corr_span_i         (corr_q),
+        .prep_end_i          (prep_end_q),
+        .abort_i             ((retire_abort & own[k]) != '0),
+        .abort_job_i         (retire_job),
+        .reenc_start_valid_o (reenc_start_valid_o[k]),
+        .reenc_start_o       (reenc_start_o[k]),
+        .reenc_start_ready_i (reenc_start_ready_i[k]),
+        .reenc_done_valid_i  (reenc_done_valid_i[k]),
+        .reenc_done_job_i    (reenc_done_job_i[k]),
+        .interp_load_free_i  (interp_load_free_i[k]),
+        .interp_start_valid_o(interp_start_valid_o[k]),
+        .interp_start_o      (interp_start_o[k]),
+        .interp_start_ready_i(interp_start_ready_i[k]),
+        .interp_done_valid_i (interp_done_valid_i[k]),
+        .interp_done_job_i   (interp_done_job_i[k]),
+        .dec_valid_i         (dec_valid_i[k]),
+        .dec_i               (dec_i[k]),
+        .dec_ready_o         (dec_ready_o[k]),
+        .corr_start_valid_o  (corr_start_valid_o[k]),
+        .corr_start_o        (corr_start_o[k]),
+        .corr_start_ready_i  (corr_start_ready_i[k]),
+        .corr_result_valid_i (corr_result_valid_i[k]),
+        .corr_result_i       (corr_result_i[k]),
+        .commit_go_o         (commit_go_o[k]),
+        .commit_job_o        (commit_job_o[k]),
+        .commit_done_valid_i (commit_done_valid_i[k]),
+        .commit_done_i       (commit_done_i[k]),
+        .move_o              (move[k]),
+        .move_state_o        (move_state[k]),
+        .move_outcome_o      (move_outcome[k]),
+        .move_reason_o       (move_reason[k]),
+        .commit_take_o       (commit_take[k]),
+        .dispatch_try_o      (engine_try[k]),
+        .interp_busy_o       (interp_busy[k]),
+        .start_base_o        (start_base[k]),
+        .waiting_charge_o    (waiting_charge[k]),
+        .corr_free_o         (corr_free[k])
+    );
   end
 
-  assign reenc_start_valid_o  = reenc_go;
-  assign reenc_start_o        = pick_info(reenc_pick, info_q);
-  assign interp_start_valid_o = interp_go;
-  assign interp_start_o       = pick_info(interp_pick, info_q);
-  assign corr_start_valid_o   = corr_go;
-  assign corr_start_o         = pick_info(match_dec, info_q);
+  // Gather the dispatch attempts and the completions, each engine naming only its own entries
+  mask_t finish;
 
-  // A failing decision is taken at once. A stale one is left for the abort to clear, so
-  // that a passing decision is only ever taken with the corrector start.
-  assign dec_ready_o          = dec_hit && (!dec_i.pass || corr_go);
+  always_comb begin
+    dispatch_try = '0;
+    finish       = '0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      dispatch_try = dispatch_try | engine_try[k];
+      for (int e = 0; e < ENTRIES; e++) begin
+        finish[e] = finish[e] || (move[k][e] && (move_state[k][e] == JOB_FINAL));
+      end
+    end
+  end
+
+  // The record of a queued job is written once
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      match_rec[e] = rec_done_valid_i && is_queued[e] && !rec_done_q[e]
+                     && (info_q[e].job == rec_done_job_i);
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Entry update
 
-  mask_t         retire_pick;
-  brc_soft_job_t retire_info;
-  brc_job_tag_t  retire_job;
-
-  assign retire_info = pick_info(retire_pick, info_q);
-  assign retire_job  = retire_info.job;
-
   // Retire the oldest final entry, so that a later job never delays an earlier one
-  assign retire_pick = is_final & ~older_any(is_final, age_q);
+  assign retire_pick  = is_final & ~older_any(is_final, age_q);
+  assign retire_abort = retire_pick & abort_need_q;
+
+  always_comb begin
+    retire_job = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (retire_pick[e]) begin
+        retire_job = retire_job | job_q[e];
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -363,53 +452,20 @@ module brc_sched_soft
         reason_d[e]     = REASON_EXPIRED;
         abort_need_d[e] = !(is_queued[e] && rec_done_q[e]);
       end else begin
-        unique case (state_q[e])
-          JOB_QUEUED: begin
-            if (reenc_go && reenc_pick[e]) begin
-              state_d[e] = JOB_REENC;
+        for (int k = 0; k < SOFT_ENGINES; k++) begin
+          if (move[k][e]) begin
+            state_d[e] = move_state[k][e];
+          end
+        end
+        if (finish[e]) begin
+          abort_need_d[e] = 1'b0;
+          for (int k = 0; k < SOFT_ENGINES; k++) begin
+            if (move[k][e]) begin
+              outcome_d[e] = move_outcome[k][e];
+              reason_d[e]  = move_reason[k][e];
             end
           end
-          JOB_REENC: begin
-            if (match_reenc[e]) begin
-              state_d[e] = JOB_READY;
-            end
-          end
-          JOB_READY: begin
-            if (interp_go) begin
-              state_d[e] = JOB_INTERP;
-            end
-          end
-          JOB_INTERP: begin
-            if (match_dec[e] && !dec_i.pass) begin
-              state_d[e]      = JOB_FINAL;
-              outcome_d[e]    = OUTCOME_UNCORRECTABLE;
-              reason_d[e]     = REASON_SOFT_FAILED;
-              abort_need_d[e] = 1'b0;
-            end else if (match_dec[e] && corr_go) begin
-              state_d[e] = JOB_CORR;
-            end
-          end
-          JOB_CORR: begin
-            if (match_result[e] && !corr_result_i.ok) begin
-              state_d[e]      = JOB_FINAL;
-              outcome_d[e]    = OUTCOME_UNCORRECTABLE;
-              reason_d[e]     = REASON_SOFT_FAILED;
-              abort_need_d[e] = 1'b0;
-            end else if (match_result[e]) begin
-              state_d[e] = JOB_COMMIT;
-            end
-          end
-          JOB_COMMIT: begin
-            if (match_commit[e]) begin
-              state_d[e] = JOB_FINAL;
-              outcome_d[e] = commit_done_i.integrity_ok ? OUTCOME_CORRECTED : OUTCOME_UNCORRECTABLE;
-              reason_d[e] = commit_done_i.integrity_ok ? REASON_NONE : REASON_INTEGRITY;
-              abort_need_d[e] = 1'b0;
-            end
-          end
-          default: begin
-          end
-        endcase
+        end
       end
     end
   end
@@ -462,135 +518,141 @@ module brc_sched_soft
         err_count_q[e] <= '0;
         tv_index_q[e]  <= '0;
       end
-      if (match_result[e] && commit_grant) begin
-        err_count_q[e] <= corr_result_i.err_count;
-        tv_index_q[e]  <= corr_result_i.tv_index;
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        if (commit_take[k][e]) begin
+          err_count_q[e] <= corr_result_i[k].err_count;
+          tv_index_q[e]  <= corr_result_i[k].tv_index;
+        end
       end
     end
   end
 
-  // Oldest queued job and oldest pending job, a cycle behind
+  // Bind the entry to its engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_head_q <= '0;
-      oldest_q     <= '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        engine_q[e] <= '0;
+      end
     end else begin
-      queue_head_q <= queue_head;
-      oldest_q     <= pending & ~older_any(pending, age_q);
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_pick[e]) begin
+          engine_q[e] <= new_entry.engine;
+        end
+      end
+    end
+  end
+
+  // Find the oldest pending job a cycle ahead of the reserve rule
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_q <= '0;
+    end else begin
+      oldest_q <= pending & ~older_any(pending, age_q);
     end
   end
 
   // -------------------------------------------------------------------------
-  // Load of the soft units
+  // Engine busy states
 
-  brc_sched_load u_load (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .time_i             (time_i),
-      .waiting_i          (waiting),
-      .queued_i           (is_queued),
-      .reenc_i            (is_reenc),
-      .ready_i            (is_ready),
-      .interp_i           (is_interp),
-      .started_i          (started),
-      .queue_head_i       (queue_head),
-      .charge_i           (charge_q),
-      .decide_i           (decide_q),
-      .corr_i             (corr_q),
-      .prep_end_i         (prep_end_q),
-      .interp_go_i        (interp_go),
-      .interp_pick_i      (interp_pick),
-      .interp_job_i       (interp_start_o.job),
-      .interp_done_valid_i(interp_done_valid_i),
-      .interp_done_job_i  (interp_done_job_i),
-      .engine_abort_i     ((retire_pick & abort_need_q) != '0),
-      .engine_abort_job_i (retire_job),
-      .corr_go_i          (corr_go),
-      .corr_pick_i        (match_dec),
-      .engine_busy_o      (engine_busy),
-      .start_base_o       (start_base),
-      .waiting_charge_o   (waiting_charge),
-      .corr_free_o        (corr_free)
-  );
+  logic  [SOFT_ENGINES_MAX-1:0] engine_busy_q;
+  mask_t                        held_d;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      held_d[e] = (state_d[e] == JOB_REENC) || (state_d[e] == JOB_READY)
+                  || (state_d[e] == JOB_INTERP) || (state_d[e] == JOB_CORR)
+                  || (state_d[e] == JOB_COMMIT);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_busy_q <= '0;
+    end else begin
+      engine_busy_q <= '0;
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        engine_busy_q[k] <= (held_d & own[k]) != '0;
+      end
+    end
+  end
+
+  assign engine_busy_o = engine_busy_q;
 
   // -------------------------------------------------------------------------
   // Outputs
 
-  logic                        done_valid_q;
-  brc_job_tag_t                done_job_q;
-  brc_outcome_e                done_outcome_q;
-  brc_reason_e                 done_reason_q;
-  logic         [ERRCNT_W-1:0] done_err_count_q;
-  logic         [    TV_W-1:0] done_tv_index_q;
-  logic                        abort_valid_q;
-  brc_job_tag_t                abort_job_q;
-  logic                        commit_go_q;
-  brc_job_tag_t                commit_job_q;
+  logic                            done_valid_q;
+  brc_job_tag_t                    done_job_q;
+  soft_engine_t                    done_engine_q;
+  brc_outcome_e                    done_outcome_q;
+  brc_reason_e                     done_reason_q;
+  logic         [    ERRCNT_W-1:0] done_err_count_q;
+  logic         [        TV_W-1:0] done_tv_index_q;
+  logic         [SOFT_ENGINES-1:0] abort_valid_q;
+  brc_job_tag_t                    abort_job_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q  <= 1'b0;
-      abort_valid_q <= 1'b0;
-      commit_go_q   <= 1'b0;
+      abort_valid_q <= '0;
     end else begin
-      done_valid_q  <= (retire_pick != '0);
-      abort_valid_q <= ((retire_pick & abort_need_q) != '0);
-      commit_go_q   <= commit_grant;
+      done_valid_q <= (retire_pick != '0);
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        abort_valid_q[k] <= ((retire_abort & own[k]) != '0);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (retire_pick[e]) begin
-        done_job_q       <= info_q[e].job;
+        done_job_q       <= job_q[e];
+        done_engine_q    <= engine_q[e];
         done_outcome_q   <= outcome_q[e];
         done_reason_q    <= reason_q[e];
         done_err_count_q <= (outcome_q[e] == OUTCOME_CORRECTED) ? err_count_q[e] : '0;
         done_tv_index_q  <= (outcome_q[e] == OUTCOME_CORRECTED) ? tv_index_q[e] : '0;
-        abort_job_q      <= info_q[e].job;
+        abort_job_q      <= job_q[e];
       end
-    end
-    if (commit_grant) begin
-      commit_job_q <= corr_result_i.job;
     end
   end
 
   assign done_valid_o     = done_valid_q;
   assign done_job_o       = done_job_q;
+  assign done_engine_o    = done_engine_q;
   assign done_outcome_o   = done_outcome_q;
   assign done_reason_o    = done_reason_q;
   assign done_err_count_o = done_err_count_q;
   assign done_tv_index_o  = done_tv_index_q;
   assign abort_valid_o    = abort_valid_q;
-  assign abort_job_o      = abort_job_q;
-  assign commit_go_o      = commit_go_q;
-  assign commit_job_o     = commit_job_q;
 
-  // The decision's polynomials go to the corrector, not here
-  logic unused_dec;
-  assign unused_dec = ^{dec_i.index, dec_i.q1_deg, dec_i.q0, dec_i.q1, retire_info};
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_abort
+    assign abort_job_o[k] = abort_job_q;
+  end
 
   // -------------------------------------------------------------------------
   // Checks
 
 `ifndef BRC_NO_ASSERT
   // Tags aborted in this and the last cycle, whose late messages are dropped
+  logic         abort_any;
   brc_job_tag_t abort_last_q;
   logic         abort_last_valid_q;
+
+  assign abort_any = (abort_valid_o != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_last_valid_q <= 1'b0;
       abort_last_q       <= '0;
     end else begin
-      abort_last_valid_q <= abort_valid_o;
-      abort_last_q       <= abort_job_o;
+      abort_last_valid_q <= abort_any;
+      abort_last_q       <= abort_job_q;
     end
   end
 
   // Admission estimate of every entry: the job's finish bound
   time_t estimate_q[ENTRIES];
-  mask_t finish;
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -599,20 +661,6 @@ module brc_sched_soft
       end
     end
   end
-
-  // A job completes with its commit, with a failing decision or with a failing correction
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      finish[e] = match_commit[e] || (match_dec[e] && !dec_i.pass)
-                  || (match_result[e] && !corr_result_i.ok);
-    end
-  end
-
-  // Jobs move through brc_interp and brc_psel in admission order
-  function automatic logic older_in(input mask_t pick, input mask_t states,
-                                    input mask_t age[ENTRIES]);
-    return ((pick & older_any(states, age)) != '0);
-  endfunction
 
   function automatic logic one_hot(input mask_t mask);
     return (mask != '0) && ((mask & (mask - 1'b1)) == '0);
@@ -633,55 +681,20 @@ module brc_sched_soft
   endfunction
 
   logic rec_done_known;
-  logic reenc_done_known;
-  logic dec_known;
-  logic result_known;
-  logic commit_known;
 
   assign rec_done_known = known_tag(
       rec_done_job_i,
       is_queued,
       is_final,
       info_q,
-      abort_valid_o,
-      abort_job_o,
+      abort_any,
+      abort_job_q,
       abort_last_valid_q,
       abort_last_q
   );
-  assign reenc_done_known = known_tag(
-      reenc_done_job_i,
-      is_reenc,
-      is_final,
-      info_q,
-      abort_valid_o,
-      abort_job_o,
-      abort_last_valid_q,
-      abort_last_q
-  );
-  assign dec_known = known_tag(
-      dec_i.job,
-      is_interp,
-      is_final,
-      info_q,
-      abort_valid_o,
-      abort_job_o,
-      abort_last_valid_q,
-      abort_last_q
-  );
-  assign result_known = known_tag(
-      corr_result_i.job,
-      is_corr,
-      is_final,
-      info_q,
-      abort_valid_o,
-      abort_job_o,
-      abort_last_valid_q,
-      abort_last_q
-  );
-  assign commit_known = known_tag(commit_done_i.job, is_commit, '0, info_q, 1'b0, '0, 1'b0, '0);
 
-  // Every admitted job that completes does so by its admission estimate. A job that
-  // expires does not complete, and an expiry ahead only brings the others forward.
+  // Every admitted job that completes does so by its admission estimate on its own engine. A job
+  // that expires does not complete, and an expiry ahead only brings the others forward.
   for (genvar e = 0; e < ENTRIES; e++) begin : g_finish
     time_t estimate;
 
@@ -691,15 +704,6 @@ module brc_sched_soft
     `BRC_ASSERT(a_finish_bound, !finish[e] || !earlier(estimate, time_i), clk_i, rst_ni)
   end
 
-  // Starts and decisions in admission order
-  `BRC_ASSERT(a_start_order, !interp_go || !older_in(interp_pick, waiting, age_q), clk_i, rst_ni)
-  `BRC_ASSERT(a_dec_order, !dec_hit || !older_in(match_dec, is_interp, age_q), clk_i, rst_ni)
-
-  // One queue head, and one entry named by every start
-  `BRC_ASSERT(a_head_one, (queue_head_q & (queue_head_q - 1'b1)) == '0, clk_i, rst_ni)
-  `BRC_ASSERT(a_reenc_pick_one, !reenc_go || one_hot(reenc_pick), clk_i, rst_ni)
-  `BRC_ASSERT(a_interp_pick_one, !interp_go || one_hot(interp_pick), clk_i, rst_ni)
-  `BRC_ASSERT(a_corr_pick_one, !corr_go || one_hot(match_dec), clk_i, rst_ni)
   `BRC_ASSERT(a_retire_one, (is_final == '0) || one_hot(retire_pick), clk_i, rst_ni)
 
   // The age matrix orders every pair of live entries one way, and no entry against itself
@@ -712,9 +716,11 @@ module brc_sched_soft
   end
 
   // An expired job ends within EXPIRE_END cycles, whatever the number of jobs expiring with it.
-  // Its entry retires at most seven cycles after the expiry, and the end and the abort come
-  // out one cycle later.
-  localparam int EXPIRE_END = 8;
+  // At most four waiting jobs and three of each engine are pending or final when the expiry
+  // fires. Entries retire one a cycle, oldest first, and the end and the abort come out one cycle
+  // after the retirement.
+  localparam int PENDING_MAX = WAIT_MAX + 3 * SOFT_ENGINES;
+  localparam int EXPIRE_END = PENDING_MAX + 1;
   localparam int WAIT_W = 4;
 
   logic [WAIT_W-1:0] expire_wait_q[ENTRIES];
@@ -745,52 +751,19 @@ module brc_sched_soft
     `BRC_ASSERT(a_expire_end, expire_wait < WAIT_W'(EXPIRE_END), clk_i, rst_ni)
   end
 
-  // Stage occupancy
+  // Queue occupancy
   `BRC_ASSERT(a_waiting_max, popcount(waiting) <= COUNT_W'(WAIT_MAX), clk_i, rst_ni)
-  `BRC_ASSERT(a_reenc_one, popcount(is_reenc | is_ready) <= COUNT_W'(1), clk_i, rst_ni)
-  `BRC_ASSERT(a_interp_two, popcount(is_interp) <= COUNT_W'(2), clk_i, rst_ni)
-  `BRC_ASSERT(a_corr_one, popcount(is_corr | is_commit) <= COUNT_W'(1), clk_i, rst_ni)
-  `BRC_ASSERT(a_one_match, popcount(match_dec) <= COUNT_W'(1), clk_i, rst_ni)
 
-  // Each start and each admission leaves its job in the new state a cycle later, and a job in
-  // COMMIT never ends as expired. The starts are registered here rather than checked with |=> and
-  // $past, because the proof flow reads no next-cycle implication in these assertions.
-  mask_t        reenc_go_q;
-  mask_t        interp_go_q;
-  mask_t        corr_go_q;
-  mask_t        commit_last_q;
-  brc_job_tag_t reenc_job_q;
-  brc_job_tag_t interp_job_q;
-  brc_job_tag_t corr_job_q;
+  // A job in COMMIT never ends as expired
+  mask_t commit_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reenc_go_q    <= '0;
-      interp_go_q   <= '0;
-      corr_go_q     <= '0;
       commit_last_q <= '0;
-      reenc_job_q   <= '0;
-      interp_job_q  <= '0;
-      corr_job_q    <= '0;
     end else begin
-      reenc_go_q    <= reenc_pick & {ENTRIES{reenc_go}};
-      interp_go_q   <= interp_pick & {ENTRIES{interp_go}};
-      corr_go_q     <= match_dec & {ENTRIES{corr_go}};
       commit_last_q <= is_commit;
-      reenc_job_q   <= reenc_start_o.job;
-      interp_job_q  <= interp_start_o.job;
-      corr_job_q    <= corr_start_o.job;
     end
   end
-
-  `BRC_ASSERT(a_reenc_started, (reenc_go_q == '0) || known_tag(
-              reenc_job_q, reenc_go_q & is_reenc, '0, info_q, 1'b0, '0, 1'b0, '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_interp_started, (interp_go_q == '0) || known_tag(
-              interp_job_q, interp_go_q & is_interp, '0, info_q, 1'b0, '0, 1'b0, '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_corr_started, (corr_go_q == '0) || known_tag(
-              corr_job_q, corr_go_q & is_corr, '0, info_q, 1'b0, '0, 1'b0, '0), clk_i, rst_ni)
-  `BRC_ASSERT(a_commit_live, !commit_go_o || known_tag(commit_job_o, is_commit, '0, info_q, 1'b0,
-                                                       '0, 1'b0, '0), clk_i, rst_ni)
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_commit_kept
     brc_reason_e reason;
@@ -801,27 +774,33 @@ module brc_sched_soft
                 clk_i, rst_ni)
   end
 
+  // Each admission leaves its job queued a cycle later, on the engine that the decision names
+  localparam int ENTRY_W = $clog2(ENTRIES);
+
+  logic [ENTRY_W-1:0] admit_entry;
+
+  assign admit_entry = admit_o.info.rec[ENTRY_W-1:0];
+
   `BRC_ASSERT(
       a_admit_entry,
-      !(admit_valid_o && admit_o.admitted) || (is_queued[admit_o.info.rec] && !rec_done_q[admit_o.info.rec] && (info_q[admit_o.info.rec].job == admit_o.info.job)),
+      !(admit_valid_o && admit_o.admitted) || ((int'(admit_o.info.rec) < ENTRIES) && is_queued[admit_entry] && !rec_done_q[admit_entry] && (job_q[admit_entry] == admit_o.info.job) && (engine_q[admit_entry] == admit_o.engine)),
       clk_i, rst_ni)
 
-  // At most seven entries are live. Seven jobs at most are pending or in COMMIT, and while an
-  // entry is final one entry retires in every cycle, also in one that admits a job.
+  // At most PENDING_MAX entries are live. That many jobs at most are pending or in COMMIT, and
+  // while an entry is final one entry retires in every cycle, also in one that admits a job.
   `BRC_ASSERT(a_entry_spare, is_free != '0, clk_i, rst_ni)
+  `BRC_ASSERT(a_entry_live, popcount(~is_free) <= COUNT_W'(PENDING_MAX), clk_i, rst_ni)
 
-  // An abort names the job that expired with it
-  `BRC_ASSERT(
-      a_abort_expired,
-      !abort_valid_o || (done_valid_o && (done_job_o == abort_job_o) && (done_reason_o == REASON_EXPIRED)),
-      clk_i, rst_ni)
+  // An abort goes to the engine of the job that expired with it, and to no other
+  `BRC_ASSERT(a_abort_one, (abort_valid_o & (abort_valid_o - 1'b1)) == '0, clk_i, rst_ni)
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_abort_check
+    `BRC_ASSERT(a_abort_expired,
+                !abort_valid_o[k] || (done_valid_o && (done_job_o == abort_job_o[k]) && (done_reason_o == REASON_EXPIRED) && (done_engine_o == soft_engine_t'(k))),
+                clk_i, rst_ni)
+  end
 
-  // Messages name a job in the stage that sends them, or one that has just expired
+  // A written record names a queued job, or one that has just expired
   `BRC_ASSERT(a_rec_done_tag, !rec_done_valid_i || rec_done_known, clk_i, rst_ni)
-  `BRC_ASSERT(a_reenc_done_tag, !reenc_done_valid_i || reenc_done_known, clk_i, rst_ni)
-  `BRC_ASSERT(a_dec_tag, !dec_valid_i || dec_known, clk_i, rst_ni)
-  `BRC_ASSERT(a_result_tag, !corr_result_valid_i || result_known, clk_i, rst_ni)
-  `BRC_ASSERT(a_commit_tag, !commit_done_valid_i || commit_known, clk_i, rst_ni)
 
   // Every live entry holds its own record entry and a distinct job
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
@@ -836,6 +815,15 @@ module brc_sched_soft
   `BRC_COVER(c_expire_corr, (expire & is_corr) != '0, clk_i, rst_ni)
   `BRC_COVER(c_dispatch_refused, (dispatch_try & expire) != '0, clk_i, rst_ni)
   `BRC_COVER(c_two_retire, popcount(is_final) > COUNT_W'(1), clk_i, rst_ni)
+
+  // Both engines moving in one cycle
+  if (SOFT_ENGINES > 1) begin : g_pair_cover
+    `BRC_COVER(c_both_busy, engine_busy_o[1:0] == 2'b11, clk_i, rst_ni)
+    `BRC_COVER(c_two_reenc_starts, reenc_start_valid_o[1:0] == 2'b11, clk_i, rst_ni)
+    `BRC_COVER(c_two_decisions, (dec_valid_i[1:0] & dec_ready_o[1:0]) == 2'b11, clk_i, rst_ni)
+    `BRC_COVER(c_two_commits, commit_done_valid_i[1:0] == 2'b11, clk_i, rst_ni)
+    `BRC_COVER(c_expire_ten, popcount(expire & pending) == COUNT_W'(PENDING_MAX), clk_i, rst_ni)
+  end
 `endif
 
 endmodule : brc_sched_soft
