@@ -5,7 +5,7 @@
 
 /* Identification */
 #define BRC_ID                      0x000u
-#define BRC_ID_VALUE                0x42520102u
+#define BRC_ID_VALUE                0x42520103u
 #define BRC_ID_CODE_SHIFT           16u
 #define BRC_ID_CODE_MASK            0xFFFF0000u
 #define BRC_ID_MAJOR_SHIFT          8u
@@ -20,6 +20,8 @@
 #define BRC_BUILD_OBUF_SLOTS_MASK   0x000007F0u
 #define BRC_BUILD_SOFT_EN           (1u << 16)
 #define BRC_BUILD_COMBINE_EN        (1u << 17)
+#define BRC_BUILD_SOFT_ENGINES_SHIFT 18u
+#define BRC_BUILD_SOFT_ENGINES_MASK 0x000C0000u
 
 /* Control and status */
 #define BRC_CTRL                    0x008u
@@ -28,6 +30,8 @@
 #define BRC_STATUS                  0x00Cu
 #define BRC_STATUS_APPLY_PENDING    (1u << 0)
 #define BRC_STATUS_APPLY_REFUSED    (1u << 1)
+#define BRC_STATUS_ENGINE_BUSY(e)   (1u << (2u + (e)))
+#define BRC_SOFT_ENGINES_MAX        2u
 
 /* Interrupts */
 #define BRC_IRQ_STATUS              0x010u
@@ -78,7 +82,7 @@
 #define BRC_ADAPT_FAILS_LAST_SHIFT  16u
 #define BRC_ADAPT_FAILS_LAST_MASK   0x07FF0000u
 
-/* Record fields as bit positions in the 80-bit record */
+/* Record fields as bit positions in the 81-bit record */
 #define BRC_REC_STREAM_LSB          0u
 #define BRC_REC_STREAM_BITS         5u
 #define BRC_REC_TAG_LSB             5u
@@ -102,6 +106,7 @@
 #define BRC_REC_LATENCY_BITS        16u
 #define BRC_REC_MARGIN_LSB          74u
 #define BRC_REC_MARGIN_BITS         6u
+#define BRC_REC_SOFT_ENGINE_LSB     80u
 
 /* Outcome values */
 #define BRC_OUTCOME_CLEAN           0u

@@ -4,35 +4,38 @@
 
 module brc_csr
   import brc_pkg::*;
+  import brc_soft_pkg::*;
   import brc_combine_pkg::*;
 #(
-    parameter int P          = 8,
-    parameter int OBUF_SLOTS = 64,
-    parameter bit SOFT_EN    = 1'b1,
-    parameter bit COMBINE_EN = 1'b1
+    parameter int P            = 8,
+    parameter int OBUF_SLOTS   = 64,
+    parameter bit SOFT_EN      = 1'b1,
+    parameter bit COMBINE_EN   = 1'b1,
+    parameter int SOFT_ENGINES = 2
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 psel_i,
-    input  logic                                 penable_i,
-    input  logic                                 pwrite_i,
-    input  logic             [   APB_ADDR_W-1:0] paddr_i,
-    input  logic             [   APB_DATA_W-1:0] pwdata_i,
-    input  logic             [ APB_DATA_W/8-1:0] pstrb_i,
-    input  logic             [              2:0] pprot_i,
-    output logic             [   APB_DATA_W-1:0] prdata_o,
-    output logic                                 pready_o,
-    output logic                                 pslverr_o,
-    output brc_profile_t     [     PROFILES-1:0] profiles_o,
-    output time_t                                time_o,
-    input  logic                                 dec_boundary_i,
-    input  logic                                 enc_boundary_i,
-    input  logic                                 record_valid_i,
-    input  brc_record_t                          record_i,
-    input  brc_final_evt_t                       final_evt_i,
-    input  brc_slot_status_t [COMBINE_SLOTS-1:0] slot_status_i,
-    output brc_slot_cmd_t                        slot_cmd_o,
-    input  logic                                 combine_mismatch_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    psel_i,
+    input  logic                                    penable_i,
+    input  logic                                    pwrite_i,
+    input  logic             [      APB_ADDR_W-1:0] paddr_i,
+    input  logic             [      APB_DATA_W-1:0] pwdata_i,
+    input  logic             [    APB_DATA_W/8-1:0] pstrb_i,
+    input  logic             [                 2:0] pprot_i,
+    output logic             [      APB_DATA_W-1:0] prdata_o,
+    output logic                                    pready_o,
+    output logic                                    pslverr_o,
+    output brc_profile_t     [        PROFILES-1:0] profiles_o,
+    output time_t                                   time_o,
+    input  logic                                    dec_boundary_i,
+    input  logic                                    enc_boundary_i,
+    input  logic                                    record_valid_i,
+    input  brc_record_t                             record_i,
+    input  brc_final_evt_t                          final_evt_i,
+    input  brc_slot_status_t [   COMBINE_SLOTS-1:0] slot_status_i,
+    output brc_slot_cmd_t                           slot_cmd_o,
+    input  logic                                    combine_mismatch_i,
+    input  logic             [SOFT_ENGINES_MAX-1:0] engine_busy_i,
 
     // Threshold controllers
     output brc_adapt_cfg_t                    adapt_cfg_o        [PROFILES],
@@ -57,7 +60,7 @@ module brc_csr
   localparam int COUNTER_IDX_W = $clog2(COUNTERS);
 
   // Block code, major and minor release
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd2};
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = {16'h4252, 8'd1, 8'd3};
 
   // Word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'(12'h000 >> 2);
@@ -136,20 +139,30 @@ module brc_csr
   localparam int BUILD_SLOTS_LSB = 4;
   localparam int BUILD_SOFT_EN = 16;
   localparam int BUILD_COMBINE_EN = 17;
+  localparam int BUILD_ENGINES_LSB = 18;
+  localparam int BUILD_ENGINES_W = 2;
   localparam int REC_DROP_LSB = 16;
   localparam int STATUS_PENDING = 0;
   localparam int STATUS_REFUSED = 1;
+  localparam int STATUS_BUSY_LSB = 2;
   localparam int CTRL_APPLY = 0;
   localparam int SLOT_PROFILE_LSB = 2;
   localparam int SLOT_STREAM_LSB = 4;
   localparam int SLOT_REFUSED = 31;
   localparam int ARM_STREAM_LSB = 16;
 
+  // Soft engines present, none in the hard-only builds
+  localparam int ENGINES_PRESENT = SOFT_EN ? SOFT_ENGINES : 0;
+  localparam logic [SOFT_ENGINES_MAX-1:0] ENGINE_MASK =
+      SOFT_ENGINES_MAX'((1 << ENGINES_PRESENT) - 1);
+  localparam logic [BUILD_ENGINES_W-1:0] BUILD_ENGINES = BUILD_ENGINES_W'(ENGINES_PRESENT);
+
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE =
       APB_DATA_W'(P[3:0])
       | (APB_DATA_W'(OBUF_SLOTS[6:0]) << BUILD_SLOTS_LSB)
       | (APB_DATA_W'(SOFT_EN) << BUILD_SOFT_EN)
-      | (APB_DATA_W'(COMBINE_EN) << BUILD_COMBINE_EN);
+      | (APB_DATA_W'(COMBINE_EN) << BUILD_COMBINE_EN)
+      | (APB_DATA_W'(BUILD_ENGINES) << BUILD_ENGINES_LSB);
 
   // Byte address of a profile register
   typedef struct packed {
@@ -408,6 +421,7 @@ module brc_csr
         ADDR_STATUS: begin
           rdata[STATUS_PENDING] = apply_pending_q;
           rdata[STATUS_REFUSED] = refused_q;
+          rdata[STATUS_BUSY_LSB+:SOFT_ENGINES_MAX] = engine_busy_i & ENGINE_MASK;
         end
         ADDR_IRQ_STATUS: rdata[IRQ_W-1:0] = irq_view;
         ADDR_IRQ_ENABLE: rdata[IRQ_W-1:0] = irq_enable_q;
@@ -759,6 +773,13 @@ module brc_csr
   `BRC_ASSERT_KNOWN(a_final_valid_known, final_evt_i.valid, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_record_valid_known, record_valid_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(a_busy_known, engine_busy_i, clk_i, rst_ni)
+
+  // A record names an engine only for a soft job, and only one that the build has
+  `BRC_ASSERT(
+      a_rec_engine,
+      record_valid_i && record_i.soft_engine |-> record_i.path.soft_dec && (int'(record_i.soft_engine) < ENGINES_PRESENT),
+      clk_i, rst_ni)
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile_check
     `BRC_ASSERT(a_active_legal, profile_legal(active[p]), clk_i, rst_ni)
@@ -788,6 +809,10 @@ module brc_csr
     `BRC_COVER(c_mark_in_apply, apply_fire && mark_set[p], clk_i, rst_ni)
   end
   `BRC_COVER(c_bound_irq, irq_set[IRQ_ADAPT_BOUND], clk_i, rst_ni)
+
+  if (SOFT_ENGINES < 1 || SOFT_ENGINES > SOFT_ENGINES_MAX) begin : g_bad_engines
+    $error("SOFT_ENGINES must be 1 or 2");
+  end
 
   // Record words
   if (RECORD_W > REC_PAD_W) begin : g_bad_record

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/brc_pkg.sv
+rtl/pkg/brc_soft_pkg.sv
 rtl/combine/brc_combine_pkg.sv
 rtl/common/brc_rst_sync.sv
 rtl/common/brc_fifo.sv

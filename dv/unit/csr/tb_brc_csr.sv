@@ -3,9 +3,12 @@
 `include "brc_assert.svh"
 
 module tb_brc_csr #(
-    parameter bit COMBINE_EN = 1'b1
+    parameter bit SOFT_EN      = 1'b1,
+    parameter bit COMBINE_EN   = 1'b1,
+    parameter int SOFT_ENGINES = 2
 );
   import brc_pkg::*;
+  import brc_soft_pkg::*;
   import brc_combine_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
@@ -60,8 +63,11 @@ module tb_brc_csr #(
   localparam int PREGS = 8;
 
   // Expected reset values
-  localparam logic [31:0] ID_VALUE = 32'h4252_0102;
-  localparam logic [31:0] BUILD_VALUE = 32'h0001_0408 | (32'(COMBINE_EN) << 17);
+  localparam logic [31:0] ID_VALUE = 32'h4252_0103;
+  localparam int ENGINES_PRESENT = SOFT_EN ? SOFT_ENGINES : 0;
+  localparam logic [31:0] BUILD_VALUE = 32'h0000_0408 | (32'(SOFT_EN) << 16)
+      | (32'(COMBINE_EN) << 17) | (32'(ENGINES_PRESENT) << 18);
+  localparam logic [31:0] BUILD_DEFAULT = 32'h000B_0408;
   localparam logic [31:0] PROF_RESET[PREGS] = '{
       32'h019A_01CA,
       32'h0078_B20A,
@@ -85,6 +91,9 @@ module tb_brc_csr #(
   localparam logic [31:0] ADAPT_STATUS_RESET = 32'h0000_0012;
   localparam logic [31:0] FLAGS_RESET0 = 32'h0000_0003;
 
+  // Flags that an APPLY copies in this build
+  localparam logic [31:0] FLAGS_KEPT = 32'h0000_0009 | (32'(SOFT_EN) << 1) | (32'(COMBINE_EN) << 2);
+
   // Counter indices
   localparam int CNT_HARD_CLEAN = 0;
   localparam int CNT_HARD_CORRECTED = 1;
@@ -93,43 +102,44 @@ module tb_brc_csr #(
   localparam int CNT_COMBINED = 10;
   localparam int CNT_COMBINE_MISMATCH = 11;
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  dut_rst_n;
-  logic                                  psel;
-  logic                                  penable;
-  logic                                  pwrite;
-  logic              [   APB_ADDR_W-1:0] paddr;
-  logic              [   APB_DATA_W-1:0] pwdata;
-  logic              [ APB_DATA_W/8-1:0] pstrb;
-  logic              [              2:0] pprot;
-  logic              [   APB_DATA_W-1:0] prdata;
-  logic                                  pready;
-  logic                                  pslverr;
-  brc_profile_t      [     PROFILES-1:0] profiles;
-  logic                                  dec_boundary;
-  logic                                  enc_boundary;
-  logic                                  record_valid;
-  brc_record_t                           record;
-  brc_final_evt_t                        final_evt;
-  brc_slot_status_t  [COMBINE_SLOTS-1:0] slot_status;
-  brc_slot_cmd_t                         slot_cmd;
-  logic                                  combine_mismatch;
-  brc_slot_cmd_t                         cmd_seen         [       $];
-  logic                                  irq;
-  time_t                                 time_now;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     dut_rst_n;
+  logic                                     psel;
+  logic                                     penable;
+  logic                                     pwrite;
+  logic              [      APB_ADDR_W-1:0] paddr;
+  logic              [      APB_DATA_W-1:0] pwdata;
+  logic              [    APB_DATA_W/8-1:0] pstrb;
+  logic              [                 2:0] pprot;
+  logic              [      APB_DATA_W-1:0] prdata;
+  logic                                     pready;
+  logic                                     pslverr;
+  brc_profile_t      [        PROFILES-1:0] profiles;
+  logic                                     dec_boundary;
+  logic                                     enc_boundary;
+  logic                                     record_valid;
+  brc_record_t                              record;
+  brc_final_evt_t                           final_evt;
+  brc_slot_status_t  [   COMBINE_SLOTS-1:0] slot_status;
+  brc_slot_cmd_t                            slot_cmd;
+  logic                                     combine_mismatch;
+  logic              [SOFT_ENGINES_MAX-1:0] engine_busy;
+  brc_slot_cmd_t                            cmd_seen         [       $];
+  logic                                     irq;
+  time_t                                    time_now;
 
   // Threshold controllers as the register block sees them
-  brc_adapt_cfg_t                        adapt_cfg        [PROFILES];
-  logic                                  adapt_restart    [PROFILES];
-  logic              [              3:0] adapt_restart_tau[PROFILES];
-  logic              [              3:0] stub_tau         [PROFILES];
-  brc_adapt_status_t                     stub_fields      [PROFILES];
-  brc_adapt_status_t                     adapt_status     [PROFILES];
-  logic                                  adapt_bound      [PROFILES];
-  logic                                  step_valid       [PROFILES];
-  logic              [              3:0] step_tau         [PROFILES];
-  logic                                  restart_last     [PROFILES];
+  brc_adapt_cfg_t                           adapt_cfg        [PROFILES];
+  logic                                     adapt_restart    [PROFILES];
+  logic              [                 3:0] adapt_restart_tau[PROFILES];
+  logic              [                 3:0] stub_tau         [PROFILES];
+  brc_adapt_status_t                        stub_fields      [PROFILES];
+  brc_adapt_status_t                        adapt_status     [PROFILES];
+  logic                                     adapt_bound      [PROFILES];
+  logic                                     step_valid       [PROFILES];
+  logic              [                 3:0] step_tau         [PROFILES];
+  logic                                     restart_last     [PROFILES];
 
   // Restarts seen, each with its threshold and configuration
   typedef struct {
@@ -156,10 +166,11 @@ module tb_brc_csr #(
   );
 
   brc_csr #(
-      .P         (8),
-      .OBUF_SLOTS(64),
-      .SOFT_EN   (1'b1),
-      .COMBINE_EN(COMBINE_EN)
+      .P           (8),
+      .OBUF_SLOTS  (64),
+      .SOFT_EN     (SOFT_EN),
+      .COMBINE_EN  (COMBINE_EN),
+      .SOFT_ENGINES(SOFT_ENGINES)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (dut_rst_n),
@@ -183,6 +194,7 @@ module tb_brc_csr #(
       .slot_status_i      (slot_status),
       .slot_cmd_o         (slot_cmd),
       .combine_mismatch_i (combine_mismatch),
+      .engine_busy_i      (engine_busy),
       .adapt_cfg_o        (adapt_cfg),
       .adapt_restart_o    (adapt_restart),
       .adapt_restart_tau_o(adapt_restart_tau),
@@ -374,6 +386,7 @@ module tb_brc_csr #(
     rec.retained      = index[2];
     rec.latency       = 16'(16'hF00D + index * 1234);
     rec.margin        = 6'(index * 13 + 5);
+    rec.soft_engine   = (ENGINES_PRESENT > 1) && index[0] && !index[2];
     return rec;
   endfunction
 
@@ -394,6 +407,7 @@ module tb_brc_csr #(
     words[57] = rec.retained;
     words[73:58] = rec.latency;
     words[79:74] = rec.margin;
+    words[80] = rec.soft_engine;
     return words;
   endfunction
 
@@ -424,10 +438,14 @@ module tb_brc_csr #(
 
   // Reset values of every register
   task automatic check_reset_values();
-    logic [31:0] time_a;
-    logic [31:0] time_b;
+    logic         [31:0] time_a;
+    logic         [31:0] time_b;
+    brc_profile_t        active0;
     expect_reg(ID, ID_VALUE);
     expect_reg(BUILD, BUILD_VALUE);
+    if (SOFT_EN && COMBINE_EN && SOFT_ENGINES == 2) begin
+      check("BUILD of the default build", BUILD_VALUE, BUILD_DEFAULT);
+    end
     expect_reg(CTRL, 32'h0);
     expect_reg(STATUS, 32'h0);
     expect_reg(IRQ_STATUS, 32'h0);
@@ -441,7 +459,7 @@ module tb_brc_csr #(
         logic [31:0] want;
         want = (r == PREG_FLAGS && p == 0) ? FLAGS_RESET0 : PROF_RESET[r];
         expect_reg(prof_addr(PROF_SHADOW, p, r), want);
-        expect_reg(prof_addr(PROF_ACTIVE, p, r), want);
+        expect_reg(prof_addr(PROF_ACTIVE, p, r), (r == PREG_FLAGS) ? (want & FLAGS_KEPT) : want);
       end
     end
     for (int i = 0; i < COUNTERS; i++) begin
@@ -467,7 +485,9 @@ module tb_brc_csr #(
     apb_access(time_b, err);
     check("TIME equals time_o", time_b, time_a);
 
-    check("profile 0 out", 32'(profiles[0] == PROFILE_RESET0), 32'h1);
+    active0 = PROFILE_RESET0;
+    active0.soft_en = SOFT_EN;
+    check("profile 0 out", 32'(profiles[0] == active0), 32'h1);
     for (int p = 1; p < PROFILES; p++) begin
       check($sformatf("profile %0d out", p), 32'(profiles[p] == PROFILE_RESET_OFF), 32'h1);
     end
@@ -645,7 +665,7 @@ module tb_brc_csr #(
     expect_reg(STATUS, 32'h0);
     expect_reg(REC_STATUS, 32'h0);
     expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_CODE), PROF_RESET[PREG_CODE]);
-    expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_FLAGS), FLAGS_RESET0);
+    expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_FLAGS), FLAGS_RESET0 & FLAGS_KEPT);
 
     // Unmapped addresses fail, read 0 and change nothing
     $display("test: %0d unmapped addresses", unmapped.size());
@@ -685,7 +705,7 @@ module tb_brc_csr #(
     logic [31:0] data;
     for (int r = 0; r < PREGS; r++) begin
       apb_read(prof_addr(PROF_SHADOW, p, r), data);
-      if (r == PREG_FLAGS) data = {28'h0, flags_want};
+      if (r == PREG_FLAGS) data = {28'h0, flags_want} & FLAGS_KEPT;
       expect_reg(prof_addr(PROF_ACTIVE, p, r), data);
     end
   endtask
@@ -753,7 +773,7 @@ module tb_brc_csr #(
     apb_write(CTRL, 32'h1);
     @(negedge clk);
     expect_reg(STATUS, 32'h0);
-    expect_active_matches_shadow(2, COMBINE_EN ? 4'b0111 : 4'b0011);
+    expect_active_matches_shadow(2, 4'b0111);
     expect_active_matches_shadow(3, 4'b0000);
 
     // Shadow write and APPLY in the same cycle copy the old shadow
@@ -832,7 +852,7 @@ module tb_brc_csr #(
         write_profile(1, 10'd255, 10'd223, 4'd5, 4'b0011);
         apply_now();
         for (int r = 0; r < PREGS; r++) apb_read(prof_addr(PROF_ACTIVE, 1, r), previous[r]);
-        check("legal start flags", previous[PREG_FLAGS], 32'h3);
+        check("legal start flags", previous[PREG_FLAGS], 32'h3 & FLAGS_KEPT);
         apb_write(IRQ_STATUS, 32'hFF);
 
         // Refuse the illegal shape
@@ -843,7 +863,8 @@ module tb_brc_csr #(
         expect_reg(STATUS, 32'h2);
         expect_reg(IRQ_STATUS, 32'h80);
         for (int r = 0; r < PREGS; r++) begin
-          expect_reg(prof_addr(PROF_ACTIVE, 1, r), (r == PREG_FLAGS) ? 32'h2 : previous[r]);
+          expect_reg(prof_addr(PROF_ACTIVE, 1, r),
+                     (r == PREG_FLAGS) ? (previous[r] & ~32'h1) : previous[r]);
         end
         check("refused n out", 32'(profiles[1].n), 32'd255);
         check("refused k out", 32'(profiles[1].k), 32'd223);
@@ -1096,10 +1117,11 @@ module tb_brc_csr #(
     // Margin in REC_DATA2 15:10, with bits 31:16 reading 0
     $display("test: record margin in REC_DATA2");
     rec = '1;
+    rec.soft_engine = ENGINES_PRESENT > 1;
     push_record(rec);
     expect_reg(REC_DATA0, 32'hFFFF_FFFF);
     expect_reg(REC_DATA1, 32'hFFFF_FFFF);
-    expect_reg(REC_DATA2, 32'h0000_FFFF);
+    expect_reg(REC_DATA2, (ENGINES_PRESENT > 1) ? 32'h0001_FFFF : 32'h0000_FFFF);
     apb_write(REC_POP, 32'h0);
     for (int margin = 0; margin < 64; margin += 9) begin
       rec = '0;
@@ -1370,7 +1392,7 @@ module tb_brc_csr #(
       shadow_soft[p]  = PROF_RESET[PREG_SOFT];
       active_adapt[p] = PROF_RESET[PREG_ADAPT];
       shadow_flags[p] = (p == 0) ? FLAGS_RESET0 : 32'h0;
-      active_flags[p] = shadow_flags[p];
+      active_flags[p] = shadow_flags[p] & FLAGS_KEPT;
       tau[p]          = TAU_RESET;
       marked[p]       = 1'b0;
     end
@@ -1450,7 +1472,7 @@ module tb_brc_csr #(
             && (!cfg.adapt_en || ((candidate >= cfg.tau_min) && (candidate <= cfg.tau_max)));
         if (legal) begin
           active_adapt[p] = shadow_adapt[p] & PROF_MASK[PREG_ADAPT];
-          active_flags[p] = shadow_flags[p];
+          active_flags[p] = shadow_flags[p] & FLAGS_KEPT;
           tau[p] = candidate;
           if (marked[p]) begin
             want_list.push_back(p);
@@ -1782,6 +1804,165 @@ module tb_brc_csr #(
     end
   endtask
 
+  // STATUS as the engine busy bits make it, absent engines masked
+  function automatic logic [31:0] status_word(input logic [1:0] low,
+                                              input logic [SOFT_ENGINES_MAX-1:0] busy);
+    logic [31:0] word;
+    word = {30'h0, low};
+    for (int e = 0; e < SOFT_ENGINES_MAX; e++) begin
+      word[2+e] = busy[e] && (e < ENGINES_PRESENT);
+    end
+    return word;
+  endfunction
+
+  // Read STATUS with one busy value in the setup phase and another in the access phase
+  task automatic read_status_split(input logic [SOFT_ENGINES_MAX-1:0] setup_busy,
+                                   input logic [SOFT_ENGINES_MAX-1:0] access_busy,
+                                   output logic [31:0] data);
+    logic error;
+    @(negedge clk);
+    apb_setup(STATUS, 1'b0, 32'h0, 4'h0);
+    engine_busy <= setup_busy;
+    @(negedge clk);
+    penable     <= 1'b1;
+    engine_busy <= access_busy;
+    #1;
+    check("STATUS read without wait states", 32'(pready), 32'h1);
+    data  = prdata;
+    error = pslverr;
+    check("STATUS read error", 32'(error), 32'h0);
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Engine busy bits in STATUS
+  task automatic test_engine_status();
+    logic [31:0] data;
+    $display("test: engine busy bits in STATUS, engines present: %0d", ENGINES_PRESENT);
+
+    // Each value alone, held over the whole access
+    for (int v = 0; v < 2 ** SOFT_ENGINES_MAX; v++) begin
+      @(negedge clk);
+      engine_busy <= SOFT_ENGINES_MAX'(v);
+      expect_reg(STATUS, status_word(2'b00, SOFT_ENGINES_MAX'(v)));
+    end
+
+    // The value of the setup phase is returned, not that of the access phase
+    for (int a = 0; a < 2 ** SOFT_ENGINES_MAX; a++) begin
+      for (int b = 0; b < 2 ** SOFT_ENGINES_MAX; b++) begin
+        read_status_split(SOFT_ENGINES_MAX'(a), SOFT_ENGINES_MAX'(b), data);
+        check($sformatf("STATUS with busy %0d then %0d", a, b), data, status_word(
+              2'b00, SOFT_ENGINES_MAX'(a)));
+      end
+    end
+
+    // A busy value one cycle before the setup phase is not the one returned
+    @(negedge clk);
+    engine_busy <= '1;
+    read_status_split('0, '1, data);
+    check("STATUS after a busy pulse", data, status_word(2'b00, '0));
+
+    // Busy bits beside a pending APPLY, and writes ignored
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    apb_write(CTRL, 32'h1);
+    for (int v = 0; v < 2 ** SOFT_ENGINES_MAX; v++) begin
+      @(negedge clk);
+      engine_busy <= SOFT_ENGINES_MAX'(v);
+      apb_write(STATUS, 32'h0);
+      expect_reg(STATUS, status_word(2'b01, SOFT_ENGINES_MAX'(v)));
+    end
+    apply_now();
+    @(negedge clk);
+    engine_busy <= '0;
+    expect_reg(STATUS, 32'h0);
+    apb_write(IRQ_STATUS, 32'h1FF);
+  endtask
+
+  // STATUS read with its setup phase in the first cycle after a reset. Read data is taken in the
+  // last wait state, so the busy value of that cycle is returned.
+  task automatic first_cycle_status();
+    logic [SOFT_ENGINES_MAX-1:0] want;
+    logic [SOFT_ENGINES_MAX-1:0] next;
+    $display("test: STATUS read in the first cycle after reset");
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    waits_allowed = 1'b1;
+    apb_setup(STATUS, 1'b0, 32'h0, 4'h0);
+    want = '1;
+    engine_busy <= want;
+    @(negedge clk);
+    penable <= 1'b1;
+    waits = 0;
+    #1;
+    while (!pready && waits < WAIT_LIMIT) begin
+      next = want + 1'b1;
+      engine_busy <= next;
+      want = next;
+      @(negedge clk);
+      waits++;
+      #1;
+    end
+    engine_busy <= ~want;
+    check("first-cycle STATUS wait states", waits, RESET_WAITS);
+    check("first-cycle STATUS error", 32'(pslverr), 32'h0);
+    check("first-cycle STATUS data", prdata, status_word(2'b00, want));
+    @(negedge clk);
+    psel        <= 1'b0;
+    penable     <= 1'b0;
+    engine_busy <= '0;
+    waits_allowed = 1'b0;
+    expect_reg(STATUS, 32'h0);
+  endtask
+
+  // Record bit 80, the engine of a soft job, in REC_DATA2 bit 16
+  task automatic test_record_engine();
+    brc_record_t        rec;
+    logic        [31:0] data;
+    $display("test: record engine bit in REC_DATA2");
+    apb_write(IRQ_STATUS, 32'h1FF);
+    for (int e = 0; e < ENGINES_PRESENT; e++) begin
+      rec = '0;
+      rec.path.soft_dec = 1'b1;
+      rec.soft_engine = 1'(e);
+      push_record(rec);
+      expect_reg(REC_DATA0, 32'h0400_0000);
+      expect_reg(REC_DATA1, 32'h0);
+      expect_reg(REC_DATA2, 32'(e) << 16);
+      apb_write(REC_POP, 32'h0);
+    end
+
+    // A hard-path record and a soft one with every other field set
+    rec = '0;
+    rec.outcome = OUTCOME_UNCORRECTABLE;
+    rec.reason = REASON_LENGTH;
+    push_record(rec);
+    expect_head(rec);
+    apb_write(REC_POP, 32'h0);
+    rec = '1;
+    rec.soft_engine = ENGINES_PRESENT > 1;
+    rec.path.soft_dec = 1'b1;
+    push_record(rec);
+    expect_head(rec);
+    apb_read(REC_STATUS, data);
+    check("records held", 32'(data[7:0]), 32'h1);
+    apb_write(REC_POP, 32'h0);
+    expect_reg(REC_DATA2, 32'h0);
+
+    // A record behind others keeps its engine
+    for (int i = 0; i < 8; i++) push_record(make_record(i));
+    for (int i = 0; i < 8; i++) begin
+      expect_head(make_record(i));
+      apb_write(REC_POP, 32'h0);
+    end
+    apb_read(REC_STATUS, data);
+    check("records left", 32'(data[7:0]), 32'h0);
+    apb_write(IRQ_STATUS, 32'h1FF);
+  endtask
+
   task automatic test_reset_mid_traffic();
     $display("test: reset in the middle of traffic");
     for (int i = 0; i < 5; i++) push_record(make_record(i));
@@ -1842,6 +2023,7 @@ module tb_brc_csr #(
     final_evt        = '0;
     slot_status      = '0;
     combine_mismatch = 1'b0;
+    engine_busy      = '0;
     step_valid       = '{default: 0};
     step_tau         = '{default: 0};
     adapt_bound      = '{default: 0};
@@ -1866,9 +2048,12 @@ module tb_brc_csr #(
     test_adapt_marks();
     test_adapt_refused();
     test_adapt_status();
+    test_engine_status();
+    test_record_engine();
     test_reset_mid_traffic();
     $display("test: write and read in the first cycle after the second reset");
     first_cycle_write();
+    first_cycle_status();
     reset_in_access();
 
     if (errors == 0) begin
