@@ -9,13 +9,13 @@
 # Async resets are converted to synchronous ones.
 
 [gold]
-read_slang -D BRC_NO_ASSERT -I gold/include gold/pkg/brc_pkg.sv gold/combine/brc_combine_pkg.sv gold/common/brc_fifo.sv gold/csr/brc_csr.sv --top brc_csr
+read_slang -D BRC_NO_ASSERT -I gold/include gold/pkg/brc_pkg.sv gold/pkg/brc_soft_pkg.sv gold/combine/brc_combine_pkg.sv gold/common/brc_fifo.sv gold/csr/brc_csr.sv --top brc_csr
 prep -top brc_csr
 memory_map
 async2sync
 
 [gate]
-read_slang -D BRC_NO_ASSERT -I gate/include gate/pkg/brc_pkg.sv gate/combine/brc_combine_pkg.sv gate/common/brc_fifo.sv gate/csr/brc_csr.sv --top brc_csr
+read_slang -D BRC_NO_ASSERT -I gate/include gate/pkg/brc_pkg.sv gate/pkg/brc_soft_pkg.sv gate/combine/brc_combine_pkg.sv gate/common/brc_fifo.sv gate/csr/brc_csr.sv --top brc_csr
 prep -top brc_csr
 memory_map
 async2sync
