@@ -34,7 +34,7 @@ rtl/reenc/brc_reenc.sv
 rtl/interp/brc_interp_pkg.sv
 rtl/interp/brc_interp_pipe.sv
 rtl/interp/brc_interp_walk.sv
-rtl/interp/brc_interp_engine.sv
+rtl/interp/brc_interp_core.sv
 rtl/interp/brc_interp.sv
 rtl/psel/brc_psel_pkg.sv
 rtl/psel/brc_psel_roots.sv

@@ -36,7 +36,7 @@ bind passed_q
 bind passed_d
 bind dec_pass_q
 bind decided_pass
-bind decided_engine
+bind decided_interp
 
 [partition *]
 name decision dec_o

@@ -1,4 +1,4 @@
-// Interpolation engines and point buffers
+// Interpolators and point buffers
 
 `include "brc_assert.svh"
 
@@ -29,7 +29,7 @@ module brc_interp
     input  brc_job_tag_t          abort_job_i
 );
 
-  localparam int ENGINES_LOG2 = $clog2(P);
+  localparam int INTERPS_LOG2 = $clog2(P);
 
   if (P != 1 && P != 2 && P != 4 && P != 8) begin : gen_bad_p
     $error("brc_interp: P must be 1, 2, 4 or 8");
@@ -61,10 +61,10 @@ module brc_interp
   logic                       abort_starting;
   logic                       abort_finishing;
   logic                       done_fire;
-  logic         [      P-1:0] engine_idle;
-  logic                       engine_start;
-  logic         [  PTS_W-1:0] engine_points;
-  logic         [  ETA_W-1:0] engine_eta_job;
+  logic         [      P-1:0] core_idle;
+  logic                       core_start;
+  logic         [  PTS_W-1:0] core_points;
+  logic         [  ETA_W-1:0] core_eta_job;
 
   assign start_ready_o   = load_full_q && !running_q;
   assign start_fire      = start_valid_i && start_ready_o;
@@ -76,12 +76,12 @@ module brc_interp
   assign abort_starting  = abort_valid_i && (abort_job_i == start_i.job);
   assign abort_finishing = abort_valid_i && (abort_job_i == load_job_i);
 
-  assign done_fire       = running_q && (&engine_idle) && !abort_running;
+  assign done_fire       = running_q && (&core_idle) && !abort_running;
 
-  // Start the engines in the transfer cycle. They read the active points from the next cycle on.
-  assign engine_start    = start_fire && !abort_starting;
-  assign engine_points   = start_fire ? start_i.points : points_q;
-  assign engine_eta_job  = start_fire ? start_i.eta_job : eta_job_q;
+  // Start the interpolators in the transfer cycle. They read the active points from the next cycle on.
+  assign core_start      = start_fire && !abort_starting;
+  assign core_points     = start_fire ? start_i.points : points_q;
+  assign core_eta_job    = start_fire ? start_i.eta_job : eta_job_q;
 
   // Write points with alpha^pos, and alpha^(-pos) for the ranked ones
   always_ff @(posedge clk_i) begin
@@ -96,7 +96,7 @@ module brc_interp
     end
   end
 
-  // Move the loaded points into the engines at the start transfer
+  // Move the loaded points into the interpolators at the start transfer
   always_ff @(posedge clk_i) begin
     if (start_fire) begin
       active_a_q      <= load_a_q;
@@ -145,25 +145,25 @@ module brc_interp
   assign done_valid_o = done_valid_q;
   assign done_job_o   = done_job_q;
 
-  // Engines
-  for (genvar g = 0; g < P; g++) begin : gen_engine
-    brc_interp_engine #(
-        .ENGINE      (g),
-        .ENGINES_LOG2(ENGINES_LOG2)
-    ) u_engine (
+  // Interpolators
+  for (genvar g = 0; g < P; g++) begin : gen_core
+    brc_interp_core #(
+        .INTERP_INDEX(g),
+        .INTERPS_LOG2(INTERPS_LOG2)
+    ) u_core (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .start_i       (engine_start),
+        .start_i       (core_start),
         .job_i         (job_q),
-        .points_i      (engine_points),
-        .eta_job_i     (engine_eta_job),
+        .points_i      (core_points),
+        .eta_job_i     (core_eta_job),
         .kill_i        (abort_running),
         .stop_i        (stop_i[g]),
         .point_a_i     (active_a_q),
         .point_a_inv_i (active_a_inv_q),
         .point_hard_i  (active_hard_q),
         .point_second_i(active_second_q),
-        .idle_o        (engine_idle[g]),
+        .idle_o        (core_idle[g]),
         .snap_valid_o  (snap_valid_o[g]),
         .snap_ready_i  (snap_ready_i[g]),
         .snap_o        (snap_o[g])

@@ -1,4 +1,4 @@
-// Interpolation engine coefficient pipeline
+// Interpolator coefficient pipeline
 
 `include "brc_assert.svh"
 

@@ -1,4 +1,4 @@
-// Interpolation engine definitions
+// Interpolator definitions
 
 package brc_interp_pkg;
 
@@ -69,15 +69,15 @@ package brc_interp_pkg;
     logic              eval_fwd;
   } interp_pass_t;
 
-  // Engine states
+  // Interpolator core states
   typedef enum logic [2:0] {
-    ENGINE_IDLE   = 3'd0,
-    ENGINE_INIT   = 3'd1,
-    ENGINE_DECIDE = 3'd2,
-    ENGINE_ISSUE  = 3'd3,
-    ENGINE_DRAIN  = 3'd4,
-    ENGINE_LAST   = 3'd5
-  } interp_engine_state_e;
+    CORE_IDLE   = 3'd0,
+    CORE_INIT   = 3'd1,
+    CORE_DECIDE = 3'd2,
+    CORE_ISSUE  = 3'd3,
+    CORE_DRAIN  = 3'd4,
+    CORE_LAST   = 3'd5
+  } interp_core_state_e;
 
   // Power registers of the evaluation at the next point
   typedef sym_t [3:0] eval_pow_t;

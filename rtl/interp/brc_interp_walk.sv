@@ -1,4 +1,4 @@
-// Test-vector walk of one engine
+// Test-vector walk of one interpolator
 
 `include "brc_assert.svh"
 

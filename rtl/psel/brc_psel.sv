@@ -24,13 +24,13 @@ module brc_psel
     input  brc_job_tag_t          abort_job_i
 );
 
-  localparam int ENGINE_IDX_W = (P > 1) ? $clog2(P) : 1;
+  localparam int INTERP_IDX_W = (P > 1) ? $clog2(P) : 1;
 
-  typedef logic [ENGINE_IDX_W-1:0] engine_idx_t;
+  typedef logic [INTERP_IDX_W-1:0] interp_idx_t;
 
-  // Engine g takes part when g < 2^eta_job
-  function automatic logic engine_active(input logic [ETA_W-1:0] eta, input logic [TV_W:0] engine);
-    return engine < ((TV_W + 1)'(1) << eta);
+  // Interpolator g takes part when g < 2^eta_job
+  function automatic logic interp_active(input logic [ETA_W-1:0] eta, input logic [TV_W:0] index);
+    return index < ((TV_W + 1)'(1) << eta);
   endfunction
 
   // Job contexts
@@ -96,21 +96,21 @@ module brc_psel
   // Decision
   logic                                           decided;
   logic                                           decided_pass;
-  engine_idx_t                                    decided_engine;
+  interp_idx_t                                    decided_interp;
   logic                                           dec_load;
   logic                                           dec_valid_q;
   logic                                           dec_valid_d;
   psel_job_idx_t                                  dec_slot_q;
   brc_job_tag_t                                   dec_job_q;
   logic                                           dec_pass_q;
-  engine_idx_t                                    dec_engine_q;
+  interp_idx_t                                    dec_interp_q;
   psel_buf_idx_t                                  dec_buf_q;
   logic                                           dec_take;
   logic                                           open_q;
 
   assign dec_take = dec_valid_q && dec_ready_i;
 
-  // Find the jobs that end this cycle and the engines behind a pass
+  // Find the jobs that end this cycle and the interpolators behind a pass
   always_comb begin
     logic seen;
     for (int j = 0; j < PSEL_JOBS; j++) begin
@@ -125,7 +125,7 @@ module brc_psel
     end
   end
 
-  // Find the engines that have ended their walk
+  // Find the interpolators that have ended their walk
   always_comb begin
     for (int j = 0; j < PSEL_JOBS; j++) begin
       for (int g = 0; g < P; g++) begin
@@ -137,7 +137,7 @@ module brc_psel
             pending[j][g] = 1'b1;
           end
         end
-        ended[j][g] = !engine_active(ctx_q[j].eta, (TV_W + 1)'(g)) || passed_q[j][g] ||
+        ended[j][g] = !interp_active(ctx_q[j].eta, (TV_W + 1)'(g)) || passed_q[j][g] ||
             (last_seen_q[j][g] && !pending[j][g]);
       end
     end
@@ -151,7 +151,7 @@ module brc_psel
   end
 
   // Park a job that finds both slots held until a decision is taken. The snapshot ports stay
-  // closed meanwhile, so the engines wait on the first snapshot of the parked job.
+  // closed meanwhile, so the interpolators wait on the first snapshot of the parked job.
   always_comb begin
     start_job      = '0;
     start_job.live = 1'b1;
@@ -180,17 +180,17 @@ module brc_psel
     end
   end
 
-  // Decide the oldest job at its lowest passing engine
+  // Decide the oldest job at its lowest passing interpolator
   always_comb begin
     logic blocked;
     decided_pass   = 1'b0;
-    decided_engine = '0;
+    decided_interp = '0;
     blocked        = 1'b0;
     for (int g = 0; g < P; g++) begin
       if (!decided_pass && !blocked) begin
         if (passed_q[head][g]) begin
           decided_pass   = 1'b1;
-          decided_engine = engine_idx_t'(g);
+          decided_interp = interp_idx_t'(g);
         end else if (!ended[head][g]) begin
           blocked = 1'b1;
         end
@@ -262,7 +262,7 @@ module brc_psel
   end
 
   // Root counters
-  for (genvar g = 0; g < P; g++) begin : g_engine
+  for (genvar g = 0; g < P; g++) begin : g_interp
     brc_psel_roots u_roots (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -393,7 +393,7 @@ module brc_psel
       dec_slot_q   <= '0;
       dec_job_q    <= '0;
       dec_pass_q   <= 1'b0;
-      dec_engine_q <= '0;
+      dec_interp_q <= '0;
       dec_buf_q    <= '0;
     end else begin
       dec_valid_q <= dec_valid_d;
@@ -401,8 +401,8 @@ module brc_psel
         dec_slot_q   <= head;
         dec_job_q    <= ctx_q[head].job;
         dec_pass_q   <= decided_pass;
-        dec_engine_q <= decided_engine;
-        dec_buf_q    <= pass_buf_q[head][decided_engine];
+        dec_interp_q <= decided_interp;
+        dec_buf_q    <= pass_buf_q[head][decided_interp];
       end
     end
   end
@@ -413,14 +413,14 @@ module brc_psel
     dec_o.job  = dec_job_q;
     dec_o.pass = dec_pass_q;
     if (dec_pass_q) begin
-      dec_o.index  = entry_q[dec_engine_q][dec_buf_q].index;
-      dec_o.q1_deg = entry_q[dec_engine_q][dec_buf_q].q1_deg;
-      dec_o.q0     = entry_q[dec_engine_q][dec_buf_q].q0;
-      dec_o.q1     = entry_q[dec_engine_q][dec_buf_q].q1;
+      dec_o.index  = entry_q[dec_interp_q][dec_buf_q].index;
+      dec_o.q1_deg = entry_q[dec_interp_q][dec_buf_q].q1_deg;
+      dec_o.q0     = entry_q[dec_interp_q][dec_buf_q].q0;
+      dec_o.q1     = entry_q[dec_interp_q][dec_buf_q].q1;
     end
   end
 
-  // Stop the engines of the newest job at and above its lowest pass
+  // Stop the interpolators of the newest job at and above its lowest pass
   always_comb begin
     for (int g = 0; g < P; g++) begin
       stop_o[g] = ctx_q[newest_q].live && !waiting_q.live
@@ -466,13 +466,13 @@ module brc_psel
   `BRC_ASSERT_KNOWN(a_snap_ready_known, snap_ready_o, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_stop_known, stop_o, clk_i, rst_ni)
 
-  for (genvar g = 0; g < P; g++) begin : g_engine_check
+  for (genvar g = 0; g < P; g++) begin : g_interp_check
     `BRC_ASSERT(a_snap_live, snap_valid_i[g] && snap_ready_o[g] |-> snap_match[g], clk_i, rst_ni)
     `BRC_ASSERT(a_snap_after_last, snap_xfer[g] && snap_match[g] |-> !last_seen_q[snap_slot[g]][g],
                 clk_i, rst_ni)
     `BRC_ASSERT(
-        a_snap_idle_engine,
-        snap_xfer[g] && snap_match[g] |-> engine_active(ctx_q[snap_slot[g]].eta, (TV_W + 1)'(g)),
+        a_snap_idle_interp,
+        snap_xfer[g] && snap_match[g] |-> interp_active(ctx_q[snap_slot[g]].eta, (TV_W + 1)'(g)),
         clk_i, rst_ni)
     `BRC_ASSERT(a_snap_stable,
                 snap_valid_i[g] && !snap_ready_o[g] && !stop_o[g]
@@ -530,7 +530,7 @@ module brc_psel
   `BRC_ASSERT(a_one_decision, dec_load |-> !presented_q[head], clk_i, rst_ni)
   `BRC_ASSERT(a_no_decision_after_abort, dec_valid_o && aborted_q |-> dec_o.job != aborted_job_q,
               clk_i, rst_ni)
-  `BRC_COVER(c_pass_upper_engine, dec_load && decided_pass && (decided_engine != '0), clk_i, rst_ni)
+  `BRC_COVER(c_pass_upper_interp, dec_load && decided_pass && (decided_interp != '0), clk_i, rst_ni)
   `BRC_COVER(c_no_pass, dec_load && !decided_pass, clk_i, rst_ni)
   `BRC_COVER(c_abort_held, abort_valid_i && dec_valid_o && (dec_o.job == abort_job_i), clk_i,
              rst_ni)

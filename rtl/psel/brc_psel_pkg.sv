@@ -5,7 +5,7 @@ package brc_psel_pkg;
   import brc_pkg::*;
   import brc_soft_pkg::*;
 
-  // Snapshot buffers of one engine, and jobs held at once
+  // Snapshot buffers of one interpolator, and jobs held at once
   localparam int PSEL_BUFS = 2;
   localparam int PSEL_BUF_W = 1;
   localparam int PSEL_JOBS = 2;

@@ -1,4 +1,4 @@
-// Soft-decision engine unit testbench
+// Interpolator and root counter testbench
 
 module tb_brc_interp
   import brc_pkg::*;
@@ -149,7 +149,7 @@ module tb_brc_interp
     int            eta_job;
     int            vectors;
     int            group;
-    int            engines;
+    int            interpolators;
     int            pos             [48];
     int            y_hard          [48];
     int            y_second        [48];
@@ -187,12 +187,12 @@ module tb_brc_interp
     int            snap_gap_max    [];
     bit            stopped         [];
 
-    function new(input int engines_max);
-      snap_count = new[engines_max];
-      snap_first = new[engines_max];
-      snap_last = new[engines_max];
-      snap_gap_max = new[engines_max];
-      stopped = new[engines_max];
+    function new(input int interpolators_max);
+      snap_count = new[interpolators_max];
+      snap_first = new[interpolators_max];
+      snap_last = new[interpolators_max];
+      snap_gap_max = new[interpolators_max];
+      stopped = new[interpolators_max];
       foreach (snap_count[g]) begin
         snap_count[g] = 0;
         snap_first[g] = -1;
@@ -243,7 +243,7 @@ module tb_brc_interp
   int load_wait;
   interp_job ready_job;
   int start_wait;
-  interp_job engine_job;
+  interp_job running_job;
   interp_job dec_job_pending;
   int dec_wait;
   int jobs_loaded = 0;
@@ -368,7 +368,7 @@ module tb_brc_interp
         (job.group - 1) * walk_pace(job);
   endfunction
 
-  // The last root count and the decision follow the engines within this many cycles
+  // The last root count and the decision follow the interpolators within this many cycles
   function automatic int decision_bound(input interp_job job);
     return interp_bound(job) + ceil_div(job.n, PSEL_LANES) + 16;
   endfunction
@@ -872,11 +872,11 @@ module tb_brc_interp
 
     job.vectors = 1 << job.eta_job;
     job.group = (job.vectors > P) ? job.vectors / P : 1;
-    job.engines = (job.vectors < P) ? job.vectors : P;
+    job.interpolators = (job.vectors < P) ? job.vectors : P;
     job.info = '0;
     job.info.job.id = JOB_W'(number % 64);
     job.info.job.gen = GEN_W'(number / 64);
-    job.info.rec = REC_W'($urandom_range(REC_ENTRIES - 1, 0));
+    job.info.rec = REC_W'($urandom_range(REC_ENTRIES_MAX - 1, 0));
     job.info.n = N_W'(job.n);
     job.info.parity = PAR_W'(job.parity);
     job.info.rho = PAR_W'(job.rho);
@@ -932,7 +932,7 @@ module tb_brc_interp
       restarts_checked++;
     end
     if (phase == PH_READY) frees_checked++;
-    if (job == engine_job) engine_job = null;
+    if (job == running_job) running_job = null;
     jobs_finished++;
   endfunction
 
@@ -959,7 +959,7 @@ module tb_brc_interp
     return 1'b0;
   endfunction
 
-  // Snapshot of engine g, seen valid in this cycle
+  // Snapshot of interpolator g, seen valid in this cycle
   function automatic void check_snapshot(input int g, input bit taken);
     interp_job job;
     int t;
@@ -967,20 +967,20 @@ module tb_brc_interp
     int q0[COEF];
     int q1[COEF];
     job = job_of(snap[g].job);
-    if (stale(job, $sformatf("snapshot of engine %0d", g))) return;
+    if (stale(job, $sformatf("snapshot of interpolator %0d", g))) return;
     t = int'(snap[g].index);
     if (t < job.vectors) job.seen_valid[t] = 1'b1;
     if (!taken) return;
 
     // Walk order
     expect_index = g * job.group + job.snap_count[g];
-    if (g >= job.engines) begin
-      job_fail(job, $sformatf("%s: snapshot from idle engine %0d", job_name(job), g));
+    if (g >= job.interpolators) begin
+      job_fail(job, $sformatf("%s: snapshot from idle interpolator %0d", job_name(job), g));
       return;
     end
     if (t != expect_index || job.snap_count[g] >= job.group) begin
       job_fail(job, $sformatf(
-               "%s: engine %0d gave index %0d, walk expects %0d (range %0d..%0d)",
+               "%s: interpolator %0d gave index %0d, walk expects %0d (range %0d..%0d)",
                job_name(
                    job
                ),
@@ -994,7 +994,7 @@ module tb_brc_interp
     end
     if (snap[g].last != (t == (g + 1) * job.group - 1)) begin
       job_fail(job, $sformatf(
-               "%s: engine %0d index %0d last flag %0d", job_name(job), g, t, snap[g].last));
+               "%s: interpolator %0d index %0d last flag %0d", job_name(job), g, t, snap[g].last));
     end
     if (job.snap_last[g] >= 0 && cycle - job.snap_last[g] > job.snap_gap_max[g]) begin
       job.snap_gap_max[g] = cycle - job.snap_last[g];
@@ -1147,10 +1147,10 @@ module tb_brc_interp
     jobs_finished++;
     if (job == dec_job_pending) dec_job_pending = null;
     code = $sformatf("(%0d,%0d) N %0d eta %0d", job.n, job.n - job.parity, job.npts, job.eta_job);
-    for (int g = 0; g < job.engines; g++) begin
+    for (int g = 0; g < job.interpolators; g++) begin
       if (!job.stopped[g] && job.snap_count[g] != job.group) begin
         job_fail(job, $sformatf(
-                 "%s: engine %0d ended after %0d of %0d vectors without stop",
+                 "%s: interpolator %0d ended after %0d of %0d vectors without stop",
                  job_name(
                      job
                  ),
@@ -1180,8 +1180,8 @@ module tb_brc_interp
                ));
     end
 
-    // Pace of the walk, one engine at a time
-    for (int g = 0; g < job.engines; g++) begin
+    // Pace of the walk, one interpolator at a time
+    for (int g = 0; g < job.interpolators; g++) begin
       real pace;
       if (job.snap_count[g] < 2) continue;
       pace = real'(job.snap_last[g] - job.snap_first[g]) / real'(job.snap_count[g] - 1);
@@ -1195,7 +1195,7 @@ module tb_brc_interp
       if (job.snap_gap_max[g] > pace_gap_worst) pace_gap_worst = job.snap_gap_max[g];
       if (perf && pace > real'(walk_pace(job))) begin
         job_fail(job, $sformatf(
-                 "%s: engine %0d gave a snapshot every %.2f cycles, target %0d",
+                 "%s: interpolator %0d gave a snapshot every %.2f cycles, target %0d",
                  job_name(
                      job
                  ),
@@ -1231,15 +1231,15 @@ module tb_brc_interp
     end
   endfunction
 
-  // Stop may only follow a pass that was offered by this engine or a lower one
+  // Stop may only follow a pass that was offered by this interpolator or a lower one
   function automatic void check_stop();
     interp_job job;
-    job = engine_job;
+    job = running_job;
     if (job == null || cycle <= job.start_edge + 2) return;
     for (int g = 0; g < P; g++) begin
       if (!stop[g] || job.stopped[g]) continue;
       job.stopped[g] = 1'b1;
-      if (g >= job.engines) continue;
+      if (g >= job.interpolators) continue;
       begin
         bit found;
         found = 1'b0;
@@ -1247,7 +1247,8 @@ module tb_brc_interp
           if (job.exp_pass[t] && job.seen_valid[t]) found = 1'b1;
         end
         if (!found)
-          job_fail(job, $sformatf("%s: stop of engine %0d with no pass offered", job_name(job), g));
+          job_fail(job, $sformatf(
+                   "%s: stop of interpolator %0d with no pass offered", job_name(job), g));
       end
     end
   endfunction
@@ -1260,11 +1261,11 @@ module tb_brc_interp
       job = job_of(snap_q[g].job);
       if (job != null && job.aborted && cycle >= job.abort_edge) continue;
 
-      // A stopped engine withdraws the snapshot it was offering
+      // A stopped interpolator withdraws the snapshot it was offering
       if (!snap_valid[g] && stop_q[g]) continue;
       if (!snap_valid[g] || snap[g] != snap_q[g]) begin
         job_fail(job, $sformatf(
-                 "%s: engine %0d dropped or changed index %0d before it was taken%s",
+                 "%s: interpolator %0d dropped or changed index %0d before it was taken%s",
                  (job != null) ? job_name(
                      job
                  ) : "unknown job",
@@ -1371,28 +1372,28 @@ module tb_brc_interp
       interp_job job;
       job = ready_job;
       job.start_edge = cycle;
-      if (engine_job != null) begin
-        engine_job.next_start_edge = cycle;
-        if (engine_job.done_edge >= 0 && engine_job.load_edge >= 0 &&
-            job.load_edge < engine_job.done_edge && cycle > engine_job.done_edge + START_GAP) begin
+      if (running_job != null) begin
+        running_job.next_start_edge = cycle;
+        if (running_job.done_edge >= 0 && running_job.load_edge >= 0 &&
+            job.load_edge < running_job.done_edge && cycle > running_job.done_edge + START_GAP) begin
           job_fail(job, $sformatf(
-                   "%s waited %0d cycles after the engines ended",
+                   "%s waited %0d cycles after the interpolators ended",
                    job_name(
                        job
                    ),
-                   cycle - engine_job.done_edge
+                   cycle - running_job.done_edge
                    ));
         end
-        if (perf && job.load_edge < engine_job.start_edge + interp_bound(engine_job)) begin
+        if (perf && job.load_edge < running_job.start_edge + interp_bound(running_job)) begin
           int interval;
-          interval = cycle - engine_job.start_edge;
+          interval = cycle - running_job.start_edge;
           if (interval_worst_bound < 0 || interval - interp_bound(
-                  engine_job
+                  running_job
               ) > interval_worst - interval_worst_bound) begin
             interval_worst = interval;
-            interval_worst_bound = interp_bound(engine_job);
+            interval_worst_bound = interp_bound(running_job);
           end
-          if (interval > interp_bound(engine_job) + START_GAP) begin
+          if (interval > interp_bound(running_job) + START_GAP) begin
             job_fail(job, $sformatf(
                      "%s entered %0d cycles after the previous job, target %0d",
                      job_name(
@@ -1400,18 +1401,18 @@ module tb_brc_interp
                      ),
                      interval,
                      interp_bound(
-                         engine_job
+                         running_job
                      ) + START_GAP
                      ));
           end
         end
       end
       if (expect_start_by >= 0) expect_start_by = -1;
-      engine_job = job;
-      ready_job  = null;
+      running_job = job;
+      ready_job   = null;
       start_valid <= 1'b0;
-      $display("[%0d] %s: started, %0d vectors over %0d engines", cycle, job_name(job),
-               job.vectors, job.engines);
+      $display("[%0d] %s: started, %0d vectors over %0d interpolators", cycle, job_name(job),
+               job.vectors, job.interpolators);
     end else if (start_valid && !start_ready && ready_job == null) begin
       start_valid <= 1'b0;
     end
@@ -1442,7 +1443,7 @@ module tb_brc_interp
       end
     end
 
-    // Aborts of a job in the engines or in brc_psel
+    // Aborts of a job in the interpolators or in brc_psel
     foreach (jobs[i]) begin
       interp_job job;
       job = jobs[i];
@@ -1450,7 +1451,7 @@ module tb_brc_interp
       if (abort_now) break;
       case (job.abort_plan)
         PH_FORWARD, PH_ITER: begin
-          if (job == engine_job && cycle >= job.start_edge + job.abort_trigger &&
+          if (job == running_job && cycle >= job.start_edge + job.abort_trigger &&
               (ready_job != null || jobs_loaded == jobs_total)) begin
             send_abort(job);
           end

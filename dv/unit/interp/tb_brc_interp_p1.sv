@@ -1,4 +1,4 @@
-// Soft-decision engine testbench, one engine
+// Interpolator and root counter testbench, one interpolator
 
 module tb_brc_interp_p1;
 

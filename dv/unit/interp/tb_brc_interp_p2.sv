@@ -1,4 +1,4 @@
-// Soft-decision engine testbench, two engines
+// Interpolator and root counter testbench, two interpolators
 
 module tb_brc_interp_p2;
 

@@ -1,15 +1,15 @@
-// Interpolation engine
+// Interpolator core
 
 `include "brc_assert.svh"
 
-module brc_interp_engine
+module brc_interp_core
   import brc_pkg::*;
   import brc_gf_pkg::*;
   import brc_soft_pkg::*;
   import brc_interp_pkg::*;
 #(
-    parameter int ENGINE = 0,
-    parameter int ENGINES_LOG2 = 3
+    parameter int INTERP_INDEX = 0,
+    parameter int INTERPS_LOG2 = 3
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -30,71 +30,71 @@ module brc_interp_engine
 );
 
   // Range of the job
-  logic                 [    ETA_W-1:0] group_log2;
-  logic                 [     TV_W-1:0] first_index;
-  logic                 [     TV_W-1:0] last_index;
-  logic                                 engine_used;
-  pair_idx_t                            span_full;
+  logic               [    ETA_W-1:0] group_log2;
+  logic               [     TV_W-1:0] first_index;
+  logic               [     TV_W-1:0] last_index;
+  logic                               core_used;
+  pair_idx_t                          span_full;
 
   // Control
-  interp_engine_state_e                 state_q;
-  interp_engine_state_e                 state_d;
-  interp_step_t                         next_q;
-  interp_step_t                         next_d;
-  interp_step_t                         walk_step;
-  logic                                 walk_start;
-  logic                                 walk_advance;
-  interp_pass_t                         pass_q;
-  interp_pass_t                         pass_d;
-  pair_idx_t                            span_q;
-  pair_idx_t                            span_d;
-  pair_idx_t                            span_pass;
-  pair_idx_t                            pair_q;
-  pair_idx_t                            pair_d;
-  wdeg_t                [          1:0] wdeg_q;
-  wdeg_t                [          1:0] wdeg_d;
-  wdeg_t                [          1:0] wdeg_step;
-  logic                 [     TV_W-1:0] last_q;
-  logic                 [     TV_W-1:0] snap_index_q;
-  logic                 [     TV_W-1:0] snap_index_d;
-  logic                                 snap_valid_q;
-  logic                                 snap_valid_d;
-  logic                                 snap_min_q;
-  logic                                 snap_min_d;
-  logic                                 snap_take;
-  logic                                 leave;
+  interp_core_state_e                 state_q;
+  interp_core_state_e                 state_d;
+  interp_step_t                       next_q;
+  interp_step_t                       next_d;
+  interp_step_t                       walk_step;
+  logic                               walk_start;
+  logic                               walk_advance;
+  interp_pass_t                       pass_q;
+  interp_pass_t                       pass_d;
+  pair_idx_t                          span_q;
+  pair_idx_t                          span_d;
+  pair_idx_t                          span_pass;
+  pair_idx_t                          pair_q;
+  pair_idx_t                          pair_d;
+  wdeg_t              [          1:0] wdeg_q;
+  wdeg_t              [          1:0] wdeg_d;
+  wdeg_t              [          1:0] wdeg_step;
+  logic               [     TV_W-1:0] last_q;
+  logic               [     TV_W-1:0] snap_index_q;
+  logic               [     TV_W-1:0] snap_index_d;
+  logic                               snap_valid_q;
+  logic                               snap_valid_d;
+  logic                               snap_min_q;
+  logic                               snap_min_d;
+  logic                               snap_take;
+  logic                               leave;
 
   // Pipeline handshake
-  logic                                 pipe_init;
-  logic                                 pipe_flush;
-  logic                                 pow_load;
-  eval_pow_t                            pow;
-  sym_t                                 pow_step;
-  logic                                 acc_load;
-  sym_t                 [          1:0] acc_fwd;
-  logic                                 issue_valid;
-  logic                                 pipe_done;
-  sym_t                 [          1:0] eval_x;
-  sym_t                 [          1:0] eval_b;
-  logic                 [    DEG_W-1:0] snap_q1_deg;
-  sym_t                 [SNAP_COEF-1:0] snap_q0;
-  sym_t                 [SNAP_COEF-1:0] snap_q1;
+  logic                               pipe_init;
+  logic                               pipe_flush;
+  logic                               pow_load;
+  eval_pow_t                          pow;
+  sym_t                               pow_step;
+  logic                               acc_load;
+  sym_t               [          1:0] acc_fwd;
+  logic                               issue_valid;
+  logic                               pipe_done;
+  sym_t               [          1:0] eval_x;
+  sym_t               [          1:0] eval_b;
+  logic               [    DEG_W-1:0] snap_q1_deg;
+  sym_t               [SNAP_COEF-1:0] snap_q0;
+  sym_t               [SNAP_COEF-1:0] snap_q1;
 
   // Decision
-  sym_t                 [          1:0] disc;
-  logic                 [          1:0] disc_nonzero;
-  logic                                 pivot;
-  sym_t                                 disc_pivot;
-  sym_t                                 disc_other;
-  sym_t                                 disc_r;
-  wdeg_t                                wdeg_r;
-  logic                                 r_lower;
+  sym_t               [          1:0] disc;
+  logic               [          1:0] disc_nonzero;
+  logic                               pivot;
+  sym_t                               disc_pivot;
+  sym_t                               disc_other;
+  sym_t                               disc_r;
+  wdeg_t                              wdeg_r;
+  logic                               r_lower;
 
-  // Find the engine's index range. Engines at or above 2^eta_job stay idle.
-  assign group_log2  = (eta_job_i > ETA_W'(ENGINES_LOG2)) ? eta_job_i - ETA_W'(ENGINES_LOG2) : '0;
-  assign first_index = TV_W'(ENGINE) << group_log2;
+  // Find the interpolator's index range. Interpolators at or above 2^eta_job stay idle.
+  assign group_log2  = (eta_job_i > ETA_W'(INTERPS_LOG2)) ? eta_job_i - ETA_W'(INTERPS_LOG2) : '0;
+  assign first_index = TV_W'(INTERP_INDEX) << group_log2;
   assign last_index  = first_index | ((TV_W'(1) << group_log2) - 1'b1);
-  assign engine_used = (TV_W'(ENGINE) >> eta_job_i) == '0;
+  assign core_used   = (TV_W'(INTERP_INDEX) >> eta_job_i) == '0;
   assign span_full   = pair_idx_t'((points_i + 1'b1) >> 1);
 
   brc_interp_walk u_walk (
@@ -188,7 +188,7 @@ module brc_interp_engine
   assign acc_fwd[1] = walk_step.y_new;
 
   assign snap_take  = snap_valid_q && snap_ready_i;
-  assign leave      = (state_q != ENGINE_IDLE) && (kill_i || stop_i);
+  assign leave      = (state_q != CORE_IDLE) && (kill_i || stop_i);
 
   // Walk, decide, issue the pairs and hand over each vector
   always_comb begin
@@ -213,8 +213,8 @@ module brc_interp_engine
     end
 
     unique case (state_q)
-      ENGINE_IDLE: begin
-        if (start_i && !kill_i && engine_used) begin
+      CORE_IDLE: begin
+        if (start_i && !kill_i && core_used) begin
           walk_start   = 1'b1;
           pipe_init    = 1'b1;
           wdeg_d[0]    = wdeg_t'(0);
@@ -223,57 +223,57 @@ module brc_interp_engine
           if (points_i == '0) begin
             snap_valid_d = 1'b1;
             snap_min_d   = 1'b1;
-            state_d      = ENGINE_LAST;
+            state_d      = CORE_LAST;
           end else begin
-            state_d = ENGINE_INIT;
+            state_d = CORE_INIT;
           end
         end
       end
-      ENGINE_INIT: begin
+      CORE_INIT: begin
         next_d       = walk_step;
         walk_advance = 1'b1;
         acc_load     = 1'b1;
-        state_d      = ENGINE_DECIDE;
+        state_d      = CORE_DECIDE;
       end
-      ENGINE_DECIDE: begin
+      CORE_DECIDE: begin
         next_d       = walk_step;
         walk_advance = 1'b1;
         pow_load     = 1'b1;
         wdeg_d       = wdeg_step;
         span_d       = span_pass;
         pair_d       = '0;
-        state_d      = ENGINE_ISSUE;
+        state_d      = CORE_ISSUE;
       end
-      ENGINE_ISSUE: begin
+      CORE_ISSUE: begin
         // Hold the first pair until the previous vector is handed over
         if ((pair_q != '0) || !snap_valid_q || snap_ready_i) begin
           issue_valid = 1'b1;
           pair_d      = pair_q + 1'b1;
           if (pair_q == span_q) begin
-            state_d = ENGINE_DRAIN;
+            state_d = CORE_DRAIN;
           end
         end
       end
-      ENGINE_DRAIN: begin
+      CORE_DRAIN: begin
         if (pipe_done) begin
           if (next_q.kind != STEP_FWD) begin
             snap_valid_d = 1'b1;
             snap_min_d   = wdeg_q[1] <= wdeg_q[0];
           end
-          state_d = (next_q.kind == STEP_END) ? ENGINE_LAST : ENGINE_DECIDE;
+          state_d = (next_q.kind == STEP_END) ? CORE_LAST : CORE_DECIDE;
         end
       end
-      ENGINE_LAST: begin
+      CORE_LAST: begin
         if (snap_take) begin
-          state_d = ENGINE_IDLE;
+          state_d = CORE_IDLE;
         end
       end
-      default: state_d = ENGINE_IDLE;
+      default: state_d = CORE_IDLE;
     endcase
 
     // Drop the job at once on abort or stop
     if (leave) begin
-      state_d      = ENGINE_IDLE;
+      state_d      = CORE_IDLE;
       snap_valid_d = 1'b0;
       issue_valid  = 1'b0;
     end
@@ -283,7 +283,7 @@ module brc_interp_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ENGINE_IDLE;
+      state_q      <= CORE_IDLE;
       next_q       <= '0;
       pass_q       <= '0;
       span_q       <= '0;
@@ -302,7 +302,7 @@ module brc_interp_engine
       snap_index_q <= snap_index_d;
       snap_valid_q <= snap_valid_d;
       snap_min_q   <= snap_min_d;
-      if (state_q == ENGINE_DECIDE) begin
+      if (state_q == CORE_DECIDE) begin
         pass_q <= pass_d;
       end
       if (walk_start) begin
@@ -336,7 +336,7 @@ module brc_interp_engine
   );
 
   // Snapshot of the minimal polynomial
-  assign idle_o       = state_q == ENGINE_IDLE;
+  assign idle_o       = state_q == CORE_IDLE;
   assign snap_valid_o = snap_valid_q;
   always_comb begin
     snap_o        = '0;
@@ -357,35 +357,34 @@ module brc_interp_engine
       points_done_q <= '0;
     end else if (walk_start) begin
       points_done_q <= '0;
-    end else if ((state_q == ENGINE_DECIDE) && (next_q.kind == STEP_FWD)) begin
+    end else if ((state_q == CORE_DECIDE) && (next_q.kind == STEP_FWD)) begin
       points_done_q <= points_done_q + 1'b1;
     end
   end
 
   `BRC_ASSERT(
-      EngineWeightSum,
-      state_q != ENGINE_IDLE && state_q != ENGINE_INIT |-> wdeg_q[0] + wdeg_q[1] + wdeg_t'(1) == wdeg_t'(points_done_q),
+      CoreWeightSum,
+      state_q != CORE_IDLE && state_q != CORE_INIT |-> wdeg_q[0] + wdeg_q[1] + wdeg_t'(1) == wdeg_t'(points_done_q),
       clk_i, rst_ni)
   `BRC_ASSERT(
-      EngineWeightRange,
-      state_q != ENGINE_IDLE |-> wdeg_q[0] >= wdeg_t'(0) && wdeg_q[1] >= -wdeg_t'(1) && wdeg_q[0] <= wdeg_t'(points_i) && wdeg_q[1] <= wdeg_t'(points_i),
+      CoreWeightRange,
+      state_q != CORE_IDLE |-> wdeg_q[0] >= wdeg_t'(0) && wdeg_q[1] >= -wdeg_t'(1) && wdeg_q[0] <= wdeg_t'(points_i) && wdeg_q[1] <= wdeg_t'(points_i),
       clk_i, rst_ni)
-  `BRC_ASSERT(EngineBackwardNonzero,
-              state_q == ENGINE_DECIDE && next_q.kind == STEP_BF |-> eval_b != '0, clk_i, rst_ni)
-  `BRC_ASSERT(EngineForwardNonzero,
-              state_q == ENGINE_DECIDE && next_q.kind == STEP_FWD |-> eval_x != '0, clk_i, rst_ni)
-  `BRC_ASSERT(EngineDecideKnown, state_q == ENGINE_DECIDE |-> next_q.kind != STEP_END, clk_i,
-              rst_ni)
-  `BRC_ASSERT(EngineSnapHeld,
+  `BRC_ASSERT(CoreBackwardNonzero,
+              state_q == CORE_DECIDE && next_q.kind == STEP_BF |-> eval_b != '0, clk_i, rst_ni)
+  `BRC_ASSERT(CoreForwardNonzero,
+              state_q == CORE_DECIDE && next_q.kind == STEP_FWD |-> eval_x != '0, clk_i, rst_ni)
+  `BRC_ASSERT(CoreDecideKnown, state_q == CORE_DECIDE |-> next_q.kind != STEP_END, clk_i, rst_ni)
+  `BRC_ASSERT(CoreSnapHeld,
               snap_valid_o && !snap_ready_i && !kill_i && !stop_i |=> snap_valid_o && $stable
               (snap_o), clk_i, rst_ni)
-  `BRC_ASSERT(EngineSnapNotOverwritten,
-              state_q == ENGINE_DRAIN && pipe_done && next_q.kind != STEP_FWD |-> !snap_valid_q,
+  `BRC_ASSERT(CoreSnapNotOverwritten,
+              state_q == CORE_DRAIN && pipe_done && next_q.kind != STEP_FWD |-> !snap_valid_q,
               clk_i, rst_ni)
-  `BRC_ASSERT(EngineSnapOnlyBusy, snap_valid_o |-> state_q != ENGINE_IDLE, clk_i, rst_ni)
-  `BRC_ASSERT(EngineLeaveClean, leave |=> !snap_valid_o && idle_o, clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(EngineSnapValidKnown, snap_valid_o, clk_i, rst_ni)
-  `BRC_ASSERT_KNOWN(EngineSnapKnown, snap_valid_o ? snap_o : '0, clk_i, rst_ni)
+  `BRC_ASSERT(CoreSnapOnlyBusy, snap_valid_o |-> state_q != CORE_IDLE, clk_i, rst_ni)
+  `BRC_ASSERT(CoreLeaveClean, leave |=> !snap_valid_o && idle_o, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(CoreSnapValidKnown, snap_valid_o, clk_i, rst_ni)
+  `BRC_ASSERT_KNOWN(CoreSnapKnown, snap_valid_o ? snap_o : '0, clk_i, rst_ni)
 `endif
 
-endmodule : brc_interp_engine
+endmodule : brc_interp_core
