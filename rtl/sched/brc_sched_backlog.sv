@@ -1,0 +1,103 @@
+// Output backlog ahead of a stream
+
+`include "brc_assert.svh"
+
+module brc_sched_backlog
+  import brc_pkg::*;
+  import brc_soft_pkg::*;
+#(
+    parameter int QUERIES = 13
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic     [ STREAMS-1:0] before_i      [STREAMS],
+    input  backlog_t                rem_i         [STREAMS],
+    input  logic     [STREAM_W-1:0] query_stream_i[QUERIES],
+    output backlog_t                backlog_o     [QUERIES]
+);
+
+  // Streams added in the first stage into one group sum. No partial sum can exceed the total,
+  // so every sum keeps the width of backlog_t.
+  localparam int GROUP = 8;
+  localparam int GROUPS = STREAMS / GROUP;
+
+  if (GROUPS * GROUP != STREAMS || (1 << $clog2(GROUPS)) != GROUPS) begin : g_bad_group
+    $error("STREAMS must be a power-of-two multiple of %0d", GROUP);
+  end
+
+  // The sums are data and take no reset, to keep the area down
+  backlog_t group_q  [QUERIES] [GROUPS];
+  backlog_t backlog_q[QUERIES];
+
+  for (genvar q = 0; q < QUERIES; q++) begin : g_query
+    logic     [STREAMS-1:0] served_first;
+    backlog_t               group_d      [GROUPS];
+    backlog_t               backlog_d;
+
+    assign served_first = before_i[query_stream_i[q]];
+
+    // Mask and add each group as a balanced tree
+    always_comb begin
+      backlog_t level[GROUP];
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int i = 0; i < GROUP; i++) begin
+          level[i] = served_first[g*GROUP+i] ? rem_i[g*GROUP+i] : '0;
+        end
+        for (int step = 1; step < GROUP; step *= 2) begin
+          for (int i = 0; i < GROUP; i += 2 * step) begin
+            level[i] = level[i] + level[i+step];
+          end
+        end
+        group_d[g] = level[0];
+      end
+    end
+
+    // Add the group sums
+    always_comb begin
+      backlog_t level[GROUPS];
+      for (int g = 0; g < GROUPS; g++) begin
+        level[g] = group_q[q][g];
+      end
+      for (int step = 1; step < GROUPS; step *= 2) begin
+        for (int i = 0; i < GROUPS; i += 2 * step) begin
+          level[i] = level[i] + level[i+step];
+        end
+      end
+      backlog_d = level[0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      group_q[q]   <= group_d;
+      backlog_q[q] <= backlog_d;
+    end
+  end
+
+  assign backlog_o = backlog_q;
+
+  // Check the inputs
+  logic [STREAMS-1:0] diagonal;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      diagonal[s] = before_i[s][s];
+    end
+  end
+
+  `BRC_ASSERT(a_not_before_self, diagonal == '0, clk_i, rst_ni)
+
+  // Keep the total check out of the proofs, because an induction step can start from any
+  // remaining beats
+`ifndef FORMAL
+  int total_rem;
+
+  always_comb begin
+    total_rem = 0;
+    for (int t = 0; t < STREAMS; t++) begin
+      total_rem += int'(rem_i[t]);
+    end
+  end
+
+  `BRC_ASSERT(a_total_fits, total_rem <= SLOTS_MAX * ROWS_MAX, clk_i, rst_ni)
+`endif
+
+endmodule : brc_sched_backlog
