@@ -28,3 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/brc_enc.sv" -match "*'first_profile'
 
 // Combining keeps the LLRs of a word whatever engine its job is bound to
 lint_off -rule UNUSEDSIGNAL -file "*rtl/combine/brc_combine.sv" -match "*'admit_i'[53]*"
+
+// The lag of the backlog sums is the specification's figure, which the backlog unit testbench
+// holds the unit to; the unit writes its two register stages out
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/brc_soft_pkg.sv" -match "*'BACKLOG_LAG'*"

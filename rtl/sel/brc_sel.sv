@@ -43,6 +43,10 @@ module brc_sel
   typedef brc_soft_pkg::brc_rec_row_t brc_rec_row_t;
   localparam int REC_ROW_W = brc_soft_pkg::REC_ROW_W;
 
+  if (REC_ENTRIES > brc_soft_pkg::REC_ENTRIES_MAX) begin : g_bad_entries
+    $error("REC_ENTRIES must not exceed %0d", brc_soft_pkg::REC_ENTRIES_MAX);
+  end
+
   // Candidate queue, verdict to record commit
   logic            [SEL_CANDS-1:0]            cand_valid_q;
   logic            [SEL_CANDS-1:0]            cand_valid_d;
