@@ -270,6 +270,9 @@ module brc_sched_engine
 
   // -------------------------------------------------------------------------
   // Load
+  //
+  // The load takes the READY entry as the job that starts. There is at most one, and a start
+  // always takes it, so the expiry stays off the path to the interpolator end sum.
 
   brc_sched_load #(
       .ENTRIES(ENTRIES)
@@ -289,7 +292,7 @@ module brc_sched_engine
       .corr_i             (corr_span_i),
       .prep_end_i         (prep_end_i),
       .interp_go_i        (interp_go),
-      .interp_pick_i      (interp_pick),
+      .interp_pick_i      (ready),
       .interp_job_i       (interp_start_o.job),
       .interp_done_valid_i(interp_done_valid_i),
       .interp_done_job_i  (interp_done_job_i),
@@ -337,6 +340,7 @@ module brc_sched_engine
   `BRC_ASSERT(a_head_one, (queue_head_q & (queue_head_q - 1'b1)) == '0, clk_i, rst_ni)
   `BRC_ASSERT(a_reenc_pick_one, !reenc_go || one_hot(reenc_pick), clk_i, rst_ni)
   `BRC_ASSERT(a_interp_pick_one, !interp_go || one_hot(interp_pick), clk_i, rst_ni)
+  `BRC_ASSERT(a_interp_pick_ready, !interp_go || (interp_pick == ready), clk_i, rst_ni)
   `BRC_ASSERT(a_corr_pick_one, !corr_go || one_hot(match_dec), clk_i, rst_ni)
 
   // Stage occupancy

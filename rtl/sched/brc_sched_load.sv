@@ -87,6 +87,28 @@ module brc_sched_load
   time_t                    interp_end_q;
   logic         [SUM_W-1:0] waiting_charge_q;
 
+  // Add the waiting jobs' charges as a balanced tree, because a chain over every entry is too
+  // slow at the clock
+  localparam int TREE = 1 << $clog2(ENTRIES);
+
+  logic [SUM_W-1:0] charge_sum;
+
+  always_comb begin
+    logic [SUM_W-1:0] level[TREE];
+    for (int e = 0; e < TREE; e++) begin
+      level[e] = '0;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      level[e] = waiting_i[e] ? SUM_W'(charge_i[e]) : '0;
+    end
+    for (int step = 1; step < TREE; step *= 2) begin
+      for (int e = 0; e < TREE; e += 2 * step) begin
+        level[e] = level[e] + level[e+step];
+      end
+    end
+    charge_sum = level[0];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_busy_q    <= 1'b0;
@@ -94,14 +116,7 @@ module brc_sched_load
       interp_end_q     <= '0;
       waiting_charge_q <= '0;
     end else begin
-      logic [SUM_W-1:0] sum;
-      sum = '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (waiting_i[e]) begin
-          sum = sum + SUM_W'(charge_i[e]);
-        end
-      end
-      waiting_charge_q <= sum;
+      waiting_charge_q <= charge_sum;
 
       if (interp_go_i) begin
         interp_busy_q <= 1'b1;

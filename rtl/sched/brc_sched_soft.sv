@@ -148,7 +148,7 @@ module brc_sched_soft
   mask_t                         is_final;
   mask_t                         waiting;
   mask_t                         pending;
-  mask_t                         own          [SOFT_ENGINES];
+  mask_t                         own_q        [SOFT_ENGINES];
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -165,11 +165,6 @@ module brc_sched_soft
     pending = waiting | is_interp | is_corr;
     for (int e = 0; e < ENTRIES; e++) begin
       job_q[e] = info_q[e].job;
-    end
-    for (int k = 0; k < SOFT_ENGINES; k++) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        own[k][e] = !is_free[e] && (engine_q[e] == soft_engine_t'(k));
-      end
     end
   end
 
@@ -337,7 +332,7 @@ module brc_sched_soft
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .time_i              (time_i),
-        .own_i               (own[k]),
+        .own_i               (own_q[k]),
         .queued_i            (is_queued),
         .reenc_i             (is_reenc),
         .ready_i             (is_ready),
@@ -353,7 +348,7 @@ module brc_sched_soft
         .decide_i            (decide_q),
         .corr_span_i         (corr_q),
         .prep_end_i          (prep_end_q),
-        .abort_i             ((retire_abort & own[k]) != '0),
+        .abort_i             ((retire_abort & own_q[k]) != '0),
         .abort_job_i         (retire_job),
         .reenc_start_valid_o (reenc_start_valid_o[k]),
         .reenc_start_o       (reenc_start_o[k]),
@@ -527,16 +522,26 @@ module brc_sched_soft
     end
   end
 
-  // Bind the entry to its engine
+  // Bind the entry to its engine. Each engine's live entries are registered beside it, to keep
+  // the engine compare off the handoff paths.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int e = 0; e < ENTRIES; e++) begin
         engine_q[e] <= '0;
       end
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        own_q[k] <= '0;
+      end
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_pick[e]) begin
           engine_q[e] <= new_entry.engine;
+        end
+      end
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        for (int e = 0; e < ENTRIES; e++) begin
+          own_q[k][e] <= (state_d[e] != JOB_FREE)
+                       && ((alloc_pick[e] ? new_entry.engine : engine_q[e]) == soft_engine_t'(k));
         end
       end
     end
@@ -571,7 +576,7 @@ module brc_sched_soft
     end else begin
       engine_busy_q <= '0;
       for (int k = 0; k < SOFT_ENGINES; k++) begin
-        engine_busy_q[k] <= (held_d & own[k]) != '0;
+        engine_busy_q[k] <= (held_d & own_q[k]) != '0;
       end
     end
   end
@@ -598,7 +603,7 @@ module brc_sched_soft
     end else begin
       done_valid_q <= (retire_pick != '0);
       for (int k = 0; k < SOFT_ENGINES; k++) begin
-        abort_valid_q[k] <= ((retire_abort & own[k]) != '0);
+        abort_valid_q[k] <= ((retire_abort & own_q[k]) != '0);
       end
     end
   end
