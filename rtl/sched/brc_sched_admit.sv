@@ -219,7 +219,7 @@ module brc_sched_admit
 
   assign a4_own = a4_own_base_q + a4_rest_q;
 
-  // Engine span, the job's charges and the finish estimates
+  // Interpolator span, the job's charges and the finish estimates
   always_ff @(posedge clk_i) begin
     if (a1_valid) begin
       a2_q      <= a1;
@@ -310,8 +310,9 @@ module brc_sched_admit
     end
   end
 
-  // Bind to the engine with the earlier finish, engine 0 on a tie. The preparation bound is
-  // common, so engine 1 wins only when its own bound is earlier and engine 0's is the later one.
+  // Bind to the engine with the earlier finish, engine 0 on a tie. The preparation bound is the
+  // same on both engines, so engine 1 wins only when its queue and corrector bound is earlier than
+  // engine 0's and engine 0's is later than the preparation bound.
   if (SOFT_ENGINES > 1) begin : g_bind
     assign a5_bind = soft_engine_t'(earlier(
         a5_engine[1], a5_engine[0]
