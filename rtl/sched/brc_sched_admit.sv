@@ -61,6 +61,9 @@ module brc_sched_admit
   localparam int GROUP_W = TV_W + 1;
   localparam int PRODUCT_W = N_W + 14;
 
+  // Fixed part of the first vector's forward pass, the start of the job in the interpolators
+  localparam int FORWARD_FIXED = 31;
+
   // Interpolator handover gap after the last iteration of a job
   localparam int HANDOVER = 25;
 
@@ -116,6 +119,7 @@ module brc_sched_admit
 
   logic      [ ROWCNT_W-1:0] a2_rows_q;
   logic      [   PACE_W-1:0] a2_pace_q;
+  logic      [  FIRST_W-1:0] a2_forward_q;
   logic      [  FIRST_W-1:0] a3_first_q;
   logic      [  GROUP_W-1:0] a3_groups_q;
   logic      [   PACE_W-1:0] a3_step_q;
@@ -149,6 +153,8 @@ module brc_sched_admit
   logic      [    PAR_W-1:0] a1_points;
   logic      [PRODUCT_W-1:0] a1_pace_product;
   logic      [   PACE_W-1:0] a1_pace;
+  logic      [      PAR_W:0] a1_span;
+  logic      [  FIRST_W-1:0] a1_forward;
 
   assign a1_valid = cand_valid_i || pass_valid_i;
 
@@ -157,6 +163,11 @@ module brc_sched_admit
     a1_points = cand_geom_i.parity - cand_rho_i[PAR_W-1:0];
     a1_pace_product = (PRODUCT_W'(cand_geom_i.n) + PRODUCT_W'(17)) * PRODUCT_W'(RECIP18);
     a1_pace = PACE_W'(a1_pace_product >> RECIP18_SHIFT);
+
+    // First vector at its current degree, the term F of the interpolation bound
+    a1_span = {1'b0, a1_points} + (PAR_W + 1)'(2);
+    a1_forward = FIRST_W'((FIRST_W'(a1_span) * FIRST_W'(a1_span)) >> 2) + (FIRST_W'(a1_points) << 2)
+                 + FIRST_W'(FORWARD_FIXED);
 
     a1 = '0;
     a1.info.job = pass_valid_i ? pass_job_i : cand_job_i;
@@ -175,11 +186,13 @@ module brc_sched_admit
   // Iteration length, the root counter's pace limit on it, and the interpolator groups
   logic [  PTS_W-1:0] a2_iter;
   logic [ PACE_W-1:0] a2_step;
+  logic [FIRST_W-1:0] a2_first;
   logic [GROUP_W-1:0] a2_group;
 
   always_comb begin
     a2_iter  = PTS_W'((a2_q.info.points + PTS_W'(3)) >> 1) + PTS_W'(4);
     a2_step  = (PACE_W'(a2_iter) > a2_pace_q) ? PACE_W'(a2_iter) : a2_pace_q;
+    a2_first = FIRST_W'(a2_q.info.points * a2_step);
     a2_group = group_size(a2_q.info.eta_job, INTERPS_LOG2);
   end
 
@@ -222,13 +235,14 @@ module brc_sched_admit
   // Interpolator span, the job's charges and the finish estimates
   always_ff @(posedge clk_i) begin
     if (a1_valid) begin
-      a2_q      <= a1;
-      a2_rows_q <= cand_geom_i.rows;
-      a2_pace_q <= a1_pace;
+      a2_q         <= a1;
+      a2_rows_q    <= cand_geom_i.rows;
+      a2_pace_q    <= a1_pace;
+      a2_forward_q <= a1_forward;
     end
     if (a2_valid_q) begin
       a3_q <= a2_q;
-      a3_first_q <= FIRST_W'(a2_q.info.points * a2_step);
+      a3_first_q <= (a2_first > a2_forward_q) ? a2_first : a2_forward_q;
       a3_groups_q <= a2_group - 1'b1;
       a3_step_q <= a2_step;
       a3_pace_q <= a2_pace_q;
