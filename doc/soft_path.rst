@@ -3,13 +3,17 @@ Soft-decision path design
 
 The soft path takes a word that failed the hard verdict and decodes it with
 the low-complexity Chase (LCC) algorithm of Hardware Complexities of Algebraic
-Soft-decision Reed-Solomon Decoders and Comparisons, Sections II and IV.B. Its
-units run as a pipeline of jobs. While brc_interp works on one job, brc_reenc
-prepares the next one and brc_corr finishes the previous one. brc_sched owns
-the jobs, grants each handoff between the units and aborts the unit that holds
-a job when the job expires. What is computed is defined in the interface
-specification. Here you find how the units split the work and what passes
-between them.
+Soft-decision Reed-Solomon Decoders and Comparisons, Sections II and IV.B. The
+work is done by soft engines. An engine (brc_soft_engine) holds one brc_reenc,
+one brc_interp with P interpolators, one brc_psel and one brc_corr, and the
+block has SOFT_ENGINES of them. brc_sel, the soft queue and brc_sched are
+shared. The units of an engine run as a pipeline of jobs. While its brc_interp
+works on one job, its brc_reenc prepares the next one and its brc_corr
+finishes the previous one. brc_sched owns the jobs, binds each job to an
+engine when it admits it, grants each handoff between the units and aborts
+the unit that holds a job when the job expires. What is computed is defined
+in the interface specification. Here you find how the units split the work
+and what passes between them.
 
 Job flow
 --------
@@ -20,30 +24,54 @@ Job state    Held by                                         Leaves on
 QUEUED       brc_sel record (written while pass 2 streams)   reenc start
 REENC        brc_reenc                                       reenc done
 READY        brc_interp load buffer                          interp start
-INTERP       brc_interp engines, then brc_psel               psel decision
+INTERP       brc_interp interpolators, then brc_psel         psel decision
 CORR         brc_corr                                        corr result
 COMMIT       brc_corr, writing the store                     commit done
 ===========  ==============================================  =====================
 
-brc_sched admits a word at its hard verdict and gives it a record entry (one
-of eight). brc_sel writes the job record into that entry. The entry stays
-allocated until the job is final. At most four jobs are QUEUED, REENC or READY
-together, one is INTERP in the engines, one more can hold a decided vector in
-brc_psel, one is CORR or COMMIT and one record can be in writing. Eight entries
-are therefore enough.
+From REENC on, the units are those of the engine that the job is bound to.
+brc_sched admits a word at its hard verdict, binds it to an engine and gives
+it a record entry, one of 4 + 4·SOFT_ENGINES (8 or 12). brc_sel writes the job
+record into that entry, and the entry stays allocated until the job is final.
+At most four jobs are QUEUED, REENC or READY together, whatever their engines.
+Each engine holds at most two jobs in INTERP (one in its interpolators and one
+with a decided vector in its brc_psel) and one in CORR or COMMIT, and one more
+entry of each engine can belong to a job that has just ended. The entry count
+is therefore enough.
 
-Jobs enter brc_reenc, brc_interp and brc_corr in admission order, and brc_psel
-decides the oldest job first. brc_sched keeps the charge, decision bound and
-correction time of each entry, and from them the corrector backlog of the jobs
-already started, for the admission test of the interface specification. The
-admission pipeline (brc_sched_admit), the load bookkeeping (brc_sched_load) and
-the expiry tests (brc_sched_expiry) are submodules of brc_sched_soft.
+brc_sched grants the handoffs of each engine on its own, as follows.
+
+===================  =============================================================
+Handoff              Granted to engine e when
+===================  =============================================================
+Re-encoder start     The oldest QUEUED job bound to e has its record written, e
+                     holds no job in REENC or READY, and the second point buffer
+                     of its interpolators is free
+Interpolator start   A job bound to e is READY, and e's brc_psel has room (fewer
+                     than two jobs of e in INTERP)
+Corrector start      e's brc_psel has a passing decision, and e holds no job in
+                     CORR or COMMIT
+Commit grant         e's corrector has a passing result, and the job has not
+                     reached its expiry
+===================  =============================================================
+
+Jobs pass the units of one engine in admission order, and each brc_psel
+decides its oldest job first. Between engines the order is free, so a younger
+job can finish first. Release already holds a final word behind the older
+words of its stream, so a stream still leaves in order. brc_sched keeps the
+charge, decision bound and correction time of each entry, and for each engine
+the start estimate, waiting charge and corrector bound of the jobs bound to
+it, for the admission test of the interface specification. The admission
+pipeline (brc_sched_admit), the load bookkeeping (one brc_sched_load for each
+engine), the expiry tests (brc_sched_expiry) and the backlog sums of the
+output (brc_sched_backlog) are submodules of brc_sched_soft.
 
 Each message between the soft units carries the job tag (slot and
-generation). brc_sched broadcasts an abort with the tag of an expired job.
-A unit that holds that tag drops the job in the next cycle and is then free
-for a new one. Because a unit also drops any later message of an aborted job,
-a stale result cannot reach the store.
+generation). brc_sched sends an abort with the tag of an expired job to the
+engine that holds it, at most one abort a cycle, and brc_sel and brc_combine
+see the aborts of every engine. A unit that holds that tag drops the job in
+the next cycle and is then free for a new one. Because a unit also drops any
+later message of an aborted job, a stale result cannot reach the store.
 
 Unit interfaces
 ---------------
@@ -51,6 +79,32 @@ Unit interfaces
 All handshakes transfer in a cycle in which valid and ready are both high. A
 source holds its valid and data until the transfer. The types are defined in
 ``brc_soft_pkg``.
+
+Soft engine
+~~~~~~~~~~~
+
+brc_soft_engine has the parameter P and connects its four units as the
+sections below describe. Its ports to the shared units are these.
+
+=====================  =====================================================
+Ports                  Connected to
+=====================  =====================================================
+``reenc_*``            brc_sched, index e of its per-engine ports
+``interp_*``           brc_sched, index e
+``dec_*``              brc_sched, index e
+``corr_*``             brc_sched, index e
+``commit_*``           brc_sched, index e
+``abort_*``            brc_sched, the abort of engine e
+``rec_rd*``            brc_sel, read port 2e (index 0, re-encoder) and read
+                       port 2e + 1 (index 1, corrector)
+``cm_*``               brc_obuf, commit port e
+=====================  =====================================================
+
+brc_sched takes the per-engine ports as packed arrays indexed by engine, and
+brc_obuf takes its commit ports the same way. No port of one engine waits for
+the other engine, so both engines can hand off, decide, commit and end a
+commit in the same cycle. brc_sel and brc_combine take the OR of the abort
+valids with the job of the valid one.
 
 Admission and selection
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -62,11 +116,14 @@ Signal                      Direction    Meaning
                                          NONE is a candidate
 ``p2_valid``, ``p2``        hdd → sel    Pass-2 rows of every word, lane 0 highest position
 ``admit_valid``, ``admit``  sched → sel  One decision for every candidate, in verdict
-                                         order, 2 to 8 cycles after its verdict
+                                         order, 2 to 8 cycles after its verdict, with
+                                         the engine it binds the job to
 ``rec_done_valid``,         sel → sched  The record of an admitted job is written
 ``rec_done_job``
-``rec_rd_valid[2]``,        reenc, corr  Record row read, with data one cycle later on
-``rec_rd[2]``               → sel        ``rec_rd_data[2]``. Port 0 serves brc_reenc
+``rec_rd_valid[R]``,        reenc, corr  Record row read, with data one cycle later on
+``rec_rd[R]``               → sel        ``rec_rd_data[R]``, R = 2·SOFT_ENGINES. Port
+                                         2e serves the brc_reenc of engine e and port
+                                         2e + 1 its brc_corr
 ==========================  ===========  =================================================
 
 brc_sel takes the pass-2 rows of each candidate while the decision is still
@@ -81,11 +138,11 @@ symbol, second symbol, erased) and the syndrome S_(i+1) of the hard word. The
 non-erased entries of R̄ in row order have ranks 0, 1, 2 and so on.
 
 The record store has four banks (row i in bank i mod 4), which lets brc_sel
-write four rows a cycle. Each bank is kept twice, once for each read port.
-brc_sel writes a record into a spare copy as soon as the word has ended,
-without waiting for the admission decision. A small table maps each entry
-number to a copy. An admitted record is renamed into its entry, and a refused
-or aborted one returns its copy to the spares.
+write four rows a cycle. Each bank is kept once for each read port, so that
+every port reads without waiting. brc_sel writes a record into a spare copy as
+soon as the word has ended, without waiting for the admission decision. A
+small table maps each entry number to a copy. An admitted record is renamed
+into its entry, and a refused or aborted one returns its copy to the spares.
 
 brc_sel has one sorted array and one writer. A finished array goes straight to
 the writer when the writer is free, and otherwise into a queue of three records
@@ -119,8 +176,8 @@ of it otherwise, or one cycle after the admission decision if that is later.
 
 Should a word still find the array busy at its first row, brc_sel does not
 select it and sends no ``rec_done_valid`` for its job, which then expires at
-its deadline. Jobs admitted after it wait until then, because brc_reenc only
-starts the oldest queued job. The array of the word before it is kept and
+its deadline. Later jobs bound to the same engine wait until then, because
+the re-encoder of an engine only starts the oldest queued job bound to it. The array of the word before it is kept and
 written once the writer takes it. The test sel_starve holds the writer from the
 testbench to drive this case.
 
@@ -165,30 +222,33 @@ Interpolation and selection
 =================================  ================  ===================================
 Signal                             Direction         Meaning
 =================================  ================  ===================================
-``interp_start_valid/ready``,      sched → interp,   Move the READY job into the engines.
-``interp_start``                   psel              Ready rises within 25 cycles of the
-                                                     last iteration of the previous job
-``interp_done_valid``,             interp → sched    All engines have ended their walks
+``interp_start_valid/ready``,      sched → interp,   Move the READY job into the
+``interp_start``                   psel              interpolators. Ready rises within
+                                                     25 cycles of the last iteration of
+                                                     the previous job
+``interp_done_valid``,             interp → sched    All interpolators have ended their
+                                                     walks
 ``interp_done_job``
 ``snap_valid[g]/ready[g]``,        interp → psel     Minimal polynomial of one test
-``snap[g]``                                          vector of engine g
-``stop[g]``                        psel → interp     Engine g ends its walk
+``snap[g]``                                          vector of interpolator g
+``stop[g]``                        psel → interp     Interpolator g ends its walk
 ``dec_valid/ready``, ``dec``       psel → sched,     Lowest passing test vector of the
                                    corr              job, or no pass
 =================================  ================  ===================================
 
 A snapshot carries q0 and q1 of the minimal polynomial up to x^24, the degree
-of q1 (63 when q1 is zero), the test-vector index and a flag for the last index
-of the engine's range. brc_psel rejects a snapshot whose q1 degree is above
-⌊N/2⌋ at once, and counts the roots of the others over α^0 … α^(n−1) with
-18 lanes, one snapshot every ⌈n/18⌉ cycles. It raises ``stop[g]`` when engine
-g passes or a lower engine has passed. The decision is the first pass of the
-lowest passing engine, once all lower engines have ended without a pass. It
-stays in the second snapshot buffer of that engine until brc_sched hands it to
-brc_corr, and only that engine waits if it needs the buffer first. brc_psel
-keeps the state of two jobs. A third job that the engines take while brc_psel
-still holds two (possible with short codes while brc_corr is busy) is parked.
-Its engines see no snapshot ready and no stop until a decision is taken. An engine that is
+of q1 (63 when q1 is zero), the test-vector index and a flag for the last
+index of the interpolator's range. brc_psel rejects a snapshot whose q1 degree
+is above ⌊N/2⌋ at once, and counts the roots of the others over α^0 … α^(n−1)
+with 18 lanes, one snapshot every ⌈n/18⌉ cycles. It raises ``stop[g]`` when
+interpolator g passes or a lower interpolator has passed. The decision is the
+first pass of the lowest passing interpolator, once all lower interpolators
+have ended without a pass. It stays in the second snapshot buffer of that
+interpolator until brc_sched hands it to brc_corr, and only that interpolator
+waits if it needs the buffer first. brc_psel keeps the state of two jobs. A
+third job that the interpolators take while brc_psel still holds two (possible
+with short codes while brc_corr is busy) is parked. Its interpolators see no
+snapshot ready and no stop until a decision is taken. An interpolator that is
 told to stop withdraws a snapshot that has not been transferred.
 
 Correction and commit
@@ -202,7 +262,8 @@ Signal                             Direction         Meaning
 ``corr_result_valid``,             corr → sched      Pre-commit checks done
 ``corr_result``
 ``commit_go``                      sched → corr      Start the commit (tag checked)
-``cm_rd``, ``cm_wr``               corr → obuf       Store read and write of the slot
+``cm_rd``, ``cm_wr``               corr → obuf       Store read and write of the slot,
+                                                     on the engine's own commit port
 ``commit_done_valid``,             corr → sched      Commit ended, with the read-back
 ``commit_done``                                      syndrome verdict
 =================================  ================  ===================================
@@ -223,14 +284,14 @@ reason integrity, and the output then shows all lanes erased.
 Backward-forward interpolation
 ------------------------------
 
-Each engine holds two polynomials Q_0 = q0_0 + y·q1_0 and Q_1 = q0_1 + y·q1_1,
-with weighted degrees w_0 and w_1, where the weighted degree of
-q0 + y·q1 is max(deg q0, deg q1 − 1). The leading term of Q_0 lies in q0 and
-that of Q_1 in q1, and Q_1 counts as the lower of the two when w_0 = w_1. This
+Each interpolator holds two polynomials Q_0 = q0_0 + y·q1_0 and Q_1 = q0_1 +
+y·q1_1, with weighted degrees w_0 and w_1, where the weighted degree of q0 +
+y·q1 is max(deg q0, deg q1 − 1). The leading term of Q_0 lies in q0 and that
+of Q_1 in q1, and Q_1 counts as the lower of the two when w_0 = w_1. This
 order is the tie rule of the interface specification. It makes the minimal
-polynomial unique up to a scale factor, and the engines and the from-scratch
-interpolation of the reference model therefore agree on it. Q_0 = 1 and Q_1 = y at the start, and
-w_0 + w_1 = N − 1 after N points.
+polynomial unique up to a scale factor, and the interpolators and the
+from-scratch interpolation of the reference model therefore agree on it. Q_0 =
+1 and Q_1 = y at the start, and w_0 + w_1 = N − 1 after N points.
 
 A forward step at a point (a, b) forms the discrepancies d_j = Q_j(a, b),
 takes as pivot the lower polynomial with a nonzero discrepancy, replaces the
@@ -265,22 +326,23 @@ four-stage pipeline, 29 cycles at N = 48.
 Walk
 ~~~~
 
-Engine g takes indices t from g·G to (g + 1)·G − 1. Its first vector uses mask
-gray(g·G) and is interpolated forward over all N points, point by point in
-index order. Each following index t flips mask bit tz(t), so the point with
-rank tz(t) changes from y_hard to y_second or back. The flip sequence is the
-same in all engines. An engine with g ≥ 2^η_job stays idle.
+Interpolator g takes indices t from g·G to (g + 1)·G − 1. Its first vector
+uses mask gray(g·G) and is interpolated forward over all N points, point by
+point in index order. Each following index t flips mask bit tz(t), so the
+point with rank tz(t) changes from y_hard to y_second or back. The flip
+sequence is the same in all interpolators. An interpolator with g ≥ 2^η_job
+stays idle.
 
 Timing
 ~~~~~~
 
-With d = ⌈(N + 2)/2⌉ + 4 and G as above, a job occupies the engines for at
-most
+With d = ⌈(N + 2)/2⌉ + 4 and G as above, a job occupies the interpolators for
+at most
 
    I = ⌊(N + 2)²/4⌋ + 4·N + 31 + (G − 1)·max(d, ⌈n/18⌉)
 
 cycles, 4,531 at (458, 410) with ρ = 0, η = 10 and P = 8. The first three
 terms cover the start of the job and the first vector's forward iterations,
 which stop at the current degree. The last root count and the decision follow
-within ⌈n/18⌉ + 16 cycles, and the engines take the next job within 25 cycles
-of the last iteration, so jobs enter at most I + 25 cycles apart.
+within ⌈n/18⌉ + 16 cycles, and the interpolators take the next job within 25
+cycles of the last iteration, so jobs enter at most I + 25 cycles apart.
