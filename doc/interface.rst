@@ -4,8 +4,9 @@ Boracite-RS interface specification
 Boracite-RS decodes and encodes shortened Reed-Solomon codes over GF(2^10)
 with up to 512 symbols and up to 48 parity symbols. Each codeword you send to
 the decoder input passes a hard-decision decoder with constant latency. A word
-that the hard decoder cannot correct may be decoded again by one low-complexity
-Chase (LCC) soft-decision engine, within a deadline that you set per profile.
+that the hard decoder cannot correct may be decoded again by one of the
+block's low-complexity Chase (LCC) soft-decision engines, within a deadline
+that you set per profile.
 Each word leaves the decoder output exactly once, in the order of its stream,
 either corrected or marked uncorrectable with erasure flags. A separate
 encoder input produces systematic codewords of the same codes.
@@ -16,17 +17,19 @@ below are in cycles of that clock unless a unit is given.
 Parameters
 ----------
 
-==============  =======  =============================================
-Parameter       Default  Meaning
-==============  =======  =============================================
-``P``           8        Soft interpolation engines: 1, 2, 4 or 8
-``OBUF_SLOTS``  64       Codeword store slots (words in flight), up to 64
-``SOFT_EN``     1        Build the soft-decision path
-``COMBINE_EN``  1        Build LLR retention and combining
-==============  =======  =============================================
+================  =======  =============================================
+Parameter         Default  Meaning
+================  =======  =============================================
+``P``             8        Interpolators in each soft engine: 1, 2, 4 or 8
+``SOFT_ENGINES``  2        Soft engines: 1 or 2. Unused without ``SOFT_EN``
+``OBUF_SLOTS``    64       Codeword store slots (words in flight), up to 64
+``SOFT_EN``       1        Build the soft-decision path
+``COMBINE_EN``    1        Build LLR retention and combining
+================  =======  =============================================
 
-Three builds are supported: full (``SOFT_EN`` = 1, ``COMBINE_EN`` = 1),
-hard-only (0, 1) and hard-only without combining (0, 0).
+Four builds are supported: full (``SOFT_EN`` = 1, ``COMBINE_EN`` = 1,
+``SOFT_ENGINES`` = 2), one engine (1, 1, 1), hard-only (0, 1) and hard-only
+without combining (0, 0). The hard-only builds have no soft engine.
 
 Ports
 -----
@@ -353,8 +356,9 @@ APB access to an unmapped address                  ``pslverr_o`` high, read data
 =================================================  ======================================================
 
 A word is not admitted when its profile has SOFT_EN clear, when the build has no
-soft path, when ρ > n − k − 2, when four jobs are already waiting, or when the
-admission test under `Deadlines and expiry`_ fails. A word with reason length
+soft path, when ρ > n − k − 2, when four jobs are already waiting (whatever
+their engines), or when the admission test under `Deadlines and expiry`_
+fails. A word with reason length
 or profile is not decoded at all, and its output symbols are the hard decisions.
 
 Hard path
@@ -417,7 +421,8 @@ Admission
 ~~~~~~~~~
 
 A word that fails the hard verdict is admitted to the soft queue when it meets
-none of the conditions listed under reason NOT_ADMITTED. The unreliable set R̄
+none of the conditions listed under reason NOT_ADMITTED, and it is then bound
+to one soft engine as described under `Admission test`_. The unreliable set R̄
 and the test vectors of a job are defined below, and the reference model must
 follow their order exactly.
 
@@ -436,13 +441,14 @@ replaced by its second-likeliest symbol. All other positions keep their hard
 decisions, and erased positions take no part in interpolation. Index 0 is the
 hard-decision vector.
 
-Engine g of P takes the contiguous index range [g·G, (g + 1)·G) with
-G = 2^η_job / P, or the single index g when 2^η_job < P (engines with
-g ≥ 2^η_job stay idle). Each engine interpolates its first index from scratch
-and then moves to the next index of its range with one backward-forward
-iteration, which changes one point (mask bit tz(t), the trailing zero count of
-t). The chosen vector is the lowest index that passes, over all engines. It does
-not depend on P, and the model may test indices one by one in ascending order.
+Interpolator g of the P in the job's engine takes the contiguous index range
+[g·G, (g + 1)·G) with G = 2^η_job / P, or the single index g when 2^η_job < P
+(interpolators with g ≥ 2^η_job stay idle). Each interpolator interpolates its
+first index from scratch and then moves to the next index of its range with
+one backward-forward iteration, which changes one point (mask bit tz(t), the
+trailing zero count of t). The chosen vector is the lowest index that passes,
+over all interpolators. It depends neither on P nor on the engine, and the
+model may test indices one by one in ascending order.
 
 Re-encoding and interpolation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -485,11 +491,12 @@ read-back syndrome gives reason integrity.
 Soft latency
 ~~~~~~~~~~~~
 
-With N = n − k − ρ, G as above and the engine idle when the word's hard
-verdict is known, the soft path takes at most T_soft cycles from the last input
-beat to the last output beat, with ``m_dec_tready_i`` high and no other
-released words ahead. Let d = ⌈(N + 2)/2⌉ + 4 be the length of one
-backward-forward iteration.
+With N = n − k − ρ, G as above and the engine that the job is bound to idle
+when the word's hard verdict is known, the soft path takes at most T_soft
+cycles from the last input beat to the last output beat, with
+``m_dec_tready_i`` high and no other released words ahead. T_soft is a bound
+per job and does not depend on the number of engines. Let d = ⌈(N + 2)/2⌉ + 4
+be the length of one backward-forward iteration.
 
 ========  ==================================================================  ==========
 Term      Bound                                                               (458, 410)
@@ -516,8 +523,8 @@ Decoders and Comparisons, Section IV.B for iterations of fixed length, is 5,075
 at (458, 410) and is never exceeded either. T_int adds the last root count and
 the decision. brc_interp takes the next job at most 25 cycles after its last
 iteration, while the last root count is still running, so jobs enter at most
-I + 25 cycles apart: 4,556 at (458, 410). A job that waits behind others also
-waits for each of them to leave the interpolators.
+I + 25 cycles apart: 4,556 at (458, 410). A job that waits behind others of its
+engine also waits for each of them to leave the interpolators.
 
 T_corr counts from the cycle in which brc_corr accepts the job to the cycle
 after the end of its commit, with the commit granted in the cycle after the
@@ -575,11 +582,16 @@ Code        max     B·m  V    F    m + 6  Commit  T_corr
 The table uses ρ = 0, which is the worst case.
 
 Admission and expiry charge each job the larger of its SOFT_BUDGET and its own
-bound D + C (see `Admission test`_), 6,256 at (458, 410). D counts every
-forward iteration of the first vector at the full length d, so D + C is larger
-than T_int + T_corr. SOFT_BUDGET therefore only adds margin. A value at or below D + C
-charges each job exactly its own bound, and a larger value keeps that much time
-for every job of the profile.
+bound D + C (see `Admission test`_), 6,256 at (458, 410). D counts each
+forward iteration of the first vector at max(d, ⌈n/18⌉), the cost of a later
+iteration, in place of the F cycles of the table. D therefore covers T_int, and
+D + C is larger than T_int + T_corr, whenever N·max(d, ⌈n/18⌉) ≥ F. This
+holds for N ≥ 11 at any n, and for n ≥ 379 at any N. For a shorter code with
+N ≤ 10, D can fall short of T_int by F − N·max(d, ⌈n/18⌉), at most 31 cycles
+(N = 2), and the admission estimate of such a job can be early by as much.
+SOFT_BUDGET only adds margin. A value at or below D + C charges each job
+exactly its own bound, and a larger value keeps that much time for every job
+of the profile.
 
 Deadlines and expiry
 --------------------
@@ -589,11 +601,20 @@ Deadline
 
 A word's deadline timestamp D is the cycle in which the decoder input accepts
 the word's last beat, plus its profile's DEADLINE. The last beat is the tlast
-beat, or the beat holding the n-th symbol when tlast comes later. The block guarantees that the word's last output beat leaves
-no later than D when ``m_dec_tready_i`` is held high, provided that DEADLINE is
-at least the hard-path latency plus EXPIRE_GUARD, and that streams are mixed as
-described under `Store and slot reserve`_. Timestamps use the 24-bit TIME
-counter and are compared modulo 2^24.
+beat, or the beat holding the n-th symbol when tlast comes later. Timestamps
+use the 24-bit TIME counter and are compared modulo 2^24. The block guarantees
+that the word's last output beat leaves no later than D when
+``m_dec_tready_i`` is held high, provided that
+
+* DEADLINE is at least the hard-path latency plus EXPIRE_GUARD,
+* streams are mixed as described under `Store and slot reserve`_, and
+* no enabled profile has a DEADLINE shorter than that of another enabled
+  profile by more than ⌈n/4⌉ − out(w), the input beats less the output beats
+  of its own words (out(w) is defined under `Stream urgency`_).
+
+The last condition allows 12 cycles for (458, 410) in data-only mode and none
+with OUT_PARITY, and one DEADLINE for every profile always meets it. It is
+explained under `Expiry`_.
 
 Stream urgency
 ~~~~~~~~~~~~~~
@@ -617,115 +638,198 @@ stream holds no word, so a stream that never empties keeps its slack. U_s lets
 a word with a short deadline queued behind words with longer deadlines pull its
 stream forward.
 
+L_s + K_w is the latest cycle in which the stream's words up to w can start on
+the output and still end w by D_w, and U_s is therefore the latest start of the
+stream. For a single word, D_w − out(w) is its own latest start.
+
+Backlog ahead of a stream
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output serves stream t before stream s when U_t < U_s, or U_t = U_s and
+t < s (see `Release and ordering`_). For a stream s, X_s is the number of output
+beats still to leave in all streams served before s. The beats of a stream are
+those of its words that have joined it and whose release has not started.
+X_s counts every such stream, whatever holds its words: a pending soft job, a
+released backlog or normal traffic. It therefore also counts words that would
+leave before s in any case and words that wait behind a pending job of their
+own stream, which only makes admission and expiry earlier.
+
+brc_sched forms X_s for the stream of every pending soft job and of each
+admission candidate, from the output order and the beats of every stream. The
+expiry and admission rules below take X_s off Ug_s, and they read it a fixed
+number of cycles late, as stated with each rule.
+
 Expiry
 ~~~~~~
 
 A pending soft job j of stream s (states QUEUED, REENC, READY, INTERP and
-CORR) expires when any of the following holds:
+CORR), bound to engine e, expires when any of the following holds:
 
-* TIME reaches Ug_s − 3, so a word of the stream would otherwise miss its
-  deadline, whether it is j or a final word held behind j,
-* j is waiting (QUEUED, REENC or READY), brc_interp is free, and
-  TIME + S_j > Ug_s − 3 or K + C_j > Ug_s − 3, so the job could not finish
-  before the first rule expires it (S_j, K and C_j as defined below),
+* TIME reaches Ug_s − 3 − X_s, so a word of the stream would otherwise miss
+  its deadline, whether it is j or a final word held behind j,
+* j is waiting (QUEUED, REENC or READY), the brc_interp of engine e is free,
+  and TIME + S_j > Ug_s − 3 − X_s or K_e + C_j > Ug_s − 3 − X_s, so the job
+  could not finish before the first rule expires it (S_j, K_e and C_j as
+  defined below),
 * the free store slots have fallen to the reserve of four and j is the oldest
-  pending soft job (oldest last input beat).
+  pending soft job of any engine (oldest last input beat).
 
 A rule fires in the cycle in which its condition holds, and TIME is that
 cycle's value. brc_sched reads Ug_s two cycles late for the first rule and
-three cycles late for the second, and K one cycle late. The three cycles below
-Ug_s make up for the late reading when Ug_s falls. While Ug_s holds, a job
-therefore expires in the cycle in which TIME equals Ug_s − 3. A result that
-reaches brc_sched in that cycle is not committed, and one that arrives a cycle
-earlier is.
+three cycles late for the second, and K_e one cycle late. It reads X_s as
+formed from the output order and the beats of the streams three cycles
+earlier for the first rule and four cycles earlier for the second. The three cycles below Ug_s
+make up for the late reading when Ug_s falls. While Ug_s and X_s hold, a job
+therefore expires in the cycle in which TIME equals Ug_s − 3 − X_s. A result
+that reaches brc_sched in that cycle is not committed, and one that arrives a
+cycle earlier is.
 
 An expired job is removed from the queue or its stage is aborted, and the word
 becomes final as uncorrectable with reason expired. Let cycle t be the last
 cycle in which the job is pending, the cycle in which its expiry test fires.
 The end of the job, with the abort of the unit that holds it, comes no later
-than cycle t + 8, and the word is final from the next cycle, so at most nine
-cycles after t. The bound holds at every OBUF_SLOTS. Up to seven pending jobs
-can expire in the same cycle (four waiting, two in INTERP and one in CORR), and
-jobs end one a cycle, the oldest first, so the seventh ends in cycle t + 8. A
-stage that is aborted takes the next job at once, also in the middle of a
-backward-forward iteration. A job in COMMIT is never aborted. The commit is
-granted only in a cycle in which the job has not reached its expiry, and
-EXPIRE_GUARD includes the time of the commit.
+than cycle t + 11, and the word is final from the next cycle, so at most 12
+cycles after t. With one engine these are t + 8 and nine cycles. The bound
+holds at every OBUF_SLOTS. Up to ten pending jobs can expire in the same cycle
+(four waiting, and in each engine two in INTERP and one in CORR), seven with
+one engine. Jobs end one a cycle, the oldest first, so the tenth ends in cycle
+t + 11 and the seventh of one engine in t + 8. A stage that is aborted takes
+the next job at once, also in the middle of a backward-forward iteration. A
+job in COMMIT is never aborted. The commit is granted only in a cycle in which
+the job has not reached its expiry, and EXPIRE_GUARD includes the time of the
+commit.
 
-EXPIRE_GUARD must cover the commit (⌈n/4⌉ + 16), one word of another stream on
-the output port (at most 136 cycles), and the nine cycles from an expiry to the
-final word. You should use at least ⌈n/4⌉ + 169.
+EXPIRE_GUARD must cover the following:
 
-When brc_interp becomes free it takes the ready job if it can still finish
-(second rule above), and otherwise expires it.
+* the commit (⌈n/4⌉ + 16),
+* one word of another stream on the output port (at most 136 cycles),
+* the cycles from an expiry to the final word (12, or 9 with one engine),
+* the eight cycles that the output adds to the beats of a released word (see
+  T_out).
+
+You should use at least ⌈n/4⌉ + 172 with two engines and ⌈n/4⌉ + 169 with one.
+
+When the brc_interp of an engine becomes free, it takes the ready job bound to
+that engine if the job can still finish (second rule above), and otherwise the
+job expires.
+
+The first rule keeps the deadline of every word of s, for the following
+reasons. Take the latest case, in which the rule fires in cycle t with
+TIME = Ug_s − 3 − X_s. The word of j is final by t + 12, or a result granted
+before t ends its commit within ⌈n/4⌉ + 16 cycles. The output then finishes at
+most the one word that it has started, which the guard covers. After that it
+serves before s only streams that were ahead of s when X_s was formed, and
+only their words that had joined by then, whose beats X_s counts. With
+``m_dec_tready_i`` high the output sends released words back to back, so s
+starts no later than the guard allows. This holds because no other word can
+go before s:
+
+* Under the condition on DEADLINE, the latest start of a word is never earlier
+  than the deadline of any word accepted before it. The urgency of a stream is
+  then the latest start of its first word, and it only grows when that word
+  leaves, so a stream behind s stays behind s.
+* A word that joins after X_s was formed was accepted after the first waiting
+  word of s, because that word was accepted before the job of s was admitted,
+  longer ago than the lag. Its latest start is therefore later than U_s. It
+  cannot put its stream ahead of s, and a stream ahead of s whose earlier
+  words have left falls behind s when this word becomes its first word.
+
+The lag of X_s cannot hide a stream that moves ahead of s, because a stream
+moves ahead of s only by the join of a word whose latest start is earlier
+than U_s, which the condition excludes. Beats that leave during the lag only
+make X_s larger. The same reasons hold for the second rule and for the
+admission test, which compare with the same limit.
 
 Admission test
 ~~~~~~~~~~~~~~
 
-A failed word j is admitted only if its estimated finish E_j is not later than
-Ug_s − 3, the point at which the first expiry rule fires, so that an admitted
-job is not expired before E_j while Ug_s holds. The admission is decided in the
-fifth cycle after the hard verdict. E_j uses TIME of that cycle and Ug_s of the
-cycle before it, and it is the latest of three bounds:
+A failed word j of stream s is bound to one soft engine and admitted only if
+its estimated finish on that engine is not later than Ug_s − 3 − X_s, the
+point at which the first expiry rule fires, so that an admitted job is not
+expired before its estimate while Ug_s and X_s hold. The admission is decided
+in the fifth cycle after the hard verdict. The estimate uses TIME of that
+cycle, Ug_s of the cycle before it, and X_s as formed from the output order
+and the beats of the streams three cycles before it.
+
+For each engine e the estimated finish E_e is the latest of three bounds:
 
    E_prep = TIME + R + (n − k) + 1,024 + S_j,
-   E_queue = B + W + S_j,
-   E_corr = K + W + C_j,
+   E_queue,e = B_e + W_e + S_j,
+   E_corr,e = K_e + W_e + C_j,
 
 with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. S_j = max(SOFT_BUDGET_j,
 D_j + C_j) is the run time that the job is charged from its start in
-brc_interp. B, W and K describe the jobs as they stood two cycles before the
-decision. Because decisions are at least three cycles apart, they include
-every job admitted before j. The terms are the following, each for the code,
-ρ and η of its own job.
+brc_interp. brc_sched binds j to the engine with the smaller E_e, engine 0
+when both are equal, and admits it when that E_e ≤ Ug_s − 3 − X_s. The job
+table records the engine, and the job never moves to the other engine. With
+one engine the estimate is E_0 and the rule is the single-engine rule.
+
+B_e, W_e and K_e describe the jobs bound to engine e as they stood two cycles
+before the decision. Because decisions are at least three cycles apart, they
+include every job admitted before j, on the engine it was bound to. The terms
+are the following, each for the code, ρ and η of its own job.
 
 ===========  ===================================================================
 Term         Value
 ===========  ===================================================================
-J            Interval bound N·d + (G − 1)·max(d, ⌈n/18⌉) + 25 (5,100 at
-             (458, 410) with η = 10, 300 at (512, 504) with η = 6)
+J            Interval bound (N + G − 1)·max(d, ⌈n/18⌉) + 25 (5,100 at
+             (458, 410) with η = 10, 460 at (512, 504) with η = 6, 83 at
+             (512, 464) with ρ = 46)
 D            Decision bound J − 9 + ⌈n/18⌉, from the start in brc_interp
 C            T_corr + 4, the correction and commit and the cycles before
              brc_corr takes the next decision (1,139 at (458, 410), 732 at
              (512, 504))
 S            max(SOFT_BUDGET, D + C), also kept as the job's budget for the
              expiry rule
-Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 in
-             the two examples above)
-W            Sum of Q over the waiting jobs (QUEUED, REENC and READY)
-B            Latest of TIME, the start of the job in the engines plus its Q
-             while the engines run it, and the end of the oldest waiting job's
-             own selection and re-encoding (TIME of its decision + R + (n − k)
-             + 1,024) while that job is QUEUED or REENC
-K            Corrector bound, below
+Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 at
+             (458, 410) and (512, 504))
+W_e          Sum of Q over the waiting jobs (QUEUED, REENC and READY) bound
+             to engine e
+B_e          Latest of TIME, the start of e's job in its interpolators plus its
+             Q while they run it, and the end of the selection and re-encoding
+             of the oldest waiting job bound to e (TIME of its decision + R +
+             (n − k) + 1,024) while that job is QUEUED or REENC
+K_e          Corrector bound of engine e, below
 ===========  ===================================================================
 
-K is TIME while no job is in INTERP, CORR or COMMIT. When a job starts in
-brc_interp at cycle τ, K becomes max(K, τ + D) + C of that job. When a job
-enters brc_corr at cycle τ, at least five cycles after the last start in
-brc_interp, K is lowered to τ + C of that job if no other job is in INTERP,
-and otherwise to max(τ_b + D_b + C_b, τ + C + C_b), where b is the job behind
-it, started at τ_b. K never rises at a corrector start.
+J counts each forward iteration of the first vector at max(d, ⌈n/18⌉), the
+cost of a later iteration (see `Soft latency`_ for the codes where this does
+not cover F).
 
-The bound holds because jobs pass brc_interp, brc_psel and brc_corr in
-admission order. brc_psel decides the oldest job first, and at most two jobs
-are in INTERP, so a third job starts only when the oldest has entered
-brc_corr. The start of a job and the end of its commit then follow a max-plus
-recursion over the jobs ahead: a job starts when the engines and brc_psel are
-free and its points are loaded, and enters brc_corr at the later of its
-decision and the end of the commit ahead. K is that recursion for the jobs
-already started. A waiting job holds the engines for at most J, brc_corr for at
+K_e is TIME while engine e holds no job in INTERP, CORR or COMMIT. When a job
+starts in e's brc_interp at cycle τ, K_e becomes max(K_e, τ + D) + C of that
+job. When a job enters e's brc_corr at cycle τ, at least five cycles after the
+last start in e's brc_interp, K_e is lowered to τ + C of that job if no other
+job of e is in INTERP, and otherwise to max(τ_b + D_b + C_b, τ + C + C_b),
+where b is the job behind it on e, started at τ_b. K_e never rises at a
+corrector start.
+
+E_e bounds the finish on engine e because every job stays on the engine that
+its estimate assumed. B_e, W_e and K_e count only the jobs bound to e, jobs
+admitted later and bound to e start after j, and jobs of the other engine
+never use e's units. The single-engine argument below therefore holds for each
+engine on its own. The price of binding at admission is that a job does not
+move to the other engine when that engine frees early.
+
+On one engine, jobs pass brc_interp, brc_psel and brc_corr in admission order.
+brc_psel decides the oldest job first, and at most two jobs of the engine are
+in INTERP, so a third job starts only when the oldest has entered brc_corr.
+The start of a job and the end of its commit then follow a max-plus recursion
+over the jobs ahead: a job starts when the interpolators and brc_psel are free
+and its points are loaded, and enters brc_corr at the later of its decision
+and the end of the commit ahead. K_e is that recursion for the jobs already
+started. A waiting job holds the interpolators for at most J, brc_corr for at
 most C, and the re-encoding of the job behind it for at most 1,024 cycles
 from its own start, so charging it the largest of the three bounds the
-recursion. The new job therefore starts no later than max(E_prep, E_queue) −
-S_j, reaches brc_corr no later than the later of its start plus D_j and
-K + W, and finishes no later than the later of its start plus D_j + C_j and
-K + W + C_j. Because S_j ≥ D_j + C_j, the first is at most max(E_prep,
-E_queue) and the second is E_corr. With SOFT_BUDGET_j alone in place of S_j, a
-SOFT_BUDGET below D_j + C_j would give an estimate earlier than the finish, so
-a job could be admitted and then expire. When brc_interp is the slower stage,
-as at (458, 410), the charges are the job intervals and E_corr never decides.
-Jobs ahead that expire only make the others earlier.
+recursion. The new job therefore starts no later than max(E_prep, E_queue,e)
+− S_j, reaches brc_corr no later than the later of its start plus D_j and
+K_e + W_e, and finishes no later than the later of its start plus D_j + C_j
+and K_e + W_e + C_j. Because S_j ≥ D_j + C_j, the first is at most
+max(E_prep, E_queue,e) and the second is E_corr,e. With SOFT_BUDGET_j alone
+in place of S_j, a SOFT_BUDGET below D_j + C_j would give an estimate earlier
+than the finish, so a job could be admitted and then expire. When brc_interp
+is the slower stage, as at (458, 410), the charges are the job intervals and
+E_corr,e never decides. Jobs ahead that expire only make the others earlier.
 
 The bound holds as stated when the waiting jobs and the new job share one code
 and η. A waiting job of another profile with a larger D or a larger
@@ -740,9 +844,10 @@ left. Among released words, the output takes the one whose stream has the
 smallest U_s, and the lowest stream number on a tie. A word that starts on the
 output is sent to the end before the next word starts.
 
-Words of one stream leave in the order in which their first beats were accepted.
-The order between words of different streams is free, and a testbench must not
-check it. It must check the deadline of each word and its place in its stream.
+Words of one stream leave in the order in which their first beats were accepted,
+also when their soft jobs finish out of order on different engines. The order
+between words of different streams is free, and a testbench must not check it.
+It must check the deadline of each word and its place in its stream.
 
 Store and slot reserve
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -751,17 +856,41 @@ Each accepted word holds one store slot from its first beat until its last
 output beat. A slot freed in a cycle is not reallocated in that cycle. The scheduler
 keeps four slots in reserve and expires the oldest pending soft job when the
 free count falls to four, so that a first beat finds a free slot unless the
-output itself is stalled. With 64 slots, deadlines hold for traffic spread over
-at least 19 evenly interleaved streams. With fewer streams, soft jobs are
-expired early instead of stalling the input.
+output itself is stalled.
 
-The layout is made of the full build at a reduced size, with P = 2 and
-``OBUF_SLOTS`` = 8. Back-to-back (458, 410) words start every 115 cycles and
-leave within 256 cycles of their last beat. They hold three or four slots, and
-eight slots therefore keep the hard-path figures. A soft job holds one more
-slot, which takes the free count to the reserve of four or below. At this
-size, therefore, each soft job under back-to-back traffic expires soon after
-its admission.
+The store holds the words behind the pending soft jobs without reaching the
+reserve when traffic is spread over enough streams. With 64 slots, 60 are left
+above the reserve. Each pending job holds its own word and the words of its
+stream that arrive until it ends, and up to seven jobs are pending with one
+engine and ten with two. A job ends no later than about its deadline less
+EXPIRE_GUARD, so it holds its stream for at most H = DEADLINE − EXPIRE_GUARD
+cycles. With S streams evenly interleaved and one word every word time T_w, a
+stream brings a word every S·T_w cycles, and the store is enough when
+
+   jobs · (1 + H / (S·T_w)) ≤ 60.
+
+The table uses (458, 410) words back to back (T_w = 115 cycles). The first
+count is for a DEADLINE that lets a failed word wait for two jobs ahead of it
+on its engine, H = T_soft + 2·(I + 25) = 16,176 cycles (140.7 word times). The
+second is for the reset profile, H = 11,400 cycles (99.1 word times).
+
+============  ============  ========================  ========================
+Engines       Pending jobs  Streams, H = 140.7 T_w    Streams, H = 99.1 T_w
+============  ============  ========================  ========================
+1             7             19                        14
+2             10            29                        20
+============  ============  ========================  ========================
+
+With fewer streams, the reserve rule expires soft jobs early instead of
+stalling the input.
+
+The layout is made of the full build at a reduced size, with P = 2,
+``OBUF_SLOTS`` = 8 and two engines. Back-to-back (458, 410) words start every
+115 cycles and leave within 256 cycles of their last beat. They hold three or
+four slots, and eight slots therefore keep the hard-path figures. A soft job
+holds one more slot, which takes the free count to the reserve of four or
+below. At this size, therefore, each soft job under back-to-back traffic
+expires soon after its admission.
 
 Output after a soft job
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -784,7 +913,10 @@ data-only mode, after pass 2 has written the last parity row of the word if
 that comes later. If the FIFO is full at the start of the cycle, the record is
 dropped, REC_STATUS counts the loss and IRQ_REC_DROP is set. The datapath never waits for the FIFO.
 
-The record is ``brc_record_t``, 80 bits, packed LSB first across REC_DATA0,
+The output frees at most one slot a cycle, so records are pushed, and words
+counted, one a cycle whatever the number of engines.
+
+The record is ``brc_record_t``, 81 bits, packed LSB first across REC_DATA0,
 REC_DATA1 and REC_DATA2:
 
 ==========  =============  ===================================================
@@ -806,9 +938,12 @@ Bits        Field          Meaning
                            slot free, saturating at 65,535
 79:74       margin         M as on the output sideband, zero unless the word
                            passed the hard verdict
+80          soft_engine    Engine that the job was bound to when path.soft_dec
+                           is set, otherwise 0
 ==========  =============  ===================================================
 
-Record bit 32·w + b is bit b of REC_DATAw. Bits 31:16 of REC_DATA2 read 0.
+Record bit 32·w + b is bit b of REC_DATAw, so soft_engine is bit 16 of
+REC_DATA2. Bits 31:17 of REC_DATA2 read 0.
 Because a record is written only for a word without a passing hard verdict,
 its margin field reads 0 in every record.
 
@@ -1028,7 +1163,7 @@ Register map
 ===============  =============  ======  ======================================
 Offset           Name           Access  Reset
 ===============  =============  ======  ======================================
-0x000            ID             RO      0x4252_0102
+0x000            ID             RO      0x4252_0103
 0x004            BUILD          RO      See fields
 0x008            CTRL           RW      0
 0x00C            STATUS         RO      0
@@ -1069,14 +1204,18 @@ Register         Bits          Field
 ===============  ============  =================================================================
 ID               31:16         Block code 0x4252
 ID               15:8          Major release, 1
-ID               7:0           Minor release, 2
+ID               7:0           Minor release, 3
 BUILD            3:0           P
 BUILD            10:4          OBUF_SLOTS
 BUILD            16            SOFT_EN
 BUILD            17            COMBINE_EN
+BUILD            19:18         SOFT_ENGINES, 0 in the builds without the soft path
 CTRL             0             APPLY. Write 1 to request it. Reads 1 while pending
 STATUS           0             APPLY pending
 STATUS           1             The last APPLY refused a profile
+STATUS           3:2           Bit 2 + e: engine e holds a job in REENC, READY,
+                               INTERP, CORR or COMMIT, one cycle after the job
+                               states. Bits of absent engines read 0
 IRQ_STATUS       8:0           Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
 IRQ_ENABLE       8:0           Enable per source
 TIME             23:0          Free-running cycle count that wraps, the time base of D
@@ -1125,7 +1264,8 @@ SLOT_ARM         20:16         Stream to arm with. The write arms the slot
 SLOT_FREE        any           Any write frees the slot
 ===============  ============  =================================================================
 
-With the default parameters BUILD reads 0x0003_0408.
+With the default parameters BUILD reads 0x000B_0408, and with one engine
+0x0007_0408.
 
 Profile reset values
 ~~~~~~~~~~~~~~~~~~~~
@@ -1293,8 +1433,17 @@ Slot leaves PENDING and a firmware command       Command refused
 Automatic free and a firmware command to that    Command refused, because the slot is PENDING at
 slot                                             the start of the cycle
 Expiry and a stage handoff of the same job       Expiry wins, except that COMMIT is not aborted
+Handoffs, decisions, results, commit grants and  All taken in that cycle. Each job takes only the
+commit ends of both engines                      messages of its own engine
+Commits of both engines                          Both written. They never address the same slot
+Two soft jobs end (completion or expiry)         One a cycle, the oldest first, within the bound
+                                                 under `Expiry`_
+Expiry of a job on one engine and a commit on    The abort goes only to the engine that holds the
+the other                                        job, and the commit goes on
+Equal finish estimates on both engines           The job is bound to engine 0
 Two released streams with equal urgency          Lowest stream first
-Two ready jobs when brc_interp frees             Oldest that can still finish
+Ready job of an engine when its brc_interp       Started if it can still finish, otherwise
+frees                                            expired
 Words of different streams on the output         Order free
 Window end of a marked profile and APPLY         The APPLY wins, the step is discarded and the
                                                  controller restarts
@@ -1316,6 +1465,10 @@ Rank ties of equal reliability                     Lower position first
 Clean outcome on the soft path                     Cannot occur, see `Outcomes, reasons and paths`_
 Which records are written                          Every word without a passing hard verdict
 Admission test and dispatch                        Formulas under `Deadlines and expiry`_
+Engine of a soft job                               Bound at admission to the engine with the
+                                                   earlier estimate, engine 0 on a tie
+Order of soft jobs on different engines            Free. Each stream still leaves in order
+Output beats ahead of a stream                     X_s counts every stream served before s
 Stream order with a short deadline behind long     Per-stream urgency U_s drives release and expiry
 Soft latency                                       Formula under `Soft latency`_
 Erase threshold 0                                  No symbol is erased
