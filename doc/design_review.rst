@@ -21,16 +21,16 @@ Findings
      - Fix
      - Covering test or run
    * - DR-1
-     - A pass at index 37 of engine 0 is only known after iteration 38 has
-       overwritten the polynomials, and the engine has already moved to the
-       next job. The error values cannot be computed.
+     - A pass at index 37 of interpolator 0 is only known after iteration 38
+       has overwritten the polynomials, and the interpolator has already moved
+       to the next job. The error values cannot be computed.
      - high
      - brc_psel keeps double-buffered snapshots of q0 and q1. The passing pair
        is copied into a tagged buffer owned by brc_corr before brc_interp takes
        the next job.
      - interp_llr, interp_b2b and interp_dec_stall (passes at later indices
-       of nonzero engines with the next job loaded and the decision held),
-       corr_basic, top_soft_latency
+       of nonzero interpolators with the next job loaded and the decision
+       held), corr_basic, top_soft_latency
    * - DR-2
      - A job expires in the cycle of a stage handoff (psel decision, CORR to
        COMMIT, or waiting in the second point buffer). Its slot is reused and
@@ -44,8 +44,8 @@ Findings
        corr_abort, reenc_abort, sel_abort
    * - DR-3
      - At (458, 410) with η = 10 and ρ = 42 only six non-erased unreliable
-       positions exist, yet the engines flip mask bits 6 to 9. A wrong word can
-       pass.
+       positions exist, yet the interpolators flip mask bits 6 to 9. A wrong
+       word can pass.
      - high
      - η_job = min(η, n − k − ρ) in the job record, the model and the latency
        formula.
@@ -246,8 +246,8 @@ reviewed in the same way.
        corrected), top_soft_dr17
    * - DR-18
      - The passing index is known only after the last root counts of every
-       lower engine. Waiting for it before the next job starts puts about 42
-       cycles into the job interval.
+       lower interpolator. Waiting for it before the next job starts puts
+       about 42 cycles into the job interval.
      - high
      - brc_interp takes the next job at its last iteration, and the decided
        snapshot stays tagged in brc_psel until brc_corr takes it.
@@ -483,6 +483,88 @@ reviewed in the same way.
        and, with ADAPT_EN, its threshold within the range.
      - top_adapt_bound_irq (one interrupt over a run pinned at a bound, and
        one more after a restart), top_adapt_empty_range, csr_basic
+
+Second soft engine review
+-------------------------
+
+The plan for a second soft engine, with jobs bound to an engine and the
+queue, selector, scheduler and store shared, was reviewed in the same way.
+The review found one fault of the new plan and two older faults that a second
+engine makes likelier. The review also worked through, and found sound, each
+engine's 5,100-cycle interval with one bound job re-encoding under the current
+interpolation, soft latency with an engine idle, per-engine record read and
+commit ports that add no wait, two commits at their guard limits a word time
+apart, out-of-order finishes across engines within one stream, an abort on one
+engine while the other commits, an APPLY with jobs of the profile on both
+engines, and the reduction of every rule to the single-engine rule at
+SOFT_ENGINES = 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-35
+     - (512, 464), η = 10, one profile. Engine 0 interpolates a ρ = 0 job for
+       up to 256 more cycles, and the corrector of engine 1 holds a ρ = 46 job
+       with a second one decided behind it. A new ρ = 46 job is estimated on
+       engine 0 (finish t + 3,184 against Ug − 3 = t + 3,300), but a binding
+       made when re-encoding starts sends it to engine 1, whose interpolators
+       are idle. It reaches the corrector at t + 2,308 and would finish at
+       t + 3,462, so it expires at dispatch. With both engines' interpolators
+       idle, a tie rule likewise sends a job to an engine whose corrector is
+       two jobs deep while the other engine is idle.
+     - medium
+     - A job is bound at admission to the engine with the earlier estimated
+       finish, engine 0 on a tie. Each engine's estimate is the single-engine
+       formula over that engine's own start estimate, waiting charge and
+       corrector bound. The job table records the engine, and the job never
+       moves.
+     - top_engine_dr35_corr and top_engine_dr35_idle (both cases, every
+       admitted job finishes within its estimate and none expires),
+       sched_soft_bind_corr, sched_soft_bind_idle, sched_soft_bind_tie,
+       a_finish_bound in every simulation
+   * - DR-36
+     - (512, 464) with ρ = 46 (N = 2). J and D counted N·d for the first
+       vector's forward pass, but for small N the root counter's pace sets
+       each iteration. D + C was 1,215 while T_int + T_corr is 1,242, and J
+       was 37 against the specification's own interval of 68, so the
+       admission estimate could be up to 31 cycles early.
+     - low
+     - J = (N + G − 1)·max(d, ⌈n/18⌉) + 25 and D = J − 9 + ⌈n/18⌉, with the
+       per-iteration cost of the interpolation bound. J stays 5,100 at
+       (458, 410) and becomes 83 at (512, 464) with ρ = 46. For n < 379 with
+       N ≤ 10 the first vector's F cycles can still exceed
+       N·max(d, ⌈n/18⌉), by at most 31 cycles, as the interface
+       specification states under Soft latency.
+     - sched_soft_admit_bound_n2 (at (512, 464) with ρ = 46, one cycle either
+       side of the limit), top_soft_dr36
+   * - DR-37
+     - (458, 410), EXPIRE_GUARD 284, 103 output beats a word. Streams A and
+       B each hold a soft job with one word behind it and reach their guarded
+       urgency Ug in the same cycle, with one word of another stream on the
+       port. Both jobs expire at Ug − 3, and the port sends that word (136
+       cycles), then A, A2, B and B2. B ends at about Ug + 451 against its
+       deadline of Ug + 387, and B2 at Ug + 554 against Ug + 490. The guard
+       covers one word of another stream, not the backlog of a second stream,
+       and two engines let two results end together.
+     - medium
+     - The expiry, dispatch and admission rules compare with
+       Ug_s − 3 − X_s, where X_s counts the output beats still to leave in
+       every stream served before s. brc_sched_backlog forms X_s from the
+       output order and the beats of each stream, and the scheduler reads it
+       three or four cycles late. The interface specification gives the
+       argument, with a condition on the DEADLINE values of different
+       profiles.
+     - top_deadline_dr37_pair and top_deadline_dr37_pair_one (the case
+       above, at two engines and at one), top_deadline_dr37_drain and
+       top_deadline_dr37_drain_one (a second stream's backlog still
+       draining), sched_soft_backlog, sched_backlog_directed,
+       sched_backlog_random
 
 Register block
 --------------
