@@ -535,12 +535,11 @@ SOFT_ENGINES = 1.
        was 37 against the specification's own interval of 68, so the
        admission estimate could be up to 31 cycles early.
      - low
-     - J = (N + G − 1)·max(d, ⌈n/18⌉) + 25 and D = J − 9 + ⌈n/18⌉, with the
-       per-iteration cost of the interpolation bound. J stays 5,100 at
-       (458, 410) and becomes 83 at (512, 464) with ρ = 46. For n < 379 with
-       N ≤ 10 the first vector's F cycles can still exceed
-       N·max(d, ⌈n/18⌉), by at most 31 cycles, as the interface
-       specification states under Soft latency.
+     - J = max(N·s, F) + (G − 1)·s + 25 and D = J − 9 + ⌈n/18⌉, with
+       s = max(d, ⌈n/18⌉), the per-iteration cost of the interpolation bound,
+       and F its first-vector term, so that J ≥ I + 25 and D ≥ T_int for
+       every code. J stays 5,100 at (458, 410) and becomes 83 at (512, 464)
+       with ρ = 46.
      - sched_soft_admit_bound_n2 (at (512, 464) with ρ = 46, one cycle either
        side of the limit), top_soft_dr36
    * - DR-37

@@ -582,13 +582,11 @@ Code        max     B·m  V    F    m + 6  Commit  T_corr
 The table uses ρ = 0, which is the worst case.
 
 Admission and expiry charge each job the larger of its SOFT_BUDGET and its own
-bound D + C (see `Admission test`_), 6,256 at (458, 410). D counts each
-forward iteration of the first vector at max(d, ⌈n/18⌉), the cost of a later
-iteration, in place of the F cycles of the table. D therefore covers T_int, and
-D + C is larger than T_int + T_corr, whenever N·max(d, ⌈n/18⌉) ≥ F. This
-holds for N ≥ 11 at any n, and for n ≥ 379 at any N. For a shorter code with
-N ≤ 10, D can fall short of T_int by F − N·max(d, ⌈n/18⌉), at most 31 cycles
-(N = 2), and the admission estimate of such a job can be early by as much.
+bound D + C (see `Admission test`_), 6,256 at (458, 410). D charges the
+first vector's forward pass the larger of F and N·max(d, ⌈n/18⌉), the cost of
+N later iterations, so D covers T_int and D + C is larger than T_int + T_corr
+for every code. At (458, 410) the second term is the larger, and for short
+codes with N ≤ 10 it is F.
 SOFT_BUDGET only adds margin. A value at or below D + C charges each job
 exactly its own bound, and a larger value keeps that much time for every job
 of the profile.
@@ -772,7 +770,8 @@ are the following, each for the code, ρ and η of its own job.
 ===========  ===================================================================
 Term         Value
 ===========  ===================================================================
-J            Interval bound (N + G − 1)·max(d, ⌈n/18⌉) + 25 (5,100 at
+J            Interval bound max(N·s, F) + (G − 1)·s + 25 with
+             s = max(d, ⌈n/18⌉) (5,100 at
              (458, 410) with η = 10, 460 at (512, 504) with η = 6, 83 at
              (512, 464) with ρ = 46)
 D            Decision bound J − 9 + ⌈n/18⌉, from the start in brc_interp
@@ -792,9 +791,9 @@ B_e          Latest of TIME, the start of e's job in its interpolators plus its
 K_e          Corrector bound of engine e, below
 ===========  ===================================================================
 
-J counts each forward iteration of the first vector at max(d, ⌈n/18⌉), the
-cost of a later iteration (see `Soft latency`_ for the codes where this does
-not cover F).
+J charges the first vector's forward pass the larger of F and N forward
+iterations at s, the cost of a later iteration, so that J is at least I + 25
+for every code.
 
 K_e is TIME while engine e holds no job in INTERP, CORR or COMMIT. When a job
 starts in e's brc_interp at cycle τ, K_e becomes max(K_e, τ + D) + C of that
