@@ -46,7 +46,6 @@ module brc_sel_store
   logic         [    PHYS-1:0]                 free_d;
   phys_t                                       alloc_phys;
   addr_t                                       wr_addr;
-  addr_t        [RD_PORTS-1:0]                 rd_addr;
   logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank;
   logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank_q;
   brc_rec_row_t [RD_PORTS-1:0][ SEL_BANKS-1:0] bank_data;
@@ -62,6 +61,21 @@ module brc_sel_store
       end
     end
     return copy;
+  endfunction
+
+  // First row of the copy that each entry names, kept beside the map so that a read adds only
+  // its row to a registered base
+  addr_t base_q[ENTRIES];
+
+  function automatic addr_t base_of(input addr_t base[ENTRIES], input rec_idx_t entry);
+    addr_t value;
+    value = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry == rec_idx_t'(e)) begin
+        value = base[e];
+      end
+    end
+    return value;
   endfunction
 
   // Pick the lowest free spare
@@ -103,7 +117,8 @@ module brc_sel_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        map_q[e] <= phys_t'(e);
+        map_q[e]  <= phys_t'(e);
+        base_q[e] <= addr_t'(e * BANK_ROWS);
       end
       for (int p = 0; p < PHYS; p++) begin
         free_q[p] <= (p >= ENTRIES);
@@ -111,6 +126,9 @@ module brc_sel_store
     end else begin
       map_q  <= map_d;
       free_q <= free_d;
+      for (int e = 0; e < ENTRIES; e++) begin
+        base_q[e] <= addr_t'(map_d[e]) * addr_t'(BANK_ROWS);
+      end
     end
   end
 
@@ -119,12 +137,17 @@ module brc_sel_store
 
   for (genvar port = 0; port < RD_PORTS; port++) begin : g_port
     assign rd_bank[port] = rd_i[port].row[SEL_BANK_W-1:0];
-    assign rd_addr[port] = addr_t'(copy_of(
-        map_q, rd_i[port].entry
-    )) * addr_t'(BANK_ROWS) + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
 
     // One copy of every bank for each read port, written together
     for (genvar bank = 0; bank < SEL_BANKS; bank++) begin : g_bank
+      // Form the read address once for each bank, because one net into every macro row of
+      // every bank is too slow to drive
+      (* keep *) addr_t bank_rd_addr;
+
+      assign bank_rd_addr = base_of(
+          base_q, rd_i[port].entry
+      ) + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
+
       brc_ram_1r1w #(
           .DEPTH(DEPTH),
           .WIDTH(REC_ROW_BITS)
@@ -134,7 +157,7 @@ module brc_sel_store
           .wr_addr_i(wr_addr),
           .wr_data_i(wr_data_i[bank]),
           .rd_en_i  (rd_valid_i[port] && (rd_bank[port] == SEL_BANK_W'(bank))),
-          .rd_addr_i(rd_addr[port]),
+          .rd_addr_i(bank_rd_addr),
           .rd_data_o(bank_data[port][bank])
       );
     end
@@ -184,6 +207,7 @@ module brc_sel_store
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_map
     `BRC_ASSERT(a_map_not_free, !free_q[map_q[e]], clk_i, rst_ni)
+    `BRC_ASSERT(a_base_of_map, base_q[e] == addr_t'(map_q[e]) * addr_t'(BANK_ROWS), clk_i, rst_ni)
     `BRC_ASSERT(a_wr_not_mapped, !((|wr_valid_i) && (map_q[e] == wr_phys_i)), clk_i, rst_ni)
     for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
       `BRC_ASSERT(a_map_unique, map_q[e] != map_q[f], clk_i, rst_ni)
