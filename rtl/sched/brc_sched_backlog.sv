@@ -18,7 +18,7 @@ module brc_sched_backlog
 
   // The first stage selects the row and adds each group of streams, the second adds the group
   // sums. No partial sum can exceed the total, so every sum keeps the width of backlog_t.
-  localparam int GROUP = 16;
+  localparam int GROUP = 8;
   localparam int GROUPS = STREAMS / GROUP;
 
   if (GROUPS * GROUP != STREAMS || (1 << $clog2(GROUPS)) != GROUPS) begin : g_bad_group

@@ -236,16 +236,29 @@ module brc_sched_load
 
   assign settled = (since_go_q == 3'(SETTLE));
 
+  // Compare both candidate bounds with the present one ahead of the corrector start, which
+  // arrives late in the cycle
+  logic alone_earlier;
+  logic pair_earlier;
+
+  assign alone_earlier = earlier(alone_free_q, corr_free_q);
+  assign pair_earlier  = earlier(pair_free_q, corr_free_q);
+
+  logic tight_earlier;
+
   always_comb begin
-    tighten    = 1'b0;
-    tight_free = corr_free_q;
+    tighten       = 1'b0;
+    tight_free    = corr_free_q;
+    tight_earlier = 1'b0;
     if (corr_go_i && settled && (corr_pick_i == lead_pick)) begin
       if (behind == '0) begin
-        tighten    = 1'b1;
-        tight_free = alone_free_q;
+        tighten       = 1'b1;
+        tight_free    = alone_free_q;
+        tight_earlier = alone_earlier;
       end else if (two_interp && (behind == last_pick_q)) begin
-        tighten    = 1'b1;
-        tight_free = pair_free_q;
+        tighten       = 1'b1;
+        tight_free    = pair_free_q;
+        tight_earlier = pair_earlier;
       end
     end
   end
@@ -267,7 +280,7 @@ module brc_sched_load
       end else begin
         if (started_i == '0) begin
           corr_free_q <= time_i;
-        end else if (tighten && earlier(tight_free, corr_free_q)) begin
+        end else if (tighten && tight_earlier) begin
           corr_free_q <= tight_free;
         end
         if (since_go_q != 3'(SETTLE)) begin
