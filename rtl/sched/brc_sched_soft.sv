@@ -249,10 +249,19 @@ module brc_sched_soft
   backlog_t                entry_backlog[ENTRIES];
 
   // A free entry asks for the stream of the job being decided. The entry that takes the job then
-  // has its sum in time for the first expiry test that reads its own urgency.
+  // has its sum in time for the first expiry test that reads its own urgency. The streams are
+  // registered, because the state decode in front of the row select is too slow otherwise.
+  logic     [STREAM_W-1:0] entry_query_q[ENTRIES];
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_query_q[e] <= is_free[e] ? new_entry.stream : stream_q[e];
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      query_stream[e] = is_free[e] ? new_entry.stream : stream_q[e];
+      query_stream[e] = entry_query_q[e];
     end
     query_stream[ENTRIES] = cand_query;
   end
