@@ -357,6 +357,14 @@ def draw(args):
         unit_control, unit_datapath = candidate_lines(unit)
         control += [entry for entry in unit_control if tuple(entry.split("\t")) not in taken]
         datapath += [entry for entry in unit_datapath if tuple(entry.split("\t")) not in taken]
+    if args.files:
+        files = {name for name in args.files.split(",") if name}
+        missing = [name for name in files if not (ROOT / name).is_file()]
+        if missing:
+            sys.exit(f"mutants: no such file {', '.join(missing)}")
+        control = [entry for entry in control if entry.split("\t")[0] in files]
+        datapath = [entry for entry in datapath if entry.split("\t")[0] in files]
+        print(f"mutants: drawing only from {', '.join(sorted(files))}")
     if args.since:
         changed = changed_lines(args.since, units)
         control = [entry for entry in control if entry in changed]
@@ -630,6 +638,7 @@ def main():
     parser.add_argument("--draw", type=int, help="append this many new rows")
     parser.add_argument("--units", default="", help="units (folders of rtl/) to draw from, comma separated")
     parser.add_argument("--since", help="draw only from lines added or changed since this git revision")
+    parser.add_argument("--files", help="draw only from these files (paths from the top), comma separated")
     parser.add_argument("--run", action="store_true", help="apply and run the rows")
     parser.add_argument("--units-file", help="run only rows of the units listed in this file")
     parser.add_argument("--ids", help="run only these row ids, comma separated")
