@@ -140,13 +140,13 @@ module brc_sel_store
 
     // One copy of every bank for each read port, written together
     for (genvar bank = 0; bank < SEL_BANKS; bank++) begin : g_bank
-      // Form the read address once for each bank, because one net into every macro row of
-      // every bank is too slow to drive
-      (* keep *) addr_t bank_rd_addr;
+      // Drive the read address only into the bank being read. Each bank then has nets of its
+      // own, which keeps the fan-out of an address bit to the macros of one bank.
+      addr_t bank_rd_addr;
 
-      assign bank_rd_addr = base_of(
+      assign bank_rd_addr = (rd_bank[port] == SEL_BANK_W'(bank)) ? base_of(
           base_q, rd_i[port].entry
-      ) + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
+      ) + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]) : '0;
 
       brc_ram_1r1w #(
           .DEPTH(DEPTH),
