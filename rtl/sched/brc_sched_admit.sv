@@ -291,10 +291,9 @@ module brc_sched_admit
   logic         [SOFT_ENGINES-1:0] a5_late_queue;
   logic         [SOFT_ENGINES-1:0] a5_late_corr;
   time_t                           a5_prep;
-  time_t                           a5_engine           [SOFT_ENGINES];
+  time_t                           a5_engine      [SOFT_ENGINES];
   soft_engine_t                    a5_bind;
-  logic                            a5_late_queue_bound;
-  logic                            a5_late_corr_bound;
+  logic         [SOFT_ENGINES-1:0] a5_fits_engine;
   time_t                           a5_bound;
   logic                            a5_fits;
   logic                            a5_admit;
@@ -326,32 +325,55 @@ module brc_sched_admit
 
   // Bind to the engine with the earlier finish, engine 0 on a tie. The preparation bound is the
   // same on both engines, so engine 1 wins only when its queue and corrector bound is earlier than
-  // engine 0's and engine 0's is later than the preparation bound.
+  // engine 0's and engine 0's is later than the preparation bound. Each side is a maximum of
+  // terms, so the tests are made term against term side by side, and a maximum is earlier than
+  // another when all of its terms are earlier than one term of the other.
   if (SOFT_ENGINES > 1) begin : g_bind
-    assign a5_bind = soft_engine_t'(earlier(
-        a5_engine[1], a5_engine[0]
-    ) && earlier(
-        a5_prep, a5_engine[0]
-    ));
+    time_t terms_zero[3];
+    time_t terms_one[3];
+    logic one_before_zero;
+    logic prep_before_zero;
+
+    assign terms_zero = '{a5_finish_queue_q[0], a5_finish_queue_own_q[0], a5_finish_corr_q[0]};
+    assign terms_one  = '{a5_finish_queue_q[1], a5_finish_queue_own_q[1], a5_finish_corr_q[1]};
+
+    always_comb begin
+      one_before_zero  = 1'b0;
+      prep_before_zero = 1'b0;
+      for (int x = 0; x < 3; x++) begin
+        one_before_zero = one_before_zero ||
+            (earlier(terms_one[0], terms_zero[x]) && earlier(terms_one[1], terms_zero[x]) &&
+             earlier(terms_one[2], terms_zero[x]));
+        prep_before_zero = prep_before_zero || (earlier(a5_finish_prep_q, terms_zero[x]) &&
+                                                earlier(a5_finish_prep_own_q, terms_zero[x]));
+      end
+    end
+
+    assign a5_bind = soft_engine_t'(one_before_zero && prep_before_zero);
   end else begin : g_bind_one
     assign a5_bind = '0;
   end
 
-  // Select the bound engine's tests
+  // Select the bound engine's finish, kept for the checks
   always_comb begin
-    a5_late_queue_bound = a5_late_queue[0];
-    a5_late_corr_bound  = a5_late_corr[0];
-    a5_bound            = a5_engine[0];
+    a5_bound = a5_engine[0];
     for (int k = 1; k < SOFT_ENGINES; k++) begin
       if (a5_bind == soft_engine_t'(k)) begin
-        a5_late_queue_bound = a5_late_queue[k];
-        a5_late_corr_bound  = a5_late_corr[k];
-        a5_bound            = a5_engine[k];
+        a5_bound = a5_engine[k];
       end
     end
   end
 
-  assign a5_fits  = !a5_late_prep && !a5_late_queue_bound && !a5_late_corr_bound;
+  // The bound engine has the earlier finish, so the job fits there when it fits on any engine,
+  // which keeps the binding out of the admission's path
+  always_comb begin
+    a5_fits_engine = '0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      a5_fits_engine[k] = !a5_late_queue[k] && !a5_late_corr[k];
+    end
+  end
+
+  assign a5_fits  = !a5_late_prep && (a5_fits_engine != '0);
   assign a5_admit = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
   assign alloc_o  = free_pick & {ENTRIES{a5_admit}};
 
@@ -440,15 +462,37 @@ module brc_sched_admit
   `BRC_COVER(c_refuse_late, a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_fits, clk_i,
              rst_ni)
 
+  // Tests of the bound engine
+  logic late_queue_bound;
+  logic late_corr_bound;
+
+  always_comb begin
+    late_queue_bound = a5_late_queue[0];
+    late_corr_bound  = a5_late_corr[0];
+    for (int k = 1; k < SOFT_ENGINES; k++) begin
+      if (a5_bind == soft_engine_t'(k)) begin
+        late_queue_bound = a5_late_queue[k];
+        late_corr_bound  = a5_late_corr[k];
+      end
+    end
+  end
+
+  // The decision without the binding equals the bound engine's own test
+  `BRC_ASSERT(a_fits_bound,
+              !a5_valid_q || (a5_fits == (!a5_late_prep && !late_queue_bound && !late_corr_bound)),
+              clk_i, rst_ni)
+
   // brc_corr the slower stage for a job admitted behind others, and its bound deciding
   `BRC_COVER(c_admit_corr_slower, a5_admit && ahead_i && (a5_corr_q > a5_span_q), clk_i, rst_ni)
   `BRC_COVER(
       c_refuse_corr,
-      a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !a5_late_queue_bound && a5_late_corr_bound,
+      a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !late_queue_bound && late_corr_bound,
       clk_i, rst_ni)
 
   // Binding to the second engine, and a tie that the preparation bound makes
   if (SOFT_ENGINES > 1) begin : g_bind_cover
+    `BRC_ASSERT(a_bind_direct, !a5_valid_q || ((a5_bind == soft_engine_t'(1)) == (earlier(
+                a5_engine[1], a5_engine[0]) && earlier(a5_prep, a5_engine[0]))), clk_i, rst_ni)
     `BRC_COVER(c_bind_second, a5_admit && (a5_bind == soft_engine_t'(1)), clk_i, rst_ni)
     `BRC_COVER(c_bind_prep_tie, a5_admit && earlier(a5_engine[1], a5_engine[0]) && !earlier(
                a5_prep, a5_engine[0]), clk_i, rst_ni)
