@@ -5,9 +5,12 @@ module tb_brc_sched_soft;
   import brc_soft_pkg::*;
   import brc_model_pkg::brc_model_corr_latency;
 
+  parameter int SOFT_ENGINES = 2;
+
   localparam int SLOTS = 64;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int ENGINES = 8;
+  localparam int INTERPOLATORS = 8;
+  localparam int ENTRIES = soft_entries(SOFT_ENGINES);
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int LATENCY_LIMIT = (1 << LATENCY_W) - 1;
 
@@ -15,9 +18,16 @@ module tb_brc_sched_soft;
   localparam int HDD_LATENCY = 120;
   localparam int VERDICT_GAP = 4;
 
-  // Admission decided five cycles after the verdict, and jobs expire when TIME reaches Ug - 3
+  // Admission decided five cycles after the verdict, and jobs expire when TIME reaches Ug - 3 - X
   localparam int DECIDE_AFTER_VERDICT = 5;
   localparam int REACH_LEAD = 3;
+
+  // Last end after expiries in one cycle: seven pending jobs with one engine, ten with two
+  localparam int EXPIRE_END_BOUND = (SOFT_ENGINES > 1) ? 11 : 8;
+
+  // The scheduler reads engine state and urgency a few cycles late, so the testbench checks a
+  // binding or an admission only when the estimates differ by more than this
+  localparam int ESTIMATE_SLACK = 16;
 
   // Soft outcome planned for a word, as the soft units will report it
   typedef enum int {
@@ -35,6 +45,19 @@ module tb_brc_sched_soft;
     JOB_DONE_INTEGRITY
   } job_end_e;
 
+  // Stage of an admitted job as the ports show it
+  typedef enum int {
+    STAGE_NONE,
+    STAGE_QUEUED,
+    STAGE_REENC,
+    STAGE_READY,
+    STAGE_INTERP,
+    STAGE_CORR,
+    STAGE_COMMIT,
+    STAGE_LEAVING,
+    STAGE_ENDED
+  } stage_e;
+
   typedef struct {
     int            stream;
     int            slot;
@@ -43,9 +66,11 @@ module tb_brc_sched_soft;
     brc_profile_t  profile;
     int            beats;
     longint        take_edge;
+    time_t         call_time;
     longint        end_edge;
     time_t         end_stamp;
     longint        deadline;
+    time_t         due;
     bit            ended;
     bit            judged;
     longint        verdict_edge;
@@ -61,6 +86,8 @@ module tb_brc_sched_soft;
     longint        admit_edge;
     int            admit_number;
     brc_soft_job_t info;
+    int            engine;
+    stage_e        stage;
     plan_e         plan;
     int            soft_err;
     int            soft_tv;
@@ -81,10 +108,19 @@ module tb_brc_sched_soft;
     time_t         decide_time;
     time_t         decide_ug;
     time_t         decide_estimate;
+    int            estimate[SOFT_ENGINES_MAX];
+    int            room;
     bit            result_seen;
     time_t         result_time;
     time_t         result_ug;
     time_t         start_time;
+    time_t         corr_time;
+    time_t         finish_time;
+    bit            finished;
+    bit            expiry_seen;
+    time_t         expiry_time;
+    longint        expiry_edge;
+    longint        final_edge;
   } word_t;
 
   typedef struct {
@@ -92,62 +128,71 @@ module tb_brc_sched_soft;
     longint       due;
   } timed_t;
 
-  logic                         clk;
-  logic                         rst_n;
-  time_t                        time_now;
+  // Terms of the admission estimate of one engine, as offsets from the decision cycle
+  typedef struct {
+    int prep;
+    int queue;
+    int corr;
+    int finish;
+  } estimate_t;
 
-  logic                         slot_avail;
-  brc_job_tag_t                 slot_tag;
-  logic                         slot_take;
-  brc_word_desc_t               slot_desc;
-  logic                         word_end;
-  brc_job_tag_t                 word_end_job;
-  time_t                        word_end_time;
-  logic                         verdict_valid;
-  brc_verdict_t                 verdict;
-  logic                         rel_valid;
-  logic                         rel_ready;
-  brc_release_t                 rel;
-  logic                         out_done;
-  logic             [JOB_W-1:0] out_done_slot;
-  logic                         record_valid;
-  brc_record_t                  record;
-  brc_final_evt_t               final_evt;
+  logic                                    clk;
+  logic                                    rst_n;
+  time_t                                   time_now;
 
-  logic                         admit_valid;
-  brc_admit_t                   admit;
-  logic                         rec_done_valid;
-  brc_job_tag_t                 rec_done_job;
-  logic                         reenc_start_valid;
-  brc_soft_job_t                reenc_start;
-  logic                         reenc_start_ready;
-  logic                         reenc_done_valid;
-  brc_job_tag_t                 reenc_done_job;
-  logic                         interp_load_free;
-  logic                         interp_start_valid;
-  brc_soft_job_t                interp_start;
-  logic                         interp_start_ready;
-  logic                         interp_done_valid;
-  brc_job_tag_t                 interp_done_job;
-  logic                         dec_valid;
-  brc_decision_t                dec;
-  logic                         dec_ready;
-  logic                         corr_start_valid;
-  brc_soft_job_t                corr_start;
-  logic                         corr_start_ready;
-  logic                         corr_result_valid;
-  brc_corr_result_t             corr_result;
-  logic                         commit_go;
-  brc_job_tag_t                 commit_job;
-  logic                         commit_done_valid;
-  brc_commit_done_t             commit_done;
-  logic                         abort_valid;
-  brc_job_tag_t                 abort_job;
-  logic                         soft_final_valid;
-  brc_job_tag_t                 soft_final_job;
+  logic                                    slot_avail;
+  brc_job_tag_t                            slot_tag;
+  logic                                    slot_take;
+  brc_word_desc_t                          slot_desc;
+  logic                                    word_end;
+  brc_job_tag_t                            word_end_job;
+  time_t                                   word_end_time;
+  logic                                    verdict_valid;
+  brc_verdict_t                            verdict;
+  logic                                    rel_valid;
+  logic                                    rel_ready;
+  brc_release_t                            rel;
+  logic                                    out_done;
+  logic             [           JOB_W-1:0] out_done_slot;
+  logic                                    record_valid;
+  brc_record_t                             record;
+  brc_final_evt_t                          final_evt;
 
-  logic                         take_req;
-  brc_word_desc_t               take_desc;
+  logic                                    admit_valid;
+  brc_admit_t                              admit;
+  logic                                    rec_done_valid;
+  brc_job_tag_t                            rec_done_job;
+  logic             [    SOFT_ENGINES-1:0] reenc_start_valid;
+  brc_soft_job_t    [    SOFT_ENGINES-1:0] reenc_start;
+  logic             [    SOFT_ENGINES-1:0] reenc_start_ready;
+  logic             [    SOFT_ENGINES-1:0] reenc_done_valid;
+  brc_job_tag_t     [    SOFT_ENGINES-1:0] reenc_done_job;
+  logic             [    SOFT_ENGINES-1:0] interp_load_free;
+  logic             [    SOFT_ENGINES-1:0] interp_start_valid;
+  brc_soft_job_t    [    SOFT_ENGINES-1:0] interp_start;
+  logic             [    SOFT_ENGINES-1:0] interp_start_ready;
+  logic             [    SOFT_ENGINES-1:0] interp_done_valid;
+  brc_job_tag_t     [    SOFT_ENGINES-1:0] interp_done_job;
+  logic             [    SOFT_ENGINES-1:0] dec_valid;
+  brc_decision_t    [    SOFT_ENGINES-1:0] dec;
+  logic             [    SOFT_ENGINES-1:0] dec_ready;
+  logic             [    SOFT_ENGINES-1:0] corr_start_valid;
+  brc_soft_job_t    [    SOFT_ENGINES-1:0] corr_start;
+  logic             [    SOFT_ENGINES-1:0] corr_start_ready;
+  logic             [    SOFT_ENGINES-1:0] corr_result_valid;
+  brc_corr_result_t [    SOFT_ENGINES-1:0] corr_result;
+  logic             [    SOFT_ENGINES-1:0] commit_go;
+  brc_job_tag_t     [    SOFT_ENGINES-1:0] commit_job;
+  logic             [    SOFT_ENGINES-1:0] commit_done_valid;
+  brc_commit_done_t [    SOFT_ENGINES-1:0] commit_done;
+  logic             [    SOFT_ENGINES-1:0] abort_valid;
+  brc_job_tag_t     [    SOFT_ENGINES-1:0] abort_job;
+  logic             [SOFT_ENGINES_MAX-1:0] engine_busy;
+  logic                                    soft_final_valid;
+  brc_job_tag_t                            soft_final_job;
+
+  logic                                    take_req;
+  brc_word_desc_t                          take_desc;
 
   assign slot_take = take_req && slot_avail;
 
@@ -157,9 +202,10 @@ module tb_brc_sched_soft;
   end
 
   brc_sched #(
-      .OBUF_SLOTS(SLOTS),
-      .SOFT_EN   (1'b1),
-      .P         (ENGINES)
+      .OBUF_SLOTS  (SLOTS),
+      .SOFT_EN     (1'b1),
+      .P           (INTERPOLATORS),
+      .SOFT_ENGINES(SOFT_ENGINES)
   ) u_dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
@@ -215,64 +261,85 @@ module tb_brc_sched_soft;
       .commit_done_valid_i   (commit_done_valid),
       .commit_done_i         (commit_done),
       .abort_valid_o         (abort_valid),
-      .abort_job_o           (abort_job)
+      .abort_job_o           (abort_job),
+      .engine_busy_o         (engine_busy)
   );
 
   // -------------------------------------------------------------------------
   // Settings and shared state
 
-  string       test_name;
-  int unsigned seed;
-  word_t       words               [            $];
-  int          slot_word           [        SLOTS];
-  int          stream_words        [      STREAMS] [$];
-  longint      edge_count;
-  int unsigned errors;
+  string                          test_name;
+  int unsigned                    seed;
+  word_t                          words               [            $];
+  int                             slot_word           [        SLOTS];
+  int                             stream_words        [      STREAMS] [$];
+  int                             pending_jobs        [            $];
+  longint                         edge_count;
+  int unsigned                    errors;
 
-  // Stage times of the soft units, as the soft latency table gives them (corr_time -1: the bound)
-  int          sel_time;
-  int          reenc_time;
-  int          corr_time;
-  int          handover;
-  int          interp_extra;
-  bit          check_deadlines;
-  bit          late_messages;
-  bit          corr_hold;
-  bit          commit_hold;
+  // Stage times of the soft units, as the soft latency table gives them (corr_time -1: the bound).
+  // With worst_case set, each engine takes the specification's bounds J, D and T_corr instead.
+  int                             sel_time;
+  int                             reenc_time;
+  int                             corr_time;
+  int                             handover;
+  int                             interp_extra;
+  bit                             worst_case;
+  bit                             check_deadlines;
+  bit                             late_messages;
+
+  // Holds of each engine's stand-in units
+  bit          [SOFT_ENGINES-1:0] reenc_hold;
+  bit          [SOFT_ENGINES-1:0] interp_keep;
+  bit          [SOFT_ENGINES-1:0] corr_hold;
+  bit          [SOFT_ENGINES-1:0] commit_hold;
 
   // Figures
-  int unsigned admitted_count;
-  int unsigned corr_start_count;
-  int unsigned refused_count;
-  int unsigned corrected_count;
-  int unsigned failed_count;
-  int unsigned integrity_count;
-  int unsigned expired_count;
-  int unsigned abort_count;
-  int unsigned late_count;
-  int unsigned deadline_misses;
-  int unsigned stall_cycles;
-  int unsigned max_stall;
-  int unsigned run_stall;
-  longint      soft_latency_max;
-  longint      soft_latency_min;
-  longint      worst_slack;
-  int          last_corrected_word;
-  int unsigned records;
-  int unsigned finals;
+  int unsigned                    admitted_count;
+  int unsigned                    corr_start_count;
+  int unsigned                    refused_count;
+  int unsigned                    corrected_count;
+  int unsigned                    failed_count;
+  int unsigned                    integrity_count;
+  int unsigned                    expired_count;
+  int unsigned                    abort_count;
+  int unsigned                    late_count;
+  int unsigned                    deadline_misses;
+  int unsigned                    stall_cycles;
+  int unsigned                    max_stall;
+  int unsigned                    run_stall;
+  longint                         soft_latency_max;
+  longint                         soft_latency_min;
+  longint                         worst_slack;
+  int                             last_corrected_word;
+  int unsigned                    records;
+  int unsigned                    finals;
+  int unsigned                    engine_admits       [ SOFT_ENGINES];
+  int unsigned                    binding_checks;
+  int unsigned                    admission_checks;
+  int unsigned                    finish_checks;
 
-  // Order of the soft jobs: admission numbers of the last start of each unit and decision
-  int          admit_total;
-  int          last_reenc_number;
-  int          last_interp_number;
-  int          last_dec_number;
-  int          last_corr_number;
+  // Cycles in which both engines passed the same kind of message
+  int unsigned                    both_reenc_done;
+  int unsigned                    both_interp_start;
+  int unsigned                    both_decisions;
+  int unsigned                    both_results;
+  int unsigned                    both_grants;
+  int unsigned                    both_commit_ends;
+
+  // Order of the soft jobs per engine: admission numbers of the last start of each unit and decision
+  int                             admit_total;
+  int                             last_reenc_number   [ SOFT_ENGINES];
+  int                             last_interp_number  [ SOFT_ENGINES];
+  int                             last_dec_number     [ SOFT_ENGINES];
+  int                             last_corr_number    [ SOFT_ENGINES];
 
   // Expiry to the end of the job, measured on the job table
-  longint      expire_edge         [brc_job_tag_t];
-  int          expire_end_max;
-  int          expire_burst_max;
-  int          first_expired_word;
+  longint                         expire_edge         [brc_job_tag_t];
+  int                             expire_end_max;
+  int                             expire_burst_max;
+  longint                         expire_burst_edge;
+  int                             first_expired_word;
 
   task automatic fail(string message);
     errors++;
@@ -303,6 +370,10 @@ module tb_brc_sched_soft;
     return (a + b - 1) / b;
   endfunction
 
+  function automatic int larger(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
   function automatic int job_points(brc_profile_t profile, int rho);
     return int'(profile.n) - int'(profile.k) - rho;
   endfunction
@@ -311,23 +382,30 @@ module tb_brc_sched_soft;
     int eta_job;
     eta_job = job_points(profile, rho);
     eta_job = (int'(profile.eta) < eta_job) ? int'(profile.eta) : eta_job;
-    return ((1 << eta_job) > ENGINES) ? (1 << eta_job) / ENGINES : 1;
+    return ((1 << eta_job) > INTERPOLATORS) ? (1 << eta_job) / INTERPOLATORS : 1;
   endfunction
 
-  // Engine occupancy I of the soft-path design guide
-  function automatic int engine_span(brc_profile_t profile, int rho);
+  function automatic int iteration_time(brc_profile_t profile, int rho);
+    return ceil_div(job_points(profile, rho) + 2, 2) + 4;
+  endfunction
+
+  function automatic int root_pace(brc_profile_t profile);
+    return ceil_div(int'(profile.n), 18);
+  endfunction
+
+  // Occupancy of the interpolators by one job in the stand-in: N iterations of d cycles for the
+  // first vector, then G - 1 backward-forward iterations
+  function automatic int interp_span(brc_profile_t profile, int rho);
     int points;
     int iter;
-    int pace;
     points = job_points(profile, rho);
-    iter   = ceil_div(points + 2, 2) + 4;
-    pace   = ceil_div(int'(profile.n), 18);
-    return points * iter + (job_groups(profile, rho) - 1) * ((iter > pace) ? iter : pace);
+    iter   = iteration_time(profile, rho);
+    return points * iter + (job_groups(profile, rho) - 1) * larger(iter, root_pace(profile));
   endfunction
 
-  // Interpolation to decision: the engine occupancy, the last root count and the decision
+  // Interpolation to decision: the occupancy, the last root count and the decision
   function automatic int decision_time(brc_profile_t profile, int rho);
-    return engine_span(profile, rho) + ceil_div(int'(profile.n), 18) + 16;
+    return interp_span(profile, rho) + root_pace(profile) + 16;
   endfunction
 
   // Correction before the commit, the corrector bound T_corr less the commit
@@ -360,17 +438,29 @@ module tb_brc_sched_soft;
     return search + banks * m + evaluator + forney + m + 6 + commit_time(profile);
   endfunction
 
+  // Interval bound J, with every iteration of the first vector at the root counter's pace when
+  // that is slower, and decision bound D
+  function automatic int spec_interval(brc_profile_t profile, int rho);
+    int step;
+    step = larger(iteration_time(profile, rho), root_pace(profile));
+    return (job_points(profile, rho) + job_groups(profile, rho) - 1) * step + 25;
+  endfunction
+
+  function automatic int spec_decision(brc_profile_t profile, int rho);
+    return spec_interval(profile, rho) - 9 + root_pace(profile);
+  endfunction
+
+  function automatic int spec_corr(brc_profile_t profile, int rho);
+    return spec_corr_time(profile, rho) + 4;
+  endfunction
+
   // Terms of the admission test: own bound D + C, run time S and charge Q
   function automatic int spec_own(brc_profile_t profile, int rho);
-    int interval;
-    interval = engine_span(profile, rho) + 25;
-    return interval - 9 + ceil_div(int'(profile.n), 18) + spec_corr_time(profile, rho) + 4;
+    return spec_decision(profile, rho) + spec_corr(profile, rho);
   endfunction
 
   function automatic int spec_run(brc_profile_t profile, int rho);
-    int own;
-    own = spec_own(profile, rho);
-    return (int'(profile.soft_budget) > own) ? int'(profile.soft_budget) : own;
+    return larger(int'(profile.soft_budget), spec_own(profile, rho));
   endfunction
 
   function automatic int spec_prep(brc_profile_t profile);
@@ -378,11 +468,8 @@ module tb_brc_sched_soft;
   endfunction
 
   function automatic int spec_charge(brc_profile_t profile, int rho);
-    int charge;
-    charge = engine_span(profile, rho) + 25;
-    if (spec_corr_time(profile, rho) + 8 > charge) charge = spec_corr_time(profile, rho) + 8;
-    if (spec_prep(profile) > charge) charge = spec_prep(profile);
-    return charge;
+    return larger(larger(spec_interval(profile, rho), spec_corr(profile, rho) + 4),
+                  spec_prep(profile));
   endfunction
 
   // Signed distance from time a to time b
@@ -434,70 +521,94 @@ module tb_brc_sched_soft;
   // Soft unit models
   //
   // Each model samples the scheduler at the rising edge and drives its next
-  // cycle. Every model drops a job when it sees the job's abort.
+  // cycle. The selector's record is shared, and every other unit is modelled
+  // once per engine, answering only its own engine's starts and aborts. A
+  // model drops a job when it sees the job's abort.
 
-  timed_t       sel_queue          [$];
-  bit           reenc_busy;
-  brc_job_tag_t reenc_job;
-  longint       reenc_due;
-  bit           load_busy;
-  brc_job_tag_t load_job;
-  bit           engine_busy;
-  brc_job_tag_t engine_job;
-  longint       engine_free_at;
+  timed_t       sel_queue          [           $];
+  bit           sel_late;
+  brc_job_tag_t sel_late_job;
+  bit           reenc_busy         [SOFT_ENGINES];
+  brc_job_tag_t reenc_job          [SOFT_ENGINES];
+  longint       reenc_due          [SOFT_ENGINES];
+  bit           load_busy          [SOFT_ENGINES];
+  brc_job_tag_t load_job           [SOFT_ENGINES];
+  bit           interp_busy        [SOFT_ENGINES];
+  brc_job_tag_t interp_job         [SOFT_ENGINES];
+  longint       interp_free_at     [SOFT_ENGINES];
   longint       interp_block_until;
-  timed_t       dec_queue          [$];
-  bit           corr_busy;
-  brc_job_tag_t corr_job;
-  longint       corr_due;
-  bit           corr_waiting_go;
-  longint       commit_due;
-  brc_job_tag_t late_job;
-  int           late_kind;
-  bit           reenc_hold;
+  timed_t       dec_queue          [SOFT_ENGINES] [$];
+  bit           corr_busy          [SOFT_ENGINES];
+  brc_job_tag_t corr_job           [SOFT_ENGINES];
+  longint       corr_due           [SOFT_ENGINES];
+  bit           corr_waiting_go    [SOFT_ENGINES];
+  longint       commit_due         [SOFT_ENGINES];
+  brc_job_tag_t late_job           [SOFT_ENGINES];
+  int           late_kind          [SOFT_ENGINES];
+
+  // Corrector bound K of each engine, kept by the admission test's rules
+  time_t        corr_bound         [SOFT_ENGINES];
 
   // Offsets for the handoff sweep: the message of one stage arrives at a set time
   longint       forced_due;
   int           forced_stage;
 
-  task automatic drop_job(brc_job_tag_t job);
+  task automatic clear_models();
+    sel_queue.delete();
+    sel_late = 1'b0;
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      reenc_busy[e]      = 1'b0;
+      load_busy[e]       = 1'b0;
+      interp_busy[e]     = 1'b0;
+      interp_free_at[e]  = 0;
+      corr_busy[e]       = 1'b0;
+      corr_waiting_go[e] = 1'b0;
+      commit_due[e]      = -1;
+      late_kind[e]       = 0;
+      corr_bound[e]      = '0;
+      dec_queue[e].delete();
+    end
+    pending_jobs.delete();
+  endtask
+
+  task automatic drop_job(int e, brc_job_tag_t job);
     int word;
     word = job_word(job);
     foreach (sel_queue[i]) begin
       if (sel_queue[i].job == job) begin
         if (late_messages) begin
-          late_job  = job;
-          late_kind = 1;
+          sel_late     = 1'b1;
+          sel_late_job = job;
         end
         sel_queue.delete(i);
         break;
       end
     end
-    if (reenc_busy && (reenc_job == job)) begin
-      reenc_busy = 1'b0;
+    if (reenc_busy[e] && (reenc_job[e] == job)) begin
+      reenc_busy[e] = 1'b0;
       if (late_messages) begin
-        late_job  = job;
-        late_kind = 2;
+        late_job[e]  = job;
+        late_kind[e] = 2;
       end
     end
-    if (load_busy && (load_job == job)) begin
-      load_busy = 1'b0;
+    if (load_busy[e] && (load_job[e] == job)) begin
+      load_busy[e] = 1'b0;
     end
-    if (engine_busy && (engine_job == job)) begin
-      engine_busy    = 1'b0;
-      engine_free_at = edge_count;
+    if (interp_busy[e] && (interp_job[e] == job)) begin
+      interp_busy[e]    = 1'b0;
+      interp_free_at[e] = edge_count;
     end
-    foreach (dec_queue[i]) begin
-      if (dec_queue[i].job == job) begin
-        dec_queue.delete(i);
+    for (int i = 0; i < dec_queue[e].size(); i++) begin
+      if (dec_queue[e][i].job == job) begin
+        dec_queue[e].delete(i);
         break;
       end
     end
-    if (corr_busy && (corr_job == job)) begin
-      corr_busy = 1'b0;
-      if (late_messages && !corr_waiting_go) begin
-        late_job  = job;
-        late_kind = 3;
+    if (corr_busy[e] && (corr_job[e] == job)) begin
+      corr_busy[e] = 1'b0;
+      if (late_messages && !corr_waiting_go[e]) begin
+        late_job[e]  = job;
+        late_kind[e] = 3;
       end
     end
     if (word >= 0) begin
@@ -508,46 +619,443 @@ module tb_brc_sched_soft;
     end
   endtask
 
-  task automatic check_start(string unit, brc_soft_job_t start, ref int last_number,
+  // Engine e holds a job in INTERP, CORR or COMMIT
+  function automatic bit engine_holds(int e, int except = -1);
+    foreach (pending_jobs[i]) begin
+      int word;
+      word = pending_jobs[i];
+      if ((word != except) && (words[word].engine == e)
+          && (words[word].stage inside {STAGE_INTERP, STAGE_CORR, STAGE_COMMIT})) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic time_t later_time(time_t a, time_t b);
+    return (time_gap(a, b) > 0) ? b : a;
+  endfunction
+
+  // A start in brc_interp at TIME tau sets K to max(K, tau + D) + C of the job
+  task automatic note_interp_start(int e, int word);
+    time_t from;
+    from = engine_holds(e, word) ? corr_bound[e] : time_now;
+    corr_bound[e] =
+        later_time(from, time_now + time_t'(spec_decision(words[word].profile, words[word].rho))) +
+        time_t'(spec_corr(words[word].profile, words[word].rho));
+  endtask
+
+  // A start in brc_corr lowers K to tau + C, or with a job b behind it in INTERP to
+  // max(tau_b + D_b + C_b, tau + C + C_b)
+  task automatic note_corr_start(int e, int word);
+    int    behind;
+    time_t lowered;
+    behind = -1;
+    foreach (pending_jobs[i]) begin
+      int job;
+      job = pending_jobs[i];
+      if ((job != word) && (words[job].engine == e) && (words[job].stage == STAGE_INTERP)) begin
+        behind = job;
+      end
+    end
+    lowered = time_now + time_t'(spec_corr(words[word].profile, words[word].rho));
+    if (behind >= 0) begin
+      lowered = later_time(
+          words[behind].start_time + time_t'(spec_own(
+              words[behind].profile, words[behind].rho
+          )),
+          lowered + time_t'(spec_corr(
+              words[behind].profile, words[behind].rho))
+      );
+    end
+    if (!engine_holds(e, word) || (time_gap(corr_bound[e], lowered) < 0)) begin
+      corr_bound[e] = lowered;
+    end
+  endtask
+
+  task automatic check_start(int e, string unit, brc_soft_job_t start, inout int last_number,
                              input logic taken);
     int word;
     word = job_word(start.job);
     if ((word < 0) || !words[word].admitted) begin
       fail($sformatf(
-           "%s start names job %0d/%0d, which is not an admitted job",
+           "%s %0d start names job %0d/%0d, which is not an admitted job",
            unit,
+           e,
            start.job.id,
            start.job.gen
            ));
       return;
+    end
+    if (words[word].engine != e) begin
+      fail($sformatf(
+           "%s %0d start names word %0d, bound to engine %0d", unit, e, word, words[word].engine));
     end
     if (start != words[word].info) begin
       fail($sformatf("%s start %p for word %0d, admitted as %p", unit, start, word, words[word].info
            ));
     end
     if (words[word].admit_number < last_number) begin
-      fail($sformatf("%s start of word %0d out of admission order", unit, word));
+      fail($sformatf("%s %0d start of word %0d out of admission order", unit, e, word));
     end
     if (taken) begin
       last_number = words[word].admit_number;
     end
   endtask
 
-  task automatic soft_models();
+  // One engine's re-encoder, interpolators, root counter and corrector
+  task automatic engine_models(int e);
     int word;
+    bit reenc_sent;
+    bit result_sent;
 
-    // Abort
-    if (abort_valid) begin
-      abort_count++;
-      word = job_word(abort_job);
-      if ((word < 0) || !words[word].admitted || (words[word].job_end != JOB_OPEN)
+    // Check that every start names one job of this engine, in admission order
+    if (reenc_start_valid[e]) begin
+      check_start(e, "re-encoder", reenc_start[e], last_reenc_number[e], reenc_start_ready[e]);
+    end
+    if (interp_start_valid[e]) begin
+      check_start(e, "interpolator", interp_start[e], last_interp_number[e], interp_start_ready[e]);
+    end
+    if (corr_start_valid[e]) begin
+      check_start(e, "corrector", corr_start[e], last_corr_number[e], corr_start_ready[e]);
+    end
+    if (dec_valid[e] && dec_ready[e]) begin
+      word = job_word(dec[e].job);
+      if ((word >= 0) && words[word].admitted && !words[word].aborted) begin
+        if (words[word].admit_number <= last_dec_number[e]) begin
+          fail($sformatf("decision of word %0d taken out of admission order", word));
+        end
+        last_dec_number[e] = words[word].admit_number;
+      end
+    end
+
+    // Re-encoder
+    if (reenc_start_valid[e] && reenc_start_ready[e]) begin
+      word = job_word(reenc_start[e].job);
+      if ((word < 0) || reenc_busy[e] || load_busy[e]) begin
+        fail($sformatf("re-encoder %0d start while busy or for an unknown job", e));
+      end else begin
+        reenc_busy[e] = 1'b1;
+        reenc_job[e]  = reenc_start[e].job;
+        reenc_due[e]  = edge_count + longint'(reenc_time);
+        if (forced_stage == 2) begin
+          reenc_due[e] = forced_due;
+        end
+        load_busy[e]         = 1'b1;
+        load_job[e]          = reenc_start[e].job;
+        words[word].in_reenc = 1'b1;
+        words[word].stage    = STAGE_REENC;
+      end
+    end
+    reenc_done_valid[e] <= 1'b0;
+    reenc_sent = 1'b0;
+    if (reenc_busy[e] && (reenc_due[e] <= edge_count + 1)) begin
+      reenc_done_valid[e] <= 1'b1;
+      reenc_done_job[e]   <= reenc_job[e];
+      reenc_busy[e] = 1'b0;
+      reenc_sent    = 1'b1;
+      word          = job_word(reenc_job[e]);
+      if (word >= 0) begin
+        words[word].in_reenc = 1'b0;
+        words[word].stage    = STAGE_READY;
+      end
+    end
+    reenc_start_ready[e] <= !reenc_busy[e] && !reenc_hold[e];
+    interp_load_free[e]  <= !load_busy[e];
+
+    // Interpolators and polynomial selection
+    if (interp_start_valid[e] && interp_start_ready[e]) begin
+      timed_t entry;
+      word = job_word(interp_start[e].job);
+      if ((word < 0) || !load_busy[e] || (load_job[e] != interp_start[e].job)) begin
+        fail($sformatf("interpolator %0d start for a job whose points are not loaded", e));
+      end else begin
+        int span;
+        int decide;
+        span   = interp_span(words[word].profile, words[word].rho) + interp_extra;
+        decide = decision_time(words[word].profile, words[word].rho) + interp_extra;
+        if (worst_case) begin
+          span   = spec_interval(words[word].profile, words[word].rho) - 25;
+          decide = spec_decision(words[word].profile, words[word].rho);
+        end
+        if (interp_keep[e]) begin
+          span = WATCHDOG_CYCLES;
+        end
+        note_interp_start(e, word);
+        interp_busy[e]    = 1'b1;
+        interp_job[e]     = interp_start[e].job;
+        interp_free_at[e] = edge_count + longint'(span);
+        load_busy[e]      = 1'b0;
+        entry.job         = interp_start[e].job;
+        entry.due         = edge_count + longint'(decide);
+        if (forced_stage == 4) begin
+          entry.due = forced_due;
+        end
+        dec_queue[e].push_back(entry);
+        words[word].in_interp  = 1'b1;
+        words[word].started    = 1'b1;
+        words[word].in_psel    = 1'b1;
+        words[word].start_time = time_now;
+        words[word].stage      = STAGE_INTERP;
+      end
+    end
+    interp_done_valid[e] <= 1'b0;
+    if (interp_busy[e] && (interp_free_at[e] <= edge_count + 1)) begin
+      interp_done_valid[e] <= 1'b1;
+      interp_done_job[e]   <= interp_job[e];
+      interp_busy[e] = 1'b0;
+      word           = job_word(interp_job[e]);
+      if (word >= 0) begin
+        words[word].in_interp = 1'b0;
+      end
+    end
+    interp_start_ready[e] <= !interp_busy[e]
+                             && (edge_count + 1 >= interp_free_at[e] + longint'(handover))
+                             && (edge_count + 1 >= interp_block_until);
+
+    // Decisions leave in start order, each held until it is taken
+    if (dec_valid[e] && dec_ready[e]) begin
+      word = job_word(dec[e].job);
+      if ((dec_queue[e].size() > 0) && (dec_queue[e][0].job == dec[e].job)) begin
+        void'(dec_queue[e].pop_front());
+      end
+      if ((word >= 0) && !words[word].aborted) begin
+        words[word].in_psel = 1'b0;
+        if (!dec[e].pass) begin
+          words[word].job_end = JOB_DONE_FAILED;
+          words[word].stage   = STAGE_LEAVING;
+        end
+        if (dec[e].pass && !(corr_start_valid[e] && corr_start_ready[e])) begin
+          fail($sformatf("passing decision of engine %0d taken without a corrector start", e));
+        end
+      end
+    end
+    if (corr_start_valid[e] && !(dec_valid[e] && dec_ready[e] && dec[e].pass)) begin
+      fail($sformatf("corrector %0d start without a passing decision of its engine", e));
+    end
+    if (!(dec_valid[e] && !dec_ready[e])) begin
+      dec_valid[e] <= 1'b0;
+      if ((dec_queue[e].size() > 0) && (dec_queue[e][0].due <= edge_count + 1)) begin
+        word = job_word(dec_queue[e][0].job);
+        dec_valid[e] <= 1'b1;
+        dec[e]       <= '0;
+        dec[e].job   <= dec_queue[e][0].job;
+        dec[e].pass  <= (word >= 0) && (words[word].plan != PLAN_NO_PASS);
+        dec[e].index <= TV_W'((word >= 0) ? words[word].soft_tv : 0);
+      end
+    end else if ((dec_queue[e].size() == 0) || (dec_queue[e][0].job != dec[e].job)) begin
+      // The job of the decision on offer was aborted
+      dec_valid[e] <= 1'b0;
+    end
+
+    // Note the time and urgency of each result
+    if (corr_result_valid[e]) begin
+      word = job_word(corr_result[e].job);
+      if ((word >= 0) && !words[word].result_seen) begin
+        words[word].result_seen = 1'b1;
+        words[word].result_time = time_now;
+        words[word].result_ug   = urgency_past[words[word].stream][2];
+      end
+    end
+
+    // Corrector and commit
+    if (corr_start_valid[e] && corr_start_ready[e]) begin
+      word = job_word(corr_start[e].job);
+      if ((word < 0) || corr_busy[e]) begin
+        fail($sformatf("corrector %0d start while busy or for an unknown job", e));
+      end else begin
+        if ((corr_start[e].rel_keep != words[word].profile.rel.soft_keep)
+            || (corr_start[e].rel_fix != words[word].profile.rel.soft_fix)) begin
+          fail($sformatf(
+               "corrector start of word %0d with reliabilities %0d and %0d",
+               word,
+               corr_start[e].rel_keep,
+               corr_start[e].rel_fix
+               ));
+        end
+        corr_start_count++;
+        note_corr_start(e, word);
+        corr_busy[e] = 1'b1;
+        corr_job[e]  = corr_start[e].job;
+        corr_due[e]  = edge_count + longint'(correction_time(words[word].profile, words[word].rho));
+        if (worst_case) begin
+          corr_due[e] = edge_count + longint'(spec_corr_time(words[word].profile, words[word].rho) -
+                                              commit_time(words[word].profile) - 2);
+        end
+        corr_waiting_go[e] = 1'b0;
+        if (forced_stage == 5) begin
+          corr_due[e] = forced_due;
+        end
+        words[word].in_corr   = 1'b1;
+        words[word].stage     = STAGE_CORR;
+        words[word].corr_time = time_now;
+      end
+    end
+    if (commit_go[e]) begin
+      word = job_word(commit_job[e]);
+      if (!corr_busy[e] || !corr_waiting_go[e] || (commit_job[e] != corr_job[e]) || (word < 0)
           || words[word].aborted) begin
         fail($sformatf(
-             "abort of job %0d/%0d, which is not a live soft job", abort_job.id, abort_job.gen));
+             "commit %0d of job %0d/%0d, which is not waiting for one",
+             e,
+             commit_job[e].id,
+             commit_job[e].gen
+             ));
       end else begin
-        words[word].aborted = 1'b1;
+        words[word].commit_seen = 1'b1;
+        commit_due[e]           = edge_count + longint'(commit_time(words[word].profile));
       end
-      drop_job(abort_job);
+    end
+    corr_result_valid[e] <= 1'b0;
+    commit_done_valid[e] <= 1'b0;
+    result_sent = 1'b0;
+    if (corr_busy[e] && !corr_waiting_go[e] && !corr_hold[e] && (corr_due[e] <= edge_count + 1))
+    begin
+      word = job_word(corr_job[e]);
+      corr_result_valid[e]     <= 1'b1;
+      corr_result[e].job       <= corr_job[e];
+      corr_result[e].ok        <= (words[word].plan != PLAN_CORR_FAIL);
+      corr_result[e].err_count <= ERRCNT_W'(words[word].soft_err);
+      corr_result[e].tv_index  <= TV_W'(words[word].soft_tv);
+      result_sent = 1'b1;
+      if (words[word].plan == PLAN_CORR_FAIL) begin
+        corr_busy[e]        = 1'b0;
+        words[word].in_corr = 1'b0;
+        words[word].job_end = JOB_DONE_FAILED;
+        words[word].stage   = STAGE_LEAVING;
+      end else begin
+        corr_waiting_go[e] = 1'b1;
+        commit_due[e]      = -1;
+        words[word].stage  = STAGE_COMMIT;
+      end
+    end else if (corr_busy[e] && corr_waiting_go[e] && !commit_hold[e] && (commit_due[e] >= 0)
+                 && (commit_due[e] <= edge_count + 1)) begin
+      word = job_word(corr_job[e]);
+      commit_done_valid[e]        <= 1'b1;
+      commit_done[e].job          <= corr_job[e];
+      commit_done[e].integrity_ok <= (words[word].plan != PLAN_INTEGRITY);
+      corr_busy[e] = 1'b0;
+      words[word].in_corr = 1'b0;
+      words[word].stage = STAGE_LEAVING;
+      words[word].finished = 1'b1;
+      words[word].finish_time = time_now + 1'b1;
+      words[word].job_end     = (words[word].plan == PLAN_INTEGRITY) ? JOB_DONE_INTEGRITY
+                                                                     : JOB_DONE_CORRECTED;
+      check_finish(word);
+    end
+    corr_start_ready[e] <= !corr_busy[e];
+
+    // Send a message of an aborted job that was already under way
+    if ((late_kind[e] == 2) && !reenc_sent) begin
+      late_count++;
+      reenc_done_valid[e] <= 1'b1;
+      reenc_done_job[e]   <= late_job[e];
+      late_kind[e] = 0;
+    end
+    if ((late_kind[e] == 3) && !result_sent) begin
+      late_count++;
+      corr_result_valid[e]     <= 1'b1;
+      corr_result[e].job       <= late_job[e];
+      corr_result[e].ok        <= 1'b1;
+      corr_result[e].err_count <= '0;
+      corr_result[e].tv_index  <= '0;
+      late_kind[e] = 0;
+    end
+  endtask
+
+  // Count the cycles in which both engines pass the same kind of message
+  task automatic note_both();
+    if (SOFT_ENGINES < 2) begin
+      return;
+    end
+    if (&reenc_done_valid) both_reenc_done++;
+    if (&(interp_start_valid & interp_start_ready)) both_interp_start++;
+    if (&(dec_valid & dec_ready)) both_decisions++;
+    if (&corr_result_valid) both_results++;
+    if (&commit_go) both_grants++;
+    if (&commit_done_valid) both_commit_ends++;
+  endtask
+
+  // Print every message between the scheduler and the soft units (+trace)
+  bit trace_on;
+
+  task automatic trace_ports();
+    if (admit_valid) begin
+      $display("edge %0d: word %0d admitted %0d to engine %0d", edge_count, job_word(admit.info.job
+               ), admit.admitted, admit.engine);
+    end
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      if (reenc_start_valid[e] && reenc_start_ready[e]) begin
+        $display("edge %0d: engine %0d re-encodes word %0d", edge_count, e, job_word(
+                 reenc_start[e].job));
+      end
+      if (reenc_done_valid[e]) begin
+        $display("edge %0d: engine %0d re-encoded word %0d", edge_count, e, job_word(
+                 reenc_done_job[e]));
+      end
+      if (interp_start_valid[e] && interp_start_ready[e]) begin
+        $display("edge %0d: engine %0d interpolates word %0d", edge_count, e, job_word(
+                 interp_start[e].job));
+      end
+      if (dec_valid[e] && dec_ready[e]) begin
+        $display("edge %0d: engine %0d decided word %0d, pass %0d", edge_count, e, job_word(
+                 dec[e].job), dec[e].pass);
+      end
+      if (corr_result_valid[e]) begin
+        $display("edge %0d: engine %0d corrected word %0d, ok %0d", edge_count, e, job_word(
+                 corr_result[e].job), corr_result[e].ok);
+      end
+      if (commit_go[e]) begin
+        $display("edge %0d: engine %0d commits word %0d", edge_count, e, job_word(commit_job[e]));
+      end
+      if (commit_done_valid[e]) begin
+        $display("edge %0d: engine %0d committed word %0d, integrity %0d", edge_count, e, job_word(
+                 commit_done[e].job), commit_done[e].integrity_ok);
+      end
+      if (abort_valid[e]) begin
+        $display("edge %0d: engine %0d aborts word %0d", edge_count, e, job_word(abort_job[e]));
+      end
+    end
+    if (soft_final_valid) begin
+      $display("edge %0d: word %0d ends", edge_count, job_word(soft_final_job));
+    end
+  endtask
+
+  task automatic soft_models();
+    int word;
+    bit rec_sent;
+    if (trace_on) begin
+      trace_ports();
+    end
+
+    note_both();
+
+    // Aborts: at most one a cycle, each to the engine that the job is bound to
+    if ($countones(abort_valid) > 1) begin
+      fail($sformatf("aborts %b in one cycle", abort_valid));
+    end
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      if (abort_valid[e]) begin
+        abort_count++;
+        word = job_word(abort_job[e]);
+        if ((word < 0) || !words[word].admitted || (words[word].job_end != JOB_OPEN)
+            || words[word].aborted) begin
+          fail($sformatf(
+               "abort %0d of job %0d/%0d, which is not a live soft job",
+               e,
+               abort_job[e].id,
+               abort_job[e].gen
+               ));
+        end else begin
+          if (words[word].engine != e) begin
+            fail($sformatf(
+                 "abort of word %0d on engine %0d, bound to engine %0d", word, e, words[word].engine
+                 ));
+          end
+          words[word].aborted = 1'b1;
+        end
+        drop_job(e, abort_job[e]);
+      end
     end
 
     // Admission
@@ -587,13 +1095,22 @@ module tb_brc_sched_soft;
                "word %0d admitted %0d, expected %0d", word, admit.admitted, words[word].expect_admit
                ));
         end
+        check_decision(word);
         if (admit.admitted) begin
           timed_t entry;
           int     points;
           admitted_count++;
           words[word].admit_number = admit_total;
           words[word].info         = admit.info;
+          words[word].engine       = int'(admit.engine);
+          words[word].stage        = STAGE_QUEUED;
           admit_total++;
+          if (int'(admit.engine) >= SOFT_ENGINES) begin
+            fail($sformatf("word %0d bound to engine %0d", word, admit.engine));
+            words[word].engine = 0;
+          end
+          engine_admits[words[word].engine]++;
+          pending_jobs.push_back(word);
           points = job_points(words[word].profile, words[word].rho);
           if ((int'(admit.info.n) != int'(words[word].profile.n))
               || (int'(admit.info.rho) != words[word].rho) || (int'(admit.info.points) != points)
@@ -623,231 +1140,268 @@ module tb_brc_sched_soft;
 
     // Record written
     rec_done_valid <= 1'b0;
+    rec_sent = 1'b0;
     foreach (sel_queue[i]) begin
       if (sel_queue[i].due <= edge_count + 1) begin
         rec_done_valid <= 1'b1;
         rec_done_job   <= sel_queue[i].job;
         sel_queue.delete(i);
+        rec_sent = 1'b1;
         break;
       end
     end
-
-    // Every start names one admitted job, with the fields it was admitted with, in admission order
-    if (reenc_start_valid) begin
-      check_start("re-encoder", reenc_start, last_reenc_number, reenc_start_ready);
-    end
-    if (interp_start_valid) begin
-      check_start("interpolator", interp_start, last_interp_number, interp_start_ready);
-    end
-    if (corr_start_valid) begin
-      check_start("corrector", corr_start, last_corr_number, corr_start_ready);
-    end
-    if (dec_valid && dec_ready) begin
-      word = job_word(dec.job);
-      if ((word >= 0) && words[word].admitted && !words[word].aborted) begin
-        if (words[word].admit_number <= last_dec_number) begin
-          fail($sformatf("decision of word %0d taken out of admission order", word));
-        end
-        last_dec_number = words[word].admit_number;
-      end
-    end
-
-    // Re-encoder
-    if (reenc_start_valid && reenc_start_ready) begin
-      word = job_word(reenc_start.job);
-      if ((word < 0) || reenc_busy || load_busy) begin
-        fail("re-encoder start while busy or for an unknown job");
-      end else begin
-        reenc_busy = 1'b1;
-        reenc_job  = reenc_start.job;
-        reenc_due  = edge_count + longint'(reenc_time);
-        if (forced_stage == 2) begin
-          reenc_due = forced_due;
-        end
-        load_busy            = 1'b1;
-        load_job             = reenc_start.job;
-        words[word].in_reenc = 1'b1;
-      end
-    end
-    reenc_done_valid <= 1'b0;
-    if (reenc_busy && (reenc_due <= edge_count + 1)) begin
-      reenc_done_valid <= 1'b1;
-      reenc_done_job   <= reenc_job;
-      reenc_busy = 1'b0;
-      word       = job_word(reenc_job);
-      if (word >= 0) begin
-        words[word].in_reenc = 1'b0;
-      end
-    end
-    reenc_start_ready <= !reenc_busy && !reenc_hold;
-    interp_load_free  <= !load_busy;
-
-    // Interpolators and polynomial selection
-    if (interp_start_valid && interp_start_ready) begin
-      timed_t entry;
-      word = job_word(interp_start.job);
-      if ((word < 0) || !load_busy || (load_job != interp_start.job)) begin
-        fail("interpolator start for a job whose points are not loaded");
-      end else begin
-        int span;
-        span = engine_span(words[word].profile, words[word].rho) + interp_extra;
-        engine_busy = 1'b1;
-        engine_job = interp_start.job;
-        engine_free_at = edge_count + longint'(span);
-        load_busy = 1'b0;
-        entry.job = interp_start.job;
-        entry.due = edge_count + longint'(decision_time(words[word].profile, words[word].rho)) +
-            longint'(interp_extra);
-        if (forced_stage == 4) begin
-          entry.due = forced_due;
-        end
-        dec_queue.push_back(entry);
-        words[word].in_interp  = 1'b1;
-        words[word].started    = 1'b1;
-        words[word].in_psel    = 1'b1;
-        words[word].start_time = time_now;
-      end
-    end
-    interp_done_valid <= 1'b0;
-    if (engine_busy && (engine_free_at <= edge_count + 1)) begin
-      interp_done_valid <= 1'b1;
-      interp_done_job   <= engine_job;
-      engine_busy = 1'b0;
-      word        = job_word(engine_job);
-      if (word >= 0) begin
-        words[word].in_interp = 1'b0;
-      end
-    end
-    interp_start_ready <= !engine_busy && (edge_count + 1 >= engine_free_at + longint'(handover))
-                          && (edge_count + 1 >= interp_block_until);
-
-    // Decisions leave in start order, each held until it is taken
-    if (dec_valid && dec_ready) begin
-      word = job_word(dec.job);
-      if ((dec_queue.size() > 0) && (dec_queue[0].job == dec.job)) begin
-        void'(dec_queue.pop_front());
-      end
-      if ((word >= 0) && !words[word].aborted) begin
-        words[word].in_psel = 1'b0;
-        if (!dec.pass) begin
-          words[word].job_end = JOB_DONE_FAILED;
-        end
-        if (dec.pass && !(corr_start_valid && corr_start_ready)) begin
-          fail("passing decision taken without a corrector start");
-        end
-      end
-    end
-    if (corr_start_valid && !(dec_valid && dec_ready && dec.pass)) begin
-      fail("corrector start without a passing decision");
-    end
-    dec_valid <= 1'b0;
-    if ((dec_queue.size() > 0) && (dec_queue[0].due <= edge_count + 1)) begin
-      word = job_word(dec_queue[0].job);
-      dec_valid <= 1'b1;
-      dec       <= '0;
-      dec.job   <= dec_queue[0].job;
-      dec.pass  <= (word >= 0) && (words[word].plan != PLAN_NO_PASS);
-      dec.index <= TV_W'((word >= 0) ? words[word].soft_tv : 0);
-    end
-
-    // Note the time and urgency of each result
-    if (corr_result_valid) begin
-      word = job_word(corr_result.job);
-      if ((word >= 0) && !words[word].result_seen) begin
-        words[word].result_seen = 1'b1;
-        words[word].result_time = time_now;
-        words[word].result_ug   = urgency_past[words[word].stream][2];
-      end
-    end
-
-    // Corrector and commit
-    if (corr_start_valid && corr_start_ready) begin
-      word = job_word(corr_start.job);
-      if ((word < 0) || corr_busy) begin
-        fail("corrector start while busy or for an unknown job");
-      end else begin
-        if ((corr_start.rel_keep != words[word].profile.rel.soft_keep)
-            || (corr_start.rel_fix != words[word].profile.rel.soft_fix)) begin
-          fail($sformatf(
-               "corrector start of word %0d with reliabilities %0d and %0d",
-               word,
-               corr_start.rel_keep,
-               corr_start.rel_fix
-               ));
-        end
-        corr_start_count++;
-        corr_busy = 1'b1;
-        corr_job = corr_start.job;
-        corr_due = edge_count + longint'(correction_time(words[word].profile, words[word].rho));
-        corr_waiting_go = 1'b0;
-        if (forced_stage == 5) begin
-          corr_due = forced_due;
-        end
-        words[word].in_corr = 1'b1;
-      end
-    end
-    if (commit_go) begin
-      word = job_word(commit_job);
-      if (!corr_busy || !corr_waiting_go || (commit_job != corr_job) || (word < 0)
-          || words[word].aborted) begin
-        fail($sformatf(
-             "commit of job %0d/%0d, which is not waiting for one", commit_job.id, commit_job.gen));
-      end else begin
-        words[word].commit_seen = 1'b1;
-        commit_due              = edge_count + longint'(commit_time(words[word].profile));
-      end
-    end
-    corr_result_valid <= 1'b0;
-    commit_done_valid <= 1'b0;
-    if (corr_busy && !corr_waiting_go && !corr_hold && (corr_due <= edge_count + 1)) begin
-      word = job_word(corr_job);
-      corr_result_valid     <= 1'b1;
-      corr_result.job       <= corr_job;
-      corr_result.ok        <= (words[word].plan != PLAN_CORR_FAIL);
-      corr_result.err_count <= ERRCNT_W'(words[word].soft_err);
-      corr_result.tv_index  <= TV_W'(words[word].soft_tv);
-      if (words[word].plan == PLAN_CORR_FAIL) begin
-        corr_busy = 1'b0;
-        words[word].in_corr = 1'b0;
-        words[word].job_end = JOB_DONE_FAILED;
-      end else begin
-        corr_waiting_go = 1'b1;
-        commit_due      = -1;
-      end
-    end else if (corr_busy && corr_waiting_go && !commit_hold && (commit_due >= 0)
-                 && (commit_due <= edge_count + 1)) begin
-      word = job_word(corr_job);
-      commit_done_valid        <= 1'b1;
-      commit_done.job          <= corr_job;
-      commit_done.integrity_ok <= (words[word].plan != PLAN_INTEGRITY);
-      corr_busy = 1'b0;
-      words[word].in_corr = 1'b0;
-      words[word].job_end = (words[word].plan == PLAN_INTEGRITY) ? JOB_DONE_INTEGRITY
-                                                                 : JOB_DONE_CORRECTED;
-    end
-    corr_start_ready <= !corr_busy;
-
-    // A message of an aborted job that was already under way
-    if ((late_kind != 0) && !rec_done_valid && !reenc_done_valid && !corr_result_valid) begin
+    if (sel_late && !rec_sent) begin
       late_count++;
-      case (late_kind)
-        1: begin
-          rec_done_valid <= 1'b1;
-          rec_done_job   <= late_job;
+      rec_done_valid <= 1'b1;
+      rec_done_job   <= sel_late_job;
+      sel_late = 1'b0;
+    end
+
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      engine_models(e);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Stream urgency and backlog by the specification's rules
+  //
+  // A stream's words count from their end until their release. U_s is the
+  // least D_w less the output beats of the stream's words up to and
+  // including w, and Ug_s also takes off EXPIRE_GUARD_w. X_s sums the beats
+  // of every other stream that the output serves first.
+
+  function automatic bit model_urgency(int stream, bit guarded, output time_t urgency);
+    int beats;
+    bit found;
+    beats   = 0;
+    found   = 1'b0;
+    urgency = '0;
+    for (int i = 0; i < stream_words[stream].size(); i++) begin
+      int    word;
+      time_t key;
+      word = stream_words[stream][i];
+      if (!words[word].ended) begin
+        break;
+      end
+      beats += words[word].beats;
+      key = words[word].due - time_t'(beats);
+      if (guarded) begin
+        key -= time_t'(words[word].profile.expire_guard);
+      end
+      if (!found || (time_gap(urgency, key) < 0)) begin
+        urgency = key;
+      end
+      found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic int model_remaining(int stream);
+    int beats;
+    beats = 0;
+    for (int i = 0; i < stream_words[stream].size(); i++) begin
+      if (!words[stream_words[stream][i]].ended) begin
+        break;
+      end
+      beats += words[stream_words[stream][i]].beats;
+    end
+    return beats;
+  endfunction
+
+  function automatic int model_backlog(int stream);
+    time_t own;
+    time_t other;
+    int    beats;
+    beats = 0;
+    if (!model_urgency(stream, 1'b0, own)) begin
+      return 0;
+    end
+    for (int t = 0; t < STREAMS; t++) begin
+      if ((t != stream) && model_urgency(t, 1'b0, other)) begin
+        if ((time_gap(own, other) < 0) || ((other == own) && (t < stream))) begin
+          beats += model_remaining(t);
         end
-        2: begin
-          reenc_done_valid <= 1'b1;
-          reenc_done_job   <= late_job;
+      end
+    end
+    return beats;
+  endfunction
+
+  // TIME at which the first expiry rule fires for a pending job of the stream, Ug - 3 - X
+  function automatic time_t model_reach(int stream);
+    time_t urgency;
+    void'(model_urgency(stream, 1'b1, urgency));
+    return urgency - time_t'(REACH_LEAD) - time_t'(model_backlog(stream));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Admission estimate of each engine
+  //
+  // E_e = max(E_prep, B_e + W_e + S_j, K_e + W_e + C_j) from the jobs bound to
+  // engine e, as offsets from the decision cycle.
+
+  function automatic estimate_t engine_estimate(int e, int word, time_t now);
+    estimate_t    result;
+    brc_profile_t profile;
+    int           rho;
+    int           run;
+    int           start;
+    int           charges;
+    int           backlog;
+    int           oldest;
+    profile = words[word].profile;
+    rho     = words[word].rho;
+    run     = spec_run(profile, rho);
+    start   = 0;
+    charges = 0;
+    oldest  = -1;
+    foreach (pending_jobs[i]) begin
+      int job;
+      job = pending_jobs[i];
+      if ((job != word) && (words[job].engine == e)
+          && (words[job].stage inside {STAGE_QUEUED, STAGE_REENC, STAGE_READY})) begin
+        charges += spec_charge(words[job].profile, words[job].rho);
+        if ((oldest < 0) || (words[job].admit_number < words[oldest].admit_number)) begin
+          oldest = job;
         end
-        default: begin
-          corr_result_valid     <= 1'b1;
-          corr_result.job       <= late_job;
-          corr_result.ok        <= 1'b1;
-          corr_result.err_count <= '0;
-          corr_result.tv_index  <= '0;
+      end
+    end
+
+    // Start estimate B: the oldest waiting job's preparation, or the job in the interpolators
+    if ((oldest >= 0) && (words[oldest].stage != STAGE_READY)) begin
+      start = larger(start,
+                     time_gap(now, words[oldest].decide_time) + spec_prep(words[oldest].profile));
+    end
+    if (interp_busy[e] && (job_word(interp_job[e]) >= 0)) begin
+      int job;
+      job = job_word(interp_job[e]);
+      start = larger(
+          start,
+          time_gap(
+              now, words[job].start_time
+          ) + spec_charge(
+              words[job].profile, words[job].rho)
+      );
+    end
+
+    backlog       = engine_holds(e) ? larger(0, time_gap(now, corr_bound[e])) : 0;
+    result.prep   = spec_prep(profile) + run;
+    result.queue  = start + charges + run;
+    result.corr   = backlog + charges + spec_corr(profile, rho);
+    result.finish = larger(result.prep, larger(result.queue, result.corr));
+    return result;
+  endfunction
+
+  // Check the binding and the admission of a decided candidate wherever the estimates leave no
+  // doubt: the smaller estimate, engine 0 on a tie, admitted when it is not later than Ug - 3 - X
+  // and fewer than three jobs wait
+  bit decision_checks;
+
+  task automatic check_decision(int word);
+    estimate_t estimates[SOFT_ENGINES];
+    time_t     now;
+    time_t     urgency;
+    int        best;
+    int        expected;
+    int        waiting;
+    int        reach;
+    bit        clear;
+    now      = time_now - 1'b1;
+    best     = 0;
+    expected = 0;
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      estimates[e]            = engine_estimate(e, word, now);
+      words[word].estimate[e] = estimates[e].finish;
+      if ((e == 0) || (estimates[e].finish < best)) begin
+        best     = estimates[e].finish;
+        expected = e;
+      end
+    end
+
+    // Binding
+    clear = 1'b1;
+    if (SOFT_ENGINES > 1) begin
+      clear = (estimates[SOFT_ENGINES-1].finish > estimates[0].finish + ESTIMATE_SLACK)
+              || (estimates[0].finish > estimates[SOFT_ENGINES-1].finish + ESTIMATE_SLACK);
+      if (!clear) begin
+        // Both estimates are E_prep, well clear of the other terms
+        clear = 1'b1;
+        for (int e = 0; e < SOFT_ENGINES; e++) begin
+          clear &= larger(estimates[e].queue, estimates[e].corr) <
+              estimates[e].prep - ESTIMATE_SLACK;
         end
-      endcase
-      late_kind = 0;
+      end
+    end
+    if (decision_checks && admit.admitted && clear) begin
+      binding_checks++;
+      if (int'(admit.engine) != expected) begin
+        fail($sformatf(
+             "word %0d bound to engine %0d with estimates +%0d and +%0d, expected engine %0d",
+             word,
+             admit.engine,
+             estimates[0].finish,
+             estimates[SOFT_ENGINES-1].finish,
+             expected
+             ));
+      end
+    end
+
+    // Admission
+    waiting = 0;
+    foreach (pending_jobs[i]) begin
+      if (words[pending_jobs[i]].stage inside {STAGE_QUEUED, STAGE_REENC, STAGE_READY}) begin
+        waiting++;
+      end
+    end
+    if (!model_urgency(words[word].stream, 1'b1, urgency)) begin
+      return;
+    end
+    reach            = time_gap(now, model_reach(words[word].stream));
+    words[word].room = reach - best;
+    if (trace_on) begin
+      $display("edge %0d: word %0d decided with Ug - 3 - X - E %0d, X %0d", edge_count, word,
+               words[word].room, model_backlog(words[word].stream));
+    end
+    if (decision_checks && (waiting < 3) && words[word].profile.soft_en && (job_points(
+            words[word].profile, words[word].rho
+        ) >= 2) &&
+            ((words[word].room > ESTIMATE_SLACK) || (words[word].room < -ESTIMATE_SLACK))) begin
+      admission_checks++;
+      if (admit.admitted != (words[word].room >= 0)) begin
+        fail($sformatf(
+             "word %0d admitted %0d with estimate +%0d and Ug - 3 - X at +%0d",
+             word,
+             admit.admitted,
+             best,
+             reach
+             ));
+      end
+    end
+  endtask
+
+  // A job that every unit ran within its bounds finishes within the estimate of its engine
+  bit finish_check_on;
+  int finish_margin_min;
+
+  task automatic check_finish(int word);
+    int margin;
+    if (!finish_check_on) begin
+      return;
+    end
+    margin = time_gap(
+        words[word].finish_time,
+        words[word].decide_time + time_t'(words[word].estimate[words[word].engine])
+    );
+    finish_checks++;
+    if (margin < finish_margin_min) begin
+      finish_margin_min = margin;
+    end
+    if (margin < -2) begin
+      fail($sformatf(
+           "word %0d finished %0d cycles after its estimate on engine %0d",
+           word,
+           -margin,
+           words[word].engine
+           ));
     end
   endtask
 
@@ -966,6 +1520,7 @@ module tb_brc_sched_soft;
     expected.tv_index  = (words[word].side.path.soft_dec
                           && (words[word].side.outcome == OUTCOME_CORRECTED)) ?
         TV_W'(words[word].soft_tv) : '0;
+    expected.soft_engine = words[word].side.path.soft_dec ? 1'(words[word].engine) : 1'b0;
     begin
       time_t age;
       age              = words[word].done_time - words[word].end_stamp;
@@ -1069,42 +1624,104 @@ module tb_brc_sched_soft;
     rel_ready <= (output_busy == 0) && !output_stalled;
   endtask
 
-  // One queue head and one oldest pending job at a time, and the time from each expiry to the
-  // end of the job
+  // One queue head per engine and one oldest pending job at a time, the expiry of each job, and
+  // the time from each expiry to the end of the job
   bit expire_watch;
+
+  logic [ENTRIES-1:0] queue_head[SOFT_ENGINES];
+
+  for (genvar e = 0; e < SOFT_ENGINES; e++) begin : g_head
+    assign queue_head[e] = u_dut.g_soft.u_soft.g_engine[e].u_engine.queue_head_q;
+  end
 
   task automatic observe_order();
     int burst;
-    if ($countones(u_dut.g_soft.u_soft.queue_head_q) > 1) begin
-      fail($sformatf("queue heads %b", u_dut.g_soft.u_soft.queue_head_q));
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      if ($countones(queue_head[e]) > 1) begin
+        fail($sformatf("queue heads %b of engine %0d", queue_head[e], e));
+      end
     end
     if ($countones(u_dut.g_soft.u_soft.oldest_q) > 1) begin
       fail($sformatf("oldest pending jobs %b", u_dut.g_soft.u_soft.oldest_q));
     end
     burst = 0;
-    for (int e = 0; e < REC_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       brc_job_tag_t job;
       job = u_dut.g_soft.u_soft.info_q[e].job;
       if (u_dut.g_soft.u_soft.expire[e] && (u_dut.g_soft.u_soft.state_q[e] != JOB_FREE)
           && (u_dut.g_soft.u_soft.state_q[e] != JOB_FINAL)) begin
+        int word;
         burst++;
         expire_edge[job] = edge_count;
+        word = job_word(job);
+        if ((word >= 0) && !words[word].expiry_seen) begin
+          words[word].expiry_seen = 1'b1;
+          words[word].expiry_time = time_now;
+          words[word].expiry_edge = edge_count;
+        end
         if (expire_watch) begin
-          first_expired_word = job_word(job);
+          first_expired_word = word;
           expire_watch       = 1'b0;
         end
       end
     end
     if (burst > expire_burst_max) begin
-      expire_burst_max = burst;
+      expire_burst_max  = burst;
+      expire_burst_edge = edge_count;
     end
-    if (soft_final_valid && expire_edge.exists(soft_final_job)) begin
-      int span;
-      span = int'(edge_count - expire_edge[soft_final_job]);
-      if (span > expire_end_max) begin
-        expire_end_max = span;
+    if (soft_final_valid) begin
+      int word;
+      word = job_word(soft_final_job);
+      if (word >= 0) begin
+        words[word].stage      = STAGE_ENDED;
+        words[word].final_edge = edge_count;
+        foreach (pending_jobs[i]) begin
+          if (pending_jobs[i] == word) begin
+            pending_jobs.delete(i);
+            break;
+          end
+        end
       end
-      expire_edge.delete(soft_final_job);
+      if (expire_edge.exists(soft_final_job)) begin
+        int span;
+        span = int'(edge_count - expire_edge[soft_final_job]);
+        if (span > expire_end_max) begin
+          expire_end_max = span;
+        end
+        expire_edge.delete(soft_final_job);
+      end
+    end
+  endtask
+
+  // An engine reads busy only while it holds a job, and reads busy whenever one of its units has
+  // held a live job for longer than an expiry takes to end it
+  int idle_run[SOFT_ENGINES];
+  int held_run[SOFT_ENGINES];
+
+  task automatic observe_busy();
+    if ((engine_busy >> SOFT_ENGINES) != '0) begin
+      fail($sformatf("busy %b for an engine that is not built", engine_busy));
+    end
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      bit holds;
+      bit unit_holds;
+      holds = 1'b0;
+      foreach (pending_jobs[i]) begin
+        if ((words[pending_jobs[i]].engine == e) && (words[pending_jobs[i]].stage inside {
+            STAGE_REENC, STAGE_READY, STAGE_INTERP, STAGE_CORR, STAGE_COMMIT})) begin
+          holds = 1'b1;
+        end
+      end
+      unit_holds = reenc_busy[e] || load_busy[e] || interp_busy[e] || (dec_queue[e].size() > 0)
+                   || corr_busy[e];
+      idle_run[e] = holds ? 0 : idle_run[e] + 1;
+      held_run[e] = (unit_holds && !engine_busy[e]) ? held_run[e] + 1 : 0;
+      if (engine_busy[e] && (idle_run[e] > 3)) begin
+        fail($sformatf("engine %0d reads busy without a job", e));
+      end
+      if (held_run[e] > EXPIRE_END_BOUND + 2) begin
+        fail($sformatf("engine %0d reads idle while its units hold a job", e));
+      end
     end
   endtask
 
@@ -1124,6 +1741,7 @@ module tb_brc_sched_soft;
       edge_count++;
       note_urgency();
       observe_order();
+      observe_busy();
       if (take_req && !slot_avail) begin
         stall_cycles++;
         run_stall++;
@@ -1148,10 +1766,12 @@ module tb_brc_sched_soft;
                              int rho, plan_e plan, int expect_admit, output int word,
                              input int gap = 0);
     word_t entry;
+    time_t call_time;
+    call_time = time_now;
 
     // Give every word its own soft reliabilities, so a job that takes another word's shows
     profile.rel.soft_keep = REL_W'(3 * words.size() + 1);
-    profile.rel.soft_fix  = REL_W'(5 * words.size() + 2);
+    profile.rel.soft_fix = REL_W'(5 * words.size() + 2);
     take_desc            <= '0;
     take_desc.stream     <= STREAM_W'(stream);
     take_desc.tag        <= TAG_W'($urandom);
@@ -1168,6 +1788,7 @@ module tb_brc_sched_soft;
         reason: REASON_NONE,
         plan: PLAN_CORRECT,
         job_end: JOB_OPEN,
+        stage: STAGE_NONE,
         side: '0,
         default: '0
     };
@@ -1178,6 +1799,7 @@ module tb_brc_sched_soft;
     entry.profile = profile;
     entry.beats = (int'(profile.k) + 3) / 4;
     entry.take_edge = edge_count;
+    entry.call_time = call_time;
     entry.ok = ok;
     entry.reason = reason;
     entry.rho = rho;
@@ -1207,8 +1829,36 @@ module tb_brc_sched_soft;
     words[word].end_edge  = edge_count;
     words[word].end_stamp = word_end_time;
     words[word].deadline  = edge_count + longint'(profile.deadline);
+    words[word].due       = word_end_time + time_t'(profile.deadline);
+    end_lead              = time_gap(call_time, word_end_time) - int'(geom_of(profile).rows);
     verdict_order.push_back(word);
     repeat (gap) @(posedge clk);
+  endtask
+
+  // Cycles from the call of ingest_word to the word's end stamp, less its rows, as last measured
+  int end_lead;
+
+  // Send one word whose deadline timestamp D is the given TIME, with the lead measured on the
+  // last word, which holds while slots are free
+  task automatic ingest_due(int stream, brc_profile_t profile, bit ok, int rho, plan_e plan,
+                            int expect_admit, time_t due, output int word, input int gap = 0);
+    profile.deadline =
+        DEADLINE_W'(time_gap(time_now, due) - int'(geom_of(profile).rows) - end_lead);
+    ingest_word(stream, profile, ok, REASON_NONE, rho, plan, expect_admit, word, gap);
+    if (words[word].due != due) begin
+      fail($sformatf(
+           "word %0d has its deadline at TIME %0d, planned %0d", word, words[word].due, due));
+    end
+  endtask
+
+  // Wait until a job reaches a stage or ends
+  task automatic wait_stage(int word, stage_e stage);
+    while ((words[word].stage < stage) && !words[word].released) @(posedge clk);
+  endtask
+
+  // Wait until TIME reaches the given value
+  task automatic wait_time(time_t limit);
+    while (time_gap(time_now, limit) > 0) @(posedge clk);
   endtask
 
   function automatic plan_e random_plan();
@@ -1224,10 +1874,19 @@ module tb_brc_sched_soft;
   // Tests
 
   // Stand-in units slower than the specification's bounds void the admission estimate, so
-  // clear the finish events that a_finish_bound checks. The simulator ignores the scope of
-  // $assertoff and would switch off every assertion.
+  // move the estimates that a_finish_bound reads a quarter of the TIME range ahead. The
+  // simulator ignores the scope of $assertoff and would switch off every assertion.
+  bit slow;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_slow
+    always @(posedge slow) begin
+      force u_dut.g_soft.u_soft.g_finish[e].estimate = time_now + time_t'(1 << (TIME_W - 2));
+    end
+  end
+
   task automatic slow_units();
-    force u_dut.g_soft.u_soft.finish = '0;
+    slow            = 1'b1;
+    finish_check_on = 1'b0;
   endtask
 
   // Hold one job in brc_corr (or in COMMIT) while later jobs are admitted and fail in brc_psel
@@ -1239,9 +1898,9 @@ module tb_brc_sched_soft;
     reenc_time = 100;
     sel_time   = 60;
     if (in_commit) begin
-      commit_hold = 1'b1;
+      commit_hold = '1;
     end else begin
-      corr_hold = 1'b1;
+      corr_hold = '1;
     end
     ingest_word(0, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, held);
     if (in_commit) begin
@@ -1293,7 +1952,7 @@ module tb_brc_sched_soft;
            held
            ));
     end
-    corr_hold = 1'b0;
+    corr_hold = '0;
   endtask
 
   task automatic test_hold_commit();
@@ -1304,7 +1963,7 @@ module tb_brc_sched_soft;
     hold_one(1'b1, 12, held);
 
     // Release the commit, then two more jobs must pass in order
-    commit_hold = 1'b0;
+    commit_hold = '0;
     while (!words[held].done) @(posedge clk);
     $display("soft_hold_commit: held word %0d left %s", held, words[held].side.reason.name());
     if (words[held].side.reason != REASON_NONE) begin
@@ -1328,7 +1987,7 @@ module tb_brc_sched_soft;
     profile    = make_profile(64, 48, 4, 20000, 60, 1200, 1'b1);
     reenc_time = 100;
     sel_time   = 60;
-    corr_hold  = 1'b1;
+    corr_hold  = '1;
     for (int i = 0; i < 7; i++) begin
       ingest_word(3, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, jobs[i], 20);
       if (i == 0) begin
@@ -1346,7 +2005,7 @@ module tb_brc_sched_soft;
     first = jobs[0];
     while (!words[jobs[6]].done) @(posedge clk);
     interp_extra = 0;
-    corr_hold    = 1'b0;
+    corr_hold    = '0;
     $display("soft_expire_seven: %0d jobs expired in one cycle, the last ended %0d cycles after",
              expire_burst_max, expire_end_max);
     foreach (jobs[i]) begin
@@ -1550,13 +2209,14 @@ module tb_brc_sched_soft;
   endtask
 
   // Failures faster than the engines and a slower engine than the budget assumes
-  task automatic test_saturate(int count);
+  task automatic test_saturate(int count, int delay);
     brc_profile_t profile;
     int           word;
-    $display("soft_saturate: failures every 1,000 cycles, engines 300 cycles slower than planned");
+    $display("soft_saturate: failures every 1,000 cycles, engines %0d cycles slower than planned",
+             delay);
     slow_units();
     profile         = make_profile(458, 410, 10, 8500, 284, 6316, 1'b1);
-    interp_extra    = 300;
+    interp_extra    = delay;
     check_deadlines = 1'b1;
     for (int i = 0; i < count; i++) begin
       ingest_word(i % 8, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word, 1000 - 117);
@@ -1591,13 +2251,13 @@ module tb_brc_sched_soft;
     $display("soft_queue_full: four waiting jobs and a fifth failure");
     slow_units();
     profile    = make_profile(458, 410, 10, 200000, 284, 6316, 1'b1);
-    reenc_hold = 1'b1;
+    reenc_hold = '1;
     for (int i = 0; i < 4; i++) begin
       ingest_word(i, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word, 100);
     end
     ingest_word(4, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 0, word, 100);
     repeat (400) @(posedge clk);
-    reenc_hold = 1'b0;
+    reenc_hold = '0;
     ingest_word(5, profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word, 100);
   endtask
 
@@ -1649,15 +2309,15 @@ module tb_brc_sched_soft;
     rel_ready          = 1'b0;
     out_done           = 1'b0;
     rec_done_valid     = 1'b0;
-    reenc_start_ready  = 1'b0;
-    reenc_done_valid   = 1'b0;
-    interp_load_free   = 1'b0;
-    interp_start_ready = 1'b0;
-    interp_done_valid  = 1'b0;
-    dec_valid          = 1'b0;
-    corr_start_ready   = 1'b0;
-    corr_result_valid  = 1'b0;
-    commit_done_valid  = 1'b0;
+    reenc_start_ready  = '0;
+    reenc_done_valid   = '0;
+    interp_load_free   = '0;
+    interp_start_ready = '0;
+    interp_done_valid  = '0;
+    dec_valid          = '0;
+    corr_start_ready   = '0;
+    corr_result_valid  = '0;
+    commit_done_valid  = '0;
     foreach (words[i]) begin
       if (!words[i].done) begin
         words[i].lost = 1'b1;
@@ -1665,19 +2325,12 @@ module tb_brc_sched_soft;
     end
     foreach (slot_word[i]) slot_word[i] = -1;
     foreach (stream_words[i]) stream_words[i].delete();
-    sel_queue.delete();
-    dec_queue.delete();
+    clear_models();
     verdict_order.delete();
     expire_edge.delete();
-    reenc_busy     = 1'b0;
-    load_busy      = 1'b0;
-    engine_busy    = 1'b0;
-    engine_free_at = 0;
-    corr_busy      = 1'b0;
-    late_kind      = 0;
-    output_busy    = 0;
-    done_word_1    = -1;
-    done_word_2    = -1;
+    output_busy = 0;
+    done_word_1 = -1;
+    done_word_2 = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     test_basic();
@@ -1933,7 +2586,7 @@ module tb_brc_sched_soft;
 
       // Wait until brc_interp can take a job, with no expiry while it holds the job ahead
       early = 1'b0;
-      while (!interp_start_ready) begin
+      while (!interp_start_ready[words[waiter].engine]) begin
         early |= words[waiter].released && words[ahead].in_interp;
         @(posedge clk);
       end
@@ -1989,6 +2642,522 @@ module tb_brc_sched_soft;
   endtask
 
   // -------------------------------------------------------------------------
+  // Tests of the second engine
+
+  // Send a failed word so that its admission is decided at about the given TIME, with the
+  // profile's deadline or with its deadline timestamp at due
+  task automatic ingest_decided(int stream, brc_profile_t profile, int rho, int expect_admit,
+                                time_t decide, output int word, input bit timed = 1'b0,
+                                input time_t due = '0);
+    int lead;
+    lead = int'(geom_of(profile).rows) + end_lead + HDD_LATENCY + DECIDE_AFTER_VERDICT;
+    wait_time(decide - time_t'(lead));
+    if (timed) begin
+      ingest_due(stream, profile, 1'b0, rho, PLAN_CORRECT, expect_admit, due, word);
+    end else begin
+      ingest_word(stream, profile, 1'b0, REASON_NONE, rho, PLAN_CORRECT, expect_admit, word);
+    end
+  endtask
+
+  // Deadline timestamp that puts Ug - 3 of a word alone in its stream at the given TIME
+  function automatic time_t lone_due(brc_profile_t profile, time_t reach, int backlog = 0);
+    return reach + time_t'(REACH_LEAD + backlog + (int'(profile.k) + 3) / 4
+                           + int'(profile.expire_guard));
+  endfunction
+
+  task automatic expect_engine(string test, int word, int engine);
+    while (!words[word].decided) @(posedge clk);
+    $display("%s: word %0d decided at TIME %0d, estimates +%0d and +%0d, bound to engine %0d",
+             test, word, words[word].decide_time, words[word].estimate[0],
+             words[word].estimate[SOFT_ENGINES-1], words[word].engine);
+    if (!words[word].admitted) begin
+      fail($sformatf("%s: word %0d was not admitted", test, word));
+    end else if (words[word].engine != engine) begin
+      fail($sformatf(
+           "%s: word %0d bound to engine %0d, expected engine %0d",
+           test,
+           word,
+           words[word].engine,
+           engine
+           ));
+    end
+  endtask
+
+  task automatic expect_corrected(string test, int word);
+    while (!words[word].released) @(posedge clk);
+    $display("%s: word %0d left %s, finished at TIME %0d", test, word,
+             words[word].side.reason.name(), words[word].finish_time);
+    if (words[word].side.reason != REASON_NONE) begin
+      fail($sformatf("%s: word %0d ended %s", test, word, words[word].side.reason.name()));
+    end
+  endtask
+
+  // DR-35 at (512, 464), eta 10. Engine 0 interpolates a long job (rho 0) and leaves it about
+  // 256 cycles after the new job's decision. Engine 1's corrector holds a short job (rho 46)
+  // with a second one decided behind it. The units take the specification's bounds, so engine
+  // 0's estimate for a new short job is about 150 cycles earlier than engine 1's, and its Ug - 3
+  // lies between the two. It must be bound to engine 0 and finish within that estimate.
+  task automatic test_bind_corr();
+    brc_profile_t roomy;
+    int           long_job;
+    int           first;
+    int           second;
+    int           word;
+    int           short_corr;
+    time_t        start;
+    time_t        engine0;
+    time_t        engine1;
+    time_t        first_decide;
+    time_t        reach;
+    $display("soft_bind_corr: a long job on engine 0, two short jobs at engine 1's corrector");
+    roomy      = make_profile(512, 464, 10, 40000, 300, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 60;
+    reenc_time = 100;
+    short_corr = spec_corr(roomy, 46);
+    $display("soft_bind_corr: rho 0: J %0d, D %0d, C %0d; rho 46: J %0d, D %0d, C %0d, S %0d",
+             spec_interval(roomy, 0), spec_decision(roomy, 0), spec_corr(roomy, 0), spec_interval(
+             roomy, 46), spec_decision(roomy, 46), short_corr, spec_run(roomy, 46));
+
+    ingest_word(0, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, long_job);
+    expect_engine("soft_bind_corr", long_job, 0);
+    wait_stage(long_job, STAGE_INTERP);
+    start = words[long_job].start_time;
+
+    // Engine 0's corrector bound for a new short job, and the short jobs timed so that engine 1's
+    // is 150 cycles later, the first entering brc_corr at about K_1 - 2 C. A job starts in
+    // brc_interp about 10 cycles after its re-encoding from its decision.
+    engine0 = start + time_t'(spec_own(roomy, 0) + short_corr);
+    first_decide = engine0 + time_t'(150 - 3 * short_corr) -
+        time_t'(spec_decision(roomy, 46) + reenc_time + 10);
+    ingest_decided(1, roomy, 46, 1, first_decide, first);
+    expect_engine("soft_bind_corr", first, 1);
+    ingest_decided(2, roomy, 46, 1, words[first].decide_time + 300, second);
+    expect_engine("soft_bind_corr", second, 1);
+    wait_stage(first, STAGE_CORR);
+    engine1 = words[first].corr_time + time_t'(3 * short_corr);
+    reach   = engine0 + time_t'(time_gap(engine0, engine1) / 2);
+    $display(
+        "soft_bind_corr: planned finish on engine 0 at TIME %0d, on engine 1 at %0d, Ug - 3 %0d",
+        engine0, engine1, reach);
+    if (time_gap(engine0, engine1) < 4 * ESTIMATE_SLACK) begin
+      fail("soft_bind_corr: the estimates of the two engines are too close to tell apart");
+    end
+
+    // Decide the new job 256 cycles before engine 0's interpolators are free
+    ingest_decided(3, roomy, 46, 1, start + time_t'(spec_interval(roomy, 0) - 25 - 256), word, 1'b1,
+                   lone_due(roomy, reach));
+    expect_engine("soft_bind_corr", word, 0);
+    $display("soft_bind_corr: at the decision the long job was in %s, the short jobs in %s and %s",
+             words[long_job].stage.name(), words[first].stage.name(), words[second].stage.name());
+    expect_corrected("soft_bind_corr", word);
+    if (time_gap(words[word].finish_time, reach) < 0) begin
+      fail("soft_bind_corr: the new job finished after Ug - 3");
+    end
+    expect_corrected("soft_bind_corr", long_job);
+    expect_corrected("soft_bind_corr", first);
+    expect_corrected("soft_bind_corr", second);
+  endtask
+
+  // DR-35 with both interpolators idle: engine 0's corrector holds one job and has a second
+  // decided behind it, and engine 1 is idle, so the new job must go to engine 1
+  task automatic test_bind_idle();
+    brc_profile_t roomy;
+    int           first;
+    int           second;
+    int           word;
+    $display("soft_bind_idle: engine 0's corrector two jobs deep, engine 1 idle");
+    roomy      = make_profile(512, 464, 10, 40000, 300, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 60;
+    reenc_time = 100;
+    ingest_word(0, roomy, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, first);
+    expect_engine("soft_bind_idle", first, 0);
+    wait_stage(first, STAGE_CORR);
+
+    // The second job's estimate is E_prep on both engines, so it goes to engine 0
+    ingest_decided(1, roomy, 46, 1, words[first].corr_time + 50, second);
+    expect_engine("soft_bind_idle", second, 0);
+    wait_stage(second, STAGE_INTERP);
+    repeat (spec_decision(roomy, 46) + 20) @(posedge clk);
+    if ((words[second].stage != STAGE_INTERP) || (words[first].stage != STAGE_CORR)) begin
+      fail("soft_bind_idle: engine 0 does not hold one job in brc_corr and one decided");
+    end
+
+    ingest_decided(2, roomy, 46, 1, time_now + 200, word);
+    expect_engine("soft_bind_idle", word, 1);
+    $display("soft_bind_idle: at the decision the jobs on engine 0 were %s and %s",
+             words[first].stage.name(), words[second].stage.name());
+    expect_corrected("soft_bind_idle", word);
+    expect_corrected("soft_bind_idle", first);
+    expect_corrected("soft_bind_idle", second);
+  endtask
+
+  // Equal estimates bind to engine 0: both engines idle, engine 0 busy in brc_corr, and both
+  // busy in brc_corr, each with E_prep well above the other terms
+  task automatic test_bind_tie();
+    brc_profile_t roomy;
+    int           word;
+    int           ahead;
+    int           other;
+    $display("soft_bind_tie: equal estimates with the engines idle and busy");
+    roomy      = make_profile(512, 464, 10, 40000, 300, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 60;
+    reenc_time = 100;
+
+    ingest_word(0, roomy, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, ahead);
+    expect_engine("soft_bind_tie", ahead, 0);
+    wait_stage(ahead, STAGE_CORR);
+    ingest_decided(1, roomy, 46, 1, words[ahead].corr_time + 50, word);
+    expect_engine("soft_bind_tie", word, 0);
+    expect_corrected("soft_bind_tie", word);
+
+    // One job on each engine, the second bound to engine 1 because the first waits on engine 0
+    reenc_hold = '1;
+    ingest_word(2, roomy, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, ahead);
+    ingest_word(3, roomy, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, other);
+    expect_engine("soft_bind_tie", ahead, 0);
+    expect_engine("soft_bind_tie", other, 1);
+    reenc_hold = '0;
+    wait_stage(ahead, STAGE_CORR);
+    wait_stage(other, STAGE_CORR);
+    ingest_decided(4, roomy, 46, 1, words[other].corr_time + 50, word);
+    expect_engine("soft_bind_tie", word, 0);
+    expect_corrected("soft_bind_tie", word);
+  endtask
+
+  // Ten pending jobs of one stream, four waiting and on each engine two in INTERP and one held
+  // in CORR, expire in one cycle t. The last ends by t + 11, every abort goes to the job's own
+  // engine, and every word is final by t + 12.
+  task automatic test_expire_ten();
+    brc_profile_t profile;
+    int           word;
+    int           jobs     [           $];
+    int           in_corr  [SOFT_ENGINES];
+    int           in_interp[SOFT_ENGINES];
+    int           waiting;
+    int           last_end;
+    longint       burst;
+    last_end = 0;
+    $display("soft_expire_ten: ten jobs of one stream expire together");
+    slow_units();
+    profile    = make_profile(64, 48, 4, 20000, 60, 1200, 1'b1);
+    reenc_time = 100;
+    sel_time   = 60;
+    corr_hold  = '1;
+
+    // Add jobs until every engine holds one in CORR and two in INTERP and four wait
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      ingest_word(3, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, -1, word, 20);
+      while (!words[word].decided) @(posedge clk);
+      if (words[word].admitted) begin
+        jobs.push_back(word);
+      end
+      repeat (200) @(posedge clk);
+      waiting = 0;
+      foreach (in_corr[e]) begin
+        in_corr[e]   = 0;
+        in_interp[e] = 0;
+      end
+      foreach (jobs[i]) begin
+        case (words[jobs[i]].stage)
+          STAGE_CORR: in_corr[words[jobs[i]].engine]++;
+          STAGE_INTERP: in_interp[words[jobs[i]].engine]++;
+          default: waiting++;
+        endcase
+      end
+      // Keep the interpolators of an engine busy from its second job in INTERP on, so that
+      // its waiting jobs stay waiting
+      foreach (in_corr[e]) begin
+        if ((in_corr[e] == 1) && (in_interp[e] >= 1)) begin
+          interp_keep[e] = 1'b1;
+        end
+      end
+      $display(
+          "soft_expire_ten: %0d jobs, engine 0 %0d in CORR %0d in INTERP, engine %0d %0d and %0d, %0d waiting",
+          jobs.size(), in_corr[0], in_interp[0], SOFT_ENGINES - 1, in_corr[SOFT_ENGINES-1],
+          in_interp[SOFT_ENGINES-1], waiting);
+      if ((jobs.size() == 4 + 3 * SOFT_ENGINES) && (waiting == 4)) begin
+        break;
+      end
+    end
+    if ((jobs.size() != 4 + 3 * SOFT_ENGINES) || (waiting != 4) || !(&interp_keep)) begin
+      fail("soft_expire_ten: the pending jobs did not reach four waiting and three per engine");
+    end
+
+    // Wait for the expiry, then check every job's end and final state against it
+    while (!words[jobs[0]].expiry_seen) @(posedge clk);
+    burst = words[jobs[0]].expiry_edge;
+    while (edge_count < burst + EXPIRE_END_BOUND + 1) @(posedge clk);
+    foreach (jobs[i]) begin
+      int slot;
+      slot = words[jobs[i]].slot;
+      if (!words[jobs[i]].expiry_seen || (words[jobs[i]].expiry_edge != burst)) begin
+        fail($sformatf(
+             "soft_expire_ten: word %0d (%s) expired at edge %0d, the others at %0d",
+             jobs[i],
+             words[jobs[i]].stage.name(),
+             words[jobs[i]].expiry_edge,
+             burst
+             ));
+      end
+      if (words[jobs[i]].stage != STAGE_ENDED) begin
+        fail($sformatf(
+             "soft_expire_ten: word %0d has not ended by t + %0d", jobs[i], EXPIRE_END_BOUND));
+      end else if (int'(words[jobs[i]].final_edge - burst) > last_end) begin
+        last_end = int'(words[jobs[i]].final_edge - burst);
+      end
+      if (u_dut.u_table.state_q[slot] != JOB_FINAL) begin
+        fail($sformatf(
+             "soft_expire_ten: word %0d is not final at t + %0d", jobs[i], EXPIRE_END_BOUND + 1));
+      end
+    end
+    interp_keep = '0;
+    corr_hold   = '0;
+    while (!words[jobs[jobs.size()-1]].done) @(posedge clk);
+    $display(
+        "soft_expire_ten: %0d jobs expired in one cycle, the last ended at t + %0d, aborts %0d",
+        expire_burst_max, last_end, abort_count);
+    foreach (jobs[i]) begin
+      if (words[jobs[i]].side.reason != REASON_EXPIRED) begin
+        fail($sformatf("word %0d ended %s", jobs[i], words[jobs[i]].side.reason.name()));
+      end
+    end
+    if (expire_burst_max < jobs.size()) begin
+      fail($sformatf("only %0d jobs expired in one cycle", expire_burst_max));
+    end
+  endtask
+
+  // Two jobs, one on each engine, with their re-encoders started in the same cycle, so that
+  // both engines' messages and grants fall in the same cycles
+  task automatic test_same_cycle();
+    brc_profile_t profile;
+    int           first;
+    int           second;
+    $display("soft_same_cycle: both engines' decisions, results, grants and commit ends at once");
+    profile    = make_profile(64, 48, 4, 40000, 60, 0, 1'b1);
+    sel_time   = 60;
+    reenc_time = 100;
+    corr_time  = 300;
+    reenc_hold = '1;
+    ingest_word(0, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(1, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, second);
+    expect_engine("soft_same_cycle", first, 0);
+    expect_engine("soft_same_cycle", second, 1);
+    repeat (100) @(posedge clk);
+    reenc_hold = '0;
+    expect_corrected("soft_same_cycle", first);
+    expect_corrected("soft_same_cycle", second);
+    $display(
+        "soft_same_cycle: cycles with both engines: %0d re-encoding ends, %0d starts in brc_interp, %0d decisions, %0d results, %0d grants, %0d commit ends",
+        both_reenc_done, both_interp_start, both_decisions, both_results, both_grants,
+        both_commit_ends);
+    if ((both_reenc_done == 0) || (both_interp_start == 0) || (both_decisions == 0)
+        || (both_results == 0) || (both_grants == 0) || (both_commit_ends == 0)) begin
+      fail("soft_same_cycle: some message never came from both engines in one cycle");
+    end
+    if (words[first].final_edge == words[second].final_edge) begin
+      fail("soft_same_cycle: two jobs ended in one cycle");
+    end
+  endtask
+
+  // DR-36 at (512, 464) with rho 46 (N = 2, G = 1). Lone jobs with SOFT_BUDGET 0 are charged
+  // D + C with J = (N + G - 1) max(d, ceil(n/18)) + 25, and admitted exactly when E_prep is not
+  // later than Ug - 3
+  task automatic test_admit_bound_n2();
+    brc_profile_t profile;
+    int           word;
+    int           lead;
+    int           prep_run;
+    int           margins  [5];
+    bit           reached  [int];
+    $display("soft_admit_bound_n2: lone jobs at (512, 464) with rho 46, SOFT_BUDGET 0");
+    profile    = make_profile(512, 464, 10, 40000, 300, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 60;
+    reenc_time = 100;
+    prep_run   = spec_prep(profile) + spec_run(profile, 46);
+    $display("soft_admit_bound_n2: J %0d, D %0d, C %0d, E_prep - TIME %0d", spec_interval(
+             profile, 46), spec_decision(profile, 46), spec_corr(profile, 46), prep_run);
+
+    // Measure the cycles from a word's end to its decision
+    ingest_word(0, profile, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, word);
+    while (!words[word].done) @(posedge clk);
+    lead = time_gap(words[word].end_stamp, words[word].decide_time);
+
+    margins = '{-30, -1, 0, 1, 30};
+    foreach (margins[i]) begin
+      time_t reach;
+      reach = time_now +
+          time_t'(int'(geom_of(profile).rows) + end_lead + lead + prep_run + margins[i]);
+      ingest_due(1 + i, profile, 1'b0, 46, PLAN_CORRECT, -1, lone_due(profile, reach), word);
+      while (!words[word].done) @(posedge clk);
+      reached[words[word].room] = 1'b1;
+      $display("soft_admit_bound_n2: Ug - 3 - E %0d, admitted %0d, %s", words[word].room,
+               words[word].admitted, words[word].side.reason.name());
+      if (words[word].admitted != (words[word].room >= 0)) begin
+        fail($sformatf(
+             "soft_admit_bound_n2: word %0d admitted %0d with Ug - 3 - E = %0d",
+             word,
+             words[word].admitted,
+             words[word].room
+             ));
+      end
+      if (words[word].admitted && (words[word].side.reason != REASON_NONE)) begin
+        fail($sformatf(
+             "soft_admit_bound_n2: admitted word %0d ended %s", word, words[word].side.reason.name()
+             ));
+      end
+    end
+    if (!reached.exists(-1) || !reached.exists(0)) begin
+      fail("soft_admit_bound_n2: no word met the admission test at Ug - 3 - E = -1 and 0");
+    end
+  endtask
+
+  // Sum of the beats of the streams other than s that the output serves before a stream whose
+  // urgency would be the given one
+  function automatic int backlog_before(int stream, time_t urgency);
+    time_t other;
+    int    beats;
+    beats = 0;
+    for (int t = 0; t < STREAMS; t++) begin
+      if ((t != stream) && model_urgency(t, 1'b0, other)) begin
+        if ((time_gap(urgency, other) < 0) || ((other == urgency) && (t < stream))) begin
+          beats += model_remaining(t);
+        end
+      end
+    end
+    return beats;
+  endfunction
+
+  // DR-37. Soft jobs of streams 1 and 2 are held in the engines while the output is stalled, so
+  // that three long words of stream 3, whose urgency is the earliest, stay keyed and unreleased.
+  // A hard word behind each job sets its stream's Ug, stream 1 first, so that both jobs reach
+  // Ug - 3 - X at the same TIME, X_1 being stream 3's beats and X_2 those of streams 1 and 3.
+  // Both must expire at exactly that TIME. Then lone candidates of streams served after all
+  // these are admitted only when E_prep <= Ug - 3 - X.
+  task automatic test_backlog();
+    brc_profile_t soft_profile;
+    brc_profile_t long_hard;
+    brc_profile_t far_hard;
+    int           first;
+    int           second;
+    int           word;
+    int           lead;
+    int           margins      [2];
+    bit           reached      [int];
+    time_t        target;
+    time_t        due;
+    $display("soft_backlog: two streams at Ug - 3 - X in one cycle, X from a stalled output");
+    soft_profile = make_profile(64, 48, 4, 40000, 200, 0, 1'b1);
+    long_hard    = make_profile(458, 410, 10, 1000, 284, 0, 1'b0);
+    far_hard     = make_profile(64, 48, 4, 60000, 200, 0, 1'b0);
+    sel_time     = 60;
+    reenc_time   = 100;
+
+    // Measure the cycles from a word's end to its decision
+    ingest_word(0, soft_profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    while (!words[word].done) @(posedge clk);
+    lead      = time_gap(words[word].end_stamp, words[word].decide_time);
+    corr_hold = '1;
+
+    ingest_word(1, soft_profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(2, soft_profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, second);
+    wait_stage(first, STAGE_CORR);
+    wait_stage(second, STAGE_INTERP);
+    repeat (decision_time(soft_profile, 0) + 20) @(posedge clk);
+    $display("soft_backlog: jobs of streams 1 and 2 on engines %0d and %0d, %s and %s",
+             words[first].engine, words[second].engine, words[first].stage.name(),
+             words[second].stage.name());
+
+    // Stall the output and fill streams 3 and 5
+    output_stalled = 1'b1;
+    while (output_busy > 0) @(posedge clk);
+    for (int i = 0; i < 3; i++) begin
+      ingest_word(3, long_hard, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    end
+    for (int i = 0; i < 2; i++) begin
+      ingest_word(5, far_hard, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    end
+
+    // Add the hard words that set Ug of streams 1 and 2
+    target = time_now + 1200;
+    due = lone_due(soft_profile, target, model_remaining(3) + words[first].beats);
+    ingest_due(1, soft_profile, 1'b1, 0, PLAN_CORRECT, -1, due, word);
+    due = lone_due(soft_profile, target,
+                   model_remaining(3) + model_remaining(1) + words[second].beats);
+    ingest_due(2, soft_profile, 1'b1, 0, PLAN_CORRECT, -1, due, word);
+    repeat (20) @(posedge clk);
+    $display(
+        "soft_backlog: X of streams 1 and 2 %0d and %0d, Ug - 3 - X at TIME %0d and %0d, planned %0d",
+        model_backlog(1), model_backlog(2), model_reach(1), model_reach(2), target);
+    if ((model_reach(1) != target) || (model_reach(2) != target)) begin
+      fail("soft_backlog: the streams do not reach Ug - 3 - X at the planned TIME");
+    end
+
+    // Both jobs expire when TIME reaches Ug - 3 - X, not later
+    while (!words[first].expiry_seen || !words[second].expiry_seen) begin
+      if (time_gap(target, time_now) > EXPIRE_END_BOUND) begin
+        break;
+      end
+      @(posedge clk);
+    end
+    check_expiry("soft_backlog", first, target);
+    check_expiry("soft_backlog", second, target);
+    corr_hold = '0;
+
+    // Lone candidates behind the stalled streams. X depends on the candidate's own urgency, which
+    // depends on X, so settle both in a few passes.
+    margins   = '{-1, 0};
+    foreach (margins[i]) begin
+      int    stream;
+      int    backlog;
+      int    beats;
+      time_t reach;
+      stream  = 4 + 2 * i;
+      beats   = (int'(soft_profile.k) + 3) / 4;
+      reach   = time_now + time_t'(int'(geom_of(soft_profile).rows) + end_lead + lead);
+      reach   = reach + time_t'(spec_prep(soft_profile) + spec_run(soft_profile, 0) + margins[i]);
+      backlog = 0;
+      for (int pass = 0; pass < 4; pass++) begin
+        due     = lone_due(soft_profile, reach, backlog);
+        backlog = backlog_before(stream, due - time_t'(beats));
+      end
+      due = lone_due(soft_profile, reach, backlog);
+      ingest_due(stream, soft_profile, 1'b0, 0, PLAN_CORRECT, -1, due, word);
+      while (!words[word].decided) @(posedge clk);
+      reached[words[word].room] = 1'b1;
+      $display("soft_backlog: candidate of stream %0d with X %0d: Ug - 3 - X - E %0d, admitted %0d",
+               stream, model_backlog(stream), words[word].room, words[word].admitted);
+      if (words[word].admitted != (words[word].room >= 0)) begin
+        fail($sformatf(
+             "soft_backlog: word %0d admitted %0d with Ug - 3 - X - E = %0d",
+             word,
+             words[word].admitted,
+             words[word].room
+             ));
+      end
+    end
+    if (!reached.exists(-1) || !reached.exists(0)) begin
+      fail("soft_backlog: no candidate met the admission test at Ug - 3 - X - E = -1 and 0");
+    end
+    output_stalled = 1'b0;
+  endtask
+
+  task automatic check_expiry(string test, int word, time_t reach);
+    if (!words[word].expiry_seen) begin
+      fail($sformatf("%s: word %0d did not expire", test, word));
+      return;
+    end
+    $display("%s: word %0d of stream %0d expired at TIME %0d, Ug - 3 - X at %0d", test, word,
+             words[word].stream, words[word].expiry_time, reach);
+    if (words[word].expiry_time != reach) begin
+      fail($sformatf("%s: word %0d did not expire when TIME reached Ug - 3 - X", test, word));
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Main
 
   task automatic drain();
@@ -2015,30 +3184,45 @@ module tb_brc_sched_soft;
 
   initial begin
     int count;
+    int delay;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("count=%d", count)) count = 0;
+    if (!$value$plusargs("delay=%d", delay)) delay = 300;
+    trace_on = $test$plusargs("trace");
     void'($urandom(seed));
     $display("tb_brc_sched_soft: test %s, seed %0d", test_name, seed);
 
     foreach (slot_word[i]) slot_word[i] = -1;
-    edge_count          = 0;
-    done_word_1         = -1;
-    done_word_2         = -1;
-    sel_time            = 245;
-    reenc_time          = 1000;
-    corr_time           = -1;
-    handover            = 20;
-    interp_extra        = 0;
-    check_deadlines     = 1'b0;
-    late_messages       = 1'b0;
-    corr_hold           = 1'b0;
-    commit_hold         = 1'b0;
-    admit_total         = 0;
-    last_reenc_number   = -1;
-    last_interp_number  = -1;
-    last_dec_number     = -1;
-    last_corr_number    = -1;
+    edge_count        = 0;
+    done_word_1       = -1;
+    done_word_2       = -1;
+    sel_time          = 245;
+    reenc_time        = 1000;
+    corr_time         = -1;
+    handover          = 20;
+    interp_extra      = 0;
+    worst_case        = 1'b0;
+    slow              = 1'b0;
+    check_deadlines   = 1'b0;
+    late_messages     = 1'b0;
+    decision_checks   = 1'b1;
+    finish_check_on   = 1'b1;
+    finish_margin_min = 1 << 30;
+    end_lead          = 1;
+    reenc_hold        = '0;
+    interp_keep       = '0;
+    corr_hold         = '0;
+    commit_hold       = '0;
+    admit_total       = 0;
+    for (int e = 0; e < SOFT_ENGINES; e++) begin
+      last_reenc_number[e]  = -1;
+      last_interp_number[e] = -1;
+      last_dec_number[e]    = -1;
+      last_corr_number[e]   = -1;
+      idle_run[e]           = 0;
+      held_run[e]           = 0;
+    end
     expire_end_max      = 0;
     expire_burst_max    = 0;
     first_expired_word  = -1;
@@ -2048,45 +3232,39 @@ module tb_brc_sched_soft;
     worst_slack         = 1 << 30;
     last_corrected_word = -1;
     last_verdict        = -VERDICT_GAP;
-    reenc_busy          = 1'b0;
-    load_busy           = 1'b0;
-    engine_busy         = 1'b0;
-    engine_free_at      = 0;
     interp_block_until  = 0;
-    corr_busy           = 1'b0;
-    late_kind           = 0;
-    reenc_hold          = 1'b0;
     forced_stage        = 0;
     output_busy         = 0;
     output_stalled      = 1'b0;
+    clear_models();
 
-    rst_n               = 1'b0;
-    take_req            = 1'b0;
-    take_desc           = '0;
-    word_end            = 1'b0;
-    word_end_job        = '0;
-    word_end_time       = '0;
-    verdict_valid       = 1'b0;
-    verdict             = '0;
-    rel_ready           = 1'b0;
-    out_done            = 1'b0;
-    out_done_slot       = '0;
-    rec_done_valid      = 1'b0;
-    rec_done_job        = '0;
-    reenc_start_ready   = 1'b0;
-    reenc_done_valid    = 1'b0;
-    reenc_done_job      = '0;
-    interp_load_free    = 1'b0;
-    interp_start_ready  = 1'b0;
-    interp_done_valid   = 1'b0;
-    interp_done_job     = '0;
-    dec_valid           = 1'b0;
-    dec                 = '0;
-    corr_start_ready    = 1'b0;
-    corr_result_valid   = 1'b0;
-    corr_result         = '0;
-    commit_done_valid   = 1'b0;
-    commit_done         = '0;
+    rst_n              = 1'b0;
+    take_req           = 1'b0;
+    take_desc          = '0;
+    word_end           = 1'b0;
+    word_end_job       = '0;
+    word_end_time      = '0;
+    verdict_valid      = 1'b0;
+    verdict            = '0;
+    rel_ready          = 1'b0;
+    out_done           = 1'b0;
+    out_done_slot      = '0;
+    rec_done_valid     = 1'b0;
+    rec_done_job       = '0;
+    reenc_start_ready  = '0;
+    reenc_done_valid   = '0;
+    reenc_done_job     = '0;
+    interp_load_free   = '0;
+    interp_start_ready = '0;
+    interp_done_valid  = '0;
+    interp_done_job    = '0;
+    dec_valid          = '0;
+    dec                = '0;
+    corr_start_ready   = '0;
+    corr_result_valid  = '0;
+    corr_result        = '0;
+    commit_done_valid  = '0;
+    commit_done        = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -2096,7 +3274,7 @@ module tb_brc_sched_soft;
       "dr17": test_dr17((count != 0) ? count : 12);
       "dr19": test_dr19((count != 0) ? count : 5000);
       "expiry": test_expiry();
-      "saturate": test_saturate((count != 0) ? count : 120);
+      "saturate": test_saturate((count != 0) ? count : 120, delay);
       "reserve": test_reserve((count != 0) ? count : 1500);
       "queue_full": test_queue_full();
       "random": test_random((count != 0) ? count : 3000);
@@ -2110,6 +3288,13 @@ module tb_brc_sched_soft;
       "close_pair": test_close_pair();
       "reach_edge": test_reach_edge();
       "dispatch_corr": test_dispatch_corr();
+      "bind_corr": test_bind_corr();
+      "bind_idle": test_bind_idle();
+      "bind_tie": test_bind_tie();
+      "expire_ten": test_expire_ten();
+      "same_cycle": test_same_cycle();
+      "admit_bound_n2": test_admit_bound_n2();
+      "backlog": test_backlog();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -2149,8 +3334,18 @@ module tb_brc_sched_soft;
     $display(
         "tb_brc_sched_soft: at most %0d jobs expired in one cycle, end at most %0d cycles after expiry",
         expire_burst_max, expire_end_max);
-    if (expire_end_max > 8) begin
-      fail($sformatf("a job ended %0d cycles after its expiry, more than eight", expire_end_max));
+    $display(
+        "tb_brc_sched_soft: jobs bound to each engine %p, %0d bindings and %0d admissions checked",
+        engine_admits, binding_checks, admission_checks);
+    if (finish_checks > 0) begin
+      $display("tb_brc_sched_soft: %0d jobs finished at least %0d cycles before their estimates",
+               finish_checks, finish_margin_min);
+    end
+    if (expire_end_max > EXPIRE_END_BOUND) begin
+      fail(
+          $sformatf(
+          "a job ended %0d cycles after its expiry, more than %0d", expire_end_max, EXPIRE_END_BOUND
+          ));
     end
 
     // Test goals
@@ -2188,6 +3383,13 @@ module tb_brc_sched_soft;
       "saturate": begin
         if ((expired_count == 0) || (corrected_count == 0)) begin
           fail("saturate: expected both corrections and expiries");
+        end
+      end
+      "random": begin
+        foreach (engine_admits[e]) begin
+          if (engine_admits[e] == 0) begin
+            fail($sformatf("random: no job was bound to engine %0d", e));
+          end
         end
       end
       "reserve": begin

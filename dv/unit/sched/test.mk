@@ -39,115 +39,198 @@ sched_stale_TOP  := tb_brc_sched
 sched_stale_ARGS := +seed=5 +test=stale +words=300
 
 TESTS += sched_soft_basic
-sched_soft_basic_TB   := dv/unit/sched/tb_soft.f
-sched_soft_basic_TOP  := tb_brc_sched_soft
-sched_soft_basic_C    := dv/model/brc_model.c
-sched_soft_basic_ARGS := +seed=1 +test=basic
+sched_soft_basic_TB    := dv/unit/sched/tb_soft.f
+sched_soft_basic_TOP   := tb_brc_sched_soft
+sched_soft_basic_C     := dv/model/brc_model.c
+sched_soft_basic_BUILD := one
+sched_soft_basic_ARGS  := +seed=1 +test=basic
 
 TESTS += sched_soft_dr17
-sched_soft_dr17_TB   := dv/unit/sched/tb_soft.f
-sched_soft_dr17_TOP  := tb_brc_sched_soft
-sched_soft_dr17_C    := dv/model/brc_model.c
-sched_soft_dr17_ARGS := +seed=2 +test=dr17 +count=12
+sched_soft_dr17_TB    := dv/unit/sched/tb_soft.f
+sched_soft_dr17_TOP   := tb_brc_sched_soft
+sched_soft_dr17_C     := dv/model/brc_model.c
+sched_soft_dr17_BUILD := one
+sched_soft_dr17_ARGS  := +seed=2 +test=dr17 +count=12
 
 TESTS += sched_soft_dr19
-sched_soft_dr19_TB   := dv/unit/sched/tb_soft.f
-sched_soft_dr19_TOP  := tb_brc_sched_soft
-sched_soft_dr19_C    := dv/model/brc_model.c
-sched_soft_dr19_ARGS := +seed=3 +test=dr19 +count=5000
+sched_soft_dr19_TB    := dv/unit/sched/tb_soft.f
+sched_soft_dr19_TOP   := tb_brc_sched_soft
+sched_soft_dr19_C     := dv/model/brc_model.c
+sched_soft_dr19_BUILD := one
+sched_soft_dr19_ARGS  := +seed=3 +test=dr19 +count=5000
 
 TESTS += sched_soft_expiry
-sched_soft_expiry_TB   := dv/unit/sched/tb_soft.f
-sched_soft_expiry_TOP  := tb_brc_sched_soft
-sched_soft_expiry_C    := dv/model/brc_model.c
-sched_soft_expiry_ARGS := +seed=4 +test=expiry
+sched_soft_expiry_TB    := dv/unit/sched/tb_soft.f
+sched_soft_expiry_TOP   := tb_brc_sched_soft
+sched_soft_expiry_C     := dv/model/brc_model.c
+sched_soft_expiry_BUILD := one
+sched_soft_expiry_ARGS  := +seed=4 +test=expiry
 
+# The output beats of the streams served first (DR-37) keep about 100 cycles of room at each
+# admission here, so the engines run 450 cycles slow to reach expiries with one engine
 TESTS += sched_soft_saturate
-sched_soft_saturate_TB   := dv/unit/sched/tb_soft.f
-sched_soft_saturate_TOP  := tb_brc_sched_soft
-sched_soft_saturate_C    := dv/model/brc_model.c
-sched_soft_saturate_ARGS := +seed=5 +test=saturate +count=120
+sched_soft_saturate_TB    := dv/unit/sched/tb_soft.f
+sched_soft_saturate_TOP   := tb_brc_sched_soft
+sched_soft_saturate_C     := dv/model/brc_model.c
+sched_soft_saturate_BUILD := one
+sched_soft_saturate_ARGS  := +seed=5 +test=saturate +count=120 +delay=450
 
 TESTS += sched_soft_reserve
-sched_soft_reserve_TB   := dv/unit/sched/tb_soft.f
-sched_soft_reserve_TOP  := tb_brc_sched_soft
-sched_soft_reserve_C    := dv/model/brc_model.c
-sched_soft_reserve_ARGS := +seed=6 +test=reserve +count=1500
+sched_soft_reserve_TB    := dv/unit/sched/tb_soft.f
+sched_soft_reserve_TOP   := tb_brc_sched_soft
+sched_soft_reserve_C     := dv/model/brc_model.c
+sched_soft_reserve_BUILD := one
+sched_soft_reserve_ARGS  := +seed=6 +test=reserve +count=1500
 
 TESTS += sched_soft_queue_full
-sched_soft_queue_full_TB   := dv/unit/sched/tb_soft.f
-sched_soft_queue_full_TOP  := tb_brc_sched_soft
-sched_soft_queue_full_C    := dv/model/brc_model.c
-sched_soft_queue_full_ARGS := +seed=7 +test=queue_full
+sched_soft_queue_full_TB    := dv/unit/sched/tb_soft.f
+sched_soft_queue_full_TOP   := tb_brc_sched_soft
+sched_soft_queue_full_C     := dv/model/brc_model.c
+sched_soft_queue_full_BUILD := one
+sched_soft_queue_full_ARGS  := +seed=7 +test=queue_full
 
 TESTS += sched_soft_random
-sched_soft_random_TB   := dv/unit/sched/tb_soft.f
-sched_soft_random_TOP  := tb_brc_sched_soft
-sched_soft_random_C    := dv/model/brc_model.c
-sched_soft_random_ARGS := +seed=8 +test=random +count=3000
+sched_soft_random_TB    := dv/unit/sched/tb_soft.f
+sched_soft_random_TOP   := tb_brc_sched_soft
+sched_soft_random_C     := dv/model/brc_model.c
+sched_soft_random_BUILD := one
+sched_soft_random_ARGS  := +seed=8 +test=random +count=3000
 
 TESTS += sched_soft_reset
-sched_soft_reset_TB   := dv/unit/sched/tb_soft.f
-sched_soft_reset_TOP  := tb_brc_sched_soft
-sched_soft_reset_C    := dv/model/brc_model.c
-sched_soft_reset_ARGS := +seed=9 +test=reset
+sched_soft_reset_TB    := dv/unit/sched/tb_soft.f
+sched_soft_reset_TOP   := tb_brc_sched_soft
+sched_soft_reset_C     := dv/model/brc_model.c
+sched_soft_reset_BUILD := one
+sched_soft_reset_ARGS  := +seed=9 +test=reset
 
 TESTS += sched_soft_behind
-sched_soft_behind_TB   := dv/unit/sched/tb_soft.f
-sched_soft_behind_TOP  := tb_brc_sched_soft
-sched_soft_behind_C    := dv/model/brc_model.c
-sched_soft_behind_ARGS := +seed=10 +test=behind
+sched_soft_behind_TB    := dv/unit/sched/tb_soft.f
+sched_soft_behind_TOP   := tb_brc_sched_soft
+sched_soft_behind_C     := dv/model/brc_model.c
+sched_soft_behind_BUILD := one
+sched_soft_behind_ARGS  := +seed=10 +test=behind
 
 TESTS += sched_soft_dr20
-sched_soft_dr20_TB   := dv/unit/sched/tb_soft.f
-sched_soft_dr20_TOP  := tb_brc_sched_soft
-sched_soft_dr20_C    := dv/model/brc_model.c
-sched_soft_dr20_ARGS := +seed=11 +test=dr20 +count=16
+sched_soft_dr20_TB    := dv/unit/sched/tb_soft.f
+sched_soft_dr20_TOP   := tb_brc_sched_soft
+sched_soft_dr20_C     := dv/model/brc_model.c
+sched_soft_dr20_BUILD := one
+sched_soft_dr20_ARGS  := +seed=11 +test=dr20 +count=16
 
 TESTS += sched_soft_hold_corr
-sched_soft_hold_corr_TB   := dv/unit/sched/tb_soft.f
-sched_soft_hold_corr_TOP  := tb_brc_sched_soft
-sched_soft_hold_corr_C    := dv/model/brc_model.c
-sched_soft_hold_corr_ARGS := +seed=12 +test=hold_corr
+sched_soft_hold_corr_TB    := dv/unit/sched/tb_soft.f
+sched_soft_hold_corr_TOP   := tb_brc_sched_soft
+sched_soft_hold_corr_C     := dv/model/brc_model.c
+sched_soft_hold_corr_BUILD := one
+sched_soft_hold_corr_ARGS  := +seed=12 +test=hold_corr
 
 TESTS += sched_soft_hold_commit
-sched_soft_hold_commit_TB   := dv/unit/sched/tb_soft.f
-sched_soft_hold_commit_TOP  := tb_brc_sched_soft
-sched_soft_hold_commit_C    := dv/model/brc_model.c
-sched_soft_hold_commit_ARGS := +seed=13 +test=hold_commit
+sched_soft_hold_commit_TB    := dv/unit/sched/tb_soft.f
+sched_soft_hold_commit_TOP   := tb_brc_sched_soft
+sched_soft_hold_commit_C     := dv/model/brc_model.c
+sched_soft_hold_commit_BUILD := one
+sched_soft_hold_commit_ARGS  := +seed=13 +test=hold_commit
 
 TESTS += sched_soft_expire_seven
-sched_soft_expire_seven_TB   := dv/unit/sched/tb_soft.f
-sched_soft_expire_seven_TOP  := tb_brc_sched_soft
-sched_soft_expire_seven_C    := dv/model/brc_model.c
-sched_soft_expire_seven_ARGS := +seed=14 +test=expire_seven
+sched_soft_expire_seven_TB    := dv/unit/sched/tb_soft.f
+sched_soft_expire_seven_TOP   := tb_brc_sched_soft
+sched_soft_expire_seven_C     := dv/model/brc_model.c
+sched_soft_expire_seven_BUILD := one
+sched_soft_expire_seven_ARGS  := +seed=14 +test=expire_seven
 
 TESTS += sched_soft_admit_bound
-sched_soft_admit_bound_TB   := dv/unit/sched/tb_soft.f
-sched_soft_admit_bound_TOP  := tb_brc_sched_soft
-sched_soft_admit_bound_C    := dv/model/brc_model.c
-sched_soft_admit_bound_ARGS := +seed=15 +test=admit_bound
+sched_soft_admit_bound_TB    := dv/unit/sched/tb_soft.f
+sched_soft_admit_bound_TOP   := tb_brc_sched_soft
+sched_soft_admit_bound_C     := dv/model/brc_model.c
+sched_soft_admit_bound_BUILD := one
+sched_soft_admit_bound_ARGS  := +seed=15 +test=admit_bound
 
 TESTS += sched_soft_close_pair
-sched_soft_close_pair_TB   := dv/unit/sched/tb_soft.f
-sched_soft_close_pair_TOP  := tb_brc_sched_soft
-sched_soft_close_pair_C    := dv/model/brc_model.c
-sched_soft_close_pair_ARGS := +seed=16 +test=close_pair
+sched_soft_close_pair_TB    := dv/unit/sched/tb_soft.f
+sched_soft_close_pair_TOP   := tb_brc_sched_soft
+sched_soft_close_pair_C     := dv/model/brc_model.c
+sched_soft_close_pair_BUILD := one
+sched_soft_close_pair_ARGS  := +seed=16 +test=close_pair
 
 TESTS += sched_soft_reach_edge
-sched_soft_reach_edge_TB   := dv/unit/sched/tb_soft.f
-sched_soft_reach_edge_TOP  := tb_brc_sched_soft
-sched_soft_reach_edge_C    := dv/model/brc_model.c
-sched_soft_reach_edge_ARGS := +seed=17 +test=reach_edge
+sched_soft_reach_edge_TB    := dv/unit/sched/tb_soft.f
+sched_soft_reach_edge_TOP   := tb_brc_sched_soft
+sched_soft_reach_edge_C     := dv/model/brc_model.c
+sched_soft_reach_edge_BUILD := one
+sched_soft_reach_edge_ARGS  := +seed=17 +test=reach_edge
 
 TESTS += sched_soft_wrap
-sched_soft_wrap_TB   := dv/unit/sched/tb_soft.f
-sched_soft_wrap_TOP  := tb_brc_sched_soft
-sched_soft_wrap_C    := dv/model/brc_model.c
-sched_soft_wrap_ARGS := +seed=11 +test=dr20 +count=16 +time_start=16770000
+sched_soft_wrap_TB    := dv/unit/sched/tb_soft.f
+sched_soft_wrap_TOP   := tb_brc_sched_soft
+sched_soft_wrap_C     := dv/model/brc_model.c
+sched_soft_wrap_BUILD := one
+sched_soft_wrap_ARGS  := +seed=11 +test=dr20 +count=16 +time_start=16770000
 
 TESTS += sched_soft_dispatch_corr
-sched_soft_dispatch_corr_TB   := dv/unit/sched/tb_soft.f
-sched_soft_dispatch_corr_TOP  := tb_brc_sched_soft
-sched_soft_dispatch_corr_C    := dv/model/brc_model.c
-sched_soft_dispatch_corr_ARGS := +seed=18 +test=dispatch_corr
+sched_soft_dispatch_corr_TB    := dv/unit/sched/tb_soft.f
+sched_soft_dispatch_corr_TOP   := tb_brc_sched_soft
+sched_soft_dispatch_corr_C     := dv/model/brc_model.c
+sched_soft_dispatch_corr_BUILD := one
+sched_soft_dispatch_corr_ARGS  := +seed=18 +test=dispatch_corr
+
+# The random and saturating runs with two soft engines
+TESTS += sched_soft_random_two
+sched_soft_random_two_TB   := dv/unit/sched/tb_soft.f
+sched_soft_random_two_TOP  := tb_brc_sched_soft
+sched_soft_random_two_C    := dv/model/brc_model.c
+sched_soft_random_two_ARGS := +seed=19 +test=random +count=1500
+
+TESTS += sched_soft_saturate_two
+sched_soft_saturate_two_TB   := dv/unit/sched/tb_soft.f
+sched_soft_saturate_two_TOP  := tb_brc_sched_soft
+sched_soft_saturate_two_C    := dv/model/brc_model.c
+sched_soft_saturate_two_ARGS := +seed=20 +test=saturate +count=120
+
+TESTS += sched_soft_bind_corr
+sched_soft_bind_corr_TB   := dv/unit/sched/tb_soft.f
+sched_soft_bind_corr_TOP  := tb_brc_sched_soft
+sched_soft_bind_corr_C    := dv/model/brc_model.c
+sched_soft_bind_corr_ARGS := +seed=21 +test=bind_corr
+
+TESTS += sched_soft_bind_idle
+sched_soft_bind_idle_TB   := dv/unit/sched/tb_soft.f
+sched_soft_bind_idle_TOP  := tb_brc_sched_soft
+sched_soft_bind_idle_C    := dv/model/brc_model.c
+sched_soft_bind_idle_ARGS := +seed=22 +test=bind_idle
+
+TESTS += sched_soft_bind_tie
+sched_soft_bind_tie_TB   := dv/unit/sched/tb_soft.f
+sched_soft_bind_tie_TOP  := tb_brc_sched_soft
+sched_soft_bind_tie_C    := dv/model/brc_model.c
+sched_soft_bind_tie_ARGS := +seed=23 +test=bind_tie
+
+TESTS += sched_soft_expire_ten
+sched_soft_expire_ten_TB   := dv/unit/sched/tb_soft.f
+sched_soft_expire_ten_TOP  := tb_brc_sched_soft
+sched_soft_expire_ten_C    := dv/model/brc_model.c
+sched_soft_expire_ten_ARGS := +seed=24 +test=expire_ten
+
+TESTS += sched_soft_same_cycle
+sched_soft_same_cycle_TB   := dv/unit/sched/tb_soft.f
+sched_soft_same_cycle_TOP  := tb_brc_sched_soft
+sched_soft_same_cycle_C    := dv/model/brc_model.c
+sched_soft_same_cycle_ARGS := +seed=25 +test=same_cycle
+
+TESTS += sched_soft_admit_bound_n2
+sched_soft_admit_bound_n2_TB   := dv/unit/sched/tb_soft.f
+sched_soft_admit_bound_n2_TOP  := tb_brc_sched_soft
+sched_soft_admit_bound_n2_C    := dv/model/brc_model.c
+sched_soft_admit_bound_n2_ARGS := +seed=26 +test=admit_bound_n2
+
+TESTS += sched_soft_backlog
+sched_soft_backlog_TB   := dv/unit/sched/tb_soft.f
+sched_soft_backlog_TOP  := tb_brc_sched_soft
+sched_soft_backlog_C    := dv/model/brc_model.c
+sched_soft_backlog_ARGS := +seed=27 +test=backlog
+
+TESTS += sched_soft_backlog_one
+sched_soft_backlog_one_TB    := dv/unit/sched/tb_soft.f
+sched_soft_backlog_one_TOP   := tb_brc_sched_soft
+sched_soft_backlog_one_C     := dv/model/brc_model.c
+sched_soft_backlog_one_BUILD := one
+sched_soft_backlog_one_ARGS  := +seed=27 +test=backlog
