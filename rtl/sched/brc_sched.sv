@@ -366,17 +366,20 @@ module brc_sched
     rel_d.side.stream    = chosen_stream;
   end
 
-  // Load only when empty, which keeps an offer stable and skips the released head
+  // Offer the winner in every cycle until the output takes it, so that a word whose stream has
+  // become more urgent meanwhile goes first. Only the word that the output has started is ahead
+  // of it then, which is what EXPIRE_GUARD allows for. After a transfer the register is empty for
+  // a cycle, which skips the released head.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_valid_q <= 1'b0;
       rel_q       <= '0;
       rel_beats_q <= '0;
-    end else if (!rel_valid_q) begin
+    end else if (!rel_valid_q || !rel_ready_i) begin
       rel_valid_q <= (winner != '0);
       rel_q       <= rel_d;
       rel_beats_q <= beats_q[chosen_slot];
-    end else if (rel_ready_i) begin
+    end else begin
       rel_valid_q <= 1'b0;
     end
   end
@@ -744,7 +747,13 @@ module brc_sched
   // Release
   `BRC_ASSERT(a_rel_order, !rel_fire || (slot_seq_q[rel_slot] == release_seq_q[rel_stream]), clk_i,
               rst_ni)
-  `BRC_ASSERT(a_rel_hold, !rel_held_q || (rel_valid_o && (rel_o == rel_prev_q)), clk_i, rst_ni)
+  `BRC_ASSERT(a_rel_hold, !rel_held_q || rel_valid_o, clk_i, rst_ni)
+
+  // A held offer gives way only to another stream's word
+  `BRC_ASSERT(a_rel_give_way,
+              !rel_held_q || (rel_o == rel_prev_q) || (rel_o.side.stream != rel_prev_q.side.stream),
+              clk_i, rst_ni)
+  `BRC_COVER(c_rel_give_way, rel_held_q && (rel_o != rel_prev_q), clk_i, rst_ni)
 
   // Output done
   `BRC_ASSERT(a_done_not_rel, !(out_done_i && rel_fire && (rel_slot == done_slot)), clk_i, rst_ni)
@@ -776,8 +785,10 @@ module brc_sched
   // Checks that the proof tools do not read
 `ifndef FORMAL
   `BRC_ASSERT(a_rel_stream, !rel_fire || (stream_q[rel_slot] == rel_stream), clk_i, rst_ni)
-  `BRC_ASSERT(a_rel_stable, rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(rel_o), clk_i,
-              rst_ni)
+  `BRC_ASSERT(
+      a_rel_head,
+      !rel_valid_o || ((list_count[rel_stream] != '0) && (list_head[rel_stream] == rel_slot) && release_ok[rel_slot]),
+      clk_i, rst_ni)
 
   `BRC_ASSERT_KNOWN(a_take_known, slot_take_i, clk_i, rst_ni)
   `BRC_ASSERT_KNOWN(a_end_known, word_end_i, clk_i, rst_ni)

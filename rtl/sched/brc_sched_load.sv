@@ -141,7 +141,7 @@ module brc_sched_load
   time_t start_base_q;
   time_t time_base;
   time_t interp_base;
-  time_t head_base;
+  time_t start_base_d;
 
   // Pick the head from this cycle's states, as the waiting charge does, so that a job admitted
   // three cycles before the next decision is already the head that the decision sees
@@ -154,13 +154,28 @@ module brc_sched_load
 
   assign time_base   = time_i + time_t'(DECIDE_LEAD);
   assign interp_base = interp_busy_q ? interp_end_q : time_base;
-  assign head_base   = (head_pick != '0) ? pick_time(head_pick, prep_end_i) : time_base;
+
+  // Take the later of the interpolators' base and each entry's preparation end before the head is
+  // known, so that the head's pick is the last step
+  time_t head_later[ENTRIES];
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      head_later[e] = time_max(interp_base, prep_end_i[e]);
+    end
+  end
+
+  assign start_base_d = (head_pick != '0) ? pick_time(
+      head_pick, head_later
+  ) : time_max(
+      interp_base, time_base
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_base_q <= '0;
     end else begin
-      start_base_q <= time_max(interp_base, head_base);
+      start_base_q <= start_base_d;
     end
   end
 

@@ -280,6 +280,7 @@ module tb_brc_sched;
   int           done_word_2;
   logic         hold_seen;
   brc_release_t hold_value;
+  int           given_way = 0;
 
   // Apply key updates that the design has folded into its order
   task automatic apply_keys();
@@ -316,11 +317,12 @@ module tb_brc_sched;
     expect_decision = 0;
   endtask
 
-  // Predict the next offer by the earliest effective deadline
+  // Predict the next offer by the earliest effective deadline. The offer is loaded again in
+  // every cycle that does not transfer it.
   task automatic predict_decision();
     int best;
     int candidates;
-    if (rel_valid) begin
+    if (rel_valid && rel_ready) begin
       return;
     end
     apply_keys();
@@ -355,8 +357,15 @@ module tb_brc_sched;
   task automatic observe_release();
     int            word;
     brc_out_side_t side;
-    if (hold_seen && (!rel_valid || (rel != hold_value))) begin
-      fail("offer changed under backpressure");
+    if (hold_seen && !rel_valid) begin
+      fail("offer withdrawn under backpressure");
+    end
+    if (hold_seen && rel_valid && (rel != hold_value) && (rel.side.stream == hold_value.side.stream))
+    begin
+      fail("offer changed to another word of its stream under backpressure");
+    end
+    if (hold_seen && rel_valid && (rel.side.stream != hold_value.side.stream)) begin
+      given_way++;
     end
     hold_seen  = rel_valid && !rel_ready;
     hold_value = rel;
@@ -1047,24 +1056,25 @@ module tb_brc_sched;
         words[word_a].end_edge + words[word_a].deadline_cfg,
         words[word_b].end_edge + words[word_b].deadline_cfg, eff[5], eff[1]);
 
-    // Z leaves while A is not final, so stream 1 goes next
+    // Z leaves while A is not final, so stream 1 is offered next
     rel_ready <= 1'b1;
     @(posedge clk);
     rel_ready <= 1'b0;
     wait_offer(word_other);
 
-    // A becomes final, then stream 5 goes ahead of streams 2 and 3
+    // A becomes final while stream 1's word waits in the offer, so stream 5 takes the offer and
+    // goes ahead of streams 1 to 3
     drive_verdict(job_a, 1'b1, REASON_NONE, 0);
     wait_edges(2 + FINAL_DELAY);
     manual_ready = 1'b0;
     ready_percent = 100;
     expected = '{
         word_z,
-        word_other,
         word_a,
         word_a + 1,
         word_a + 2,
         word_b,
+        word_other,
         word_other + 1,
         word_other + 2
     };
@@ -1349,6 +1359,7 @@ module tb_brc_sched;
     $display("tb_brc_sched: %0d releases with a nonzero margin", margin_releases);
     $display("tb_brc_sched: %0d decisions checked, %0d with more than one eligible stream",
              decisions, contested);
+    $display("tb_brc_sched: %0d held offers gave way to a more urgent stream", given_way);
     $display("tb_brc_sched: %0d allocations met a release of the same stream", same_cycle_take);
     $display("tb_brc_sched: %0d cycles with no free slot", store_full_cycles);
     if (errors == 0) begin
