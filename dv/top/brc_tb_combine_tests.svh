@@ -249,6 +249,7 @@ function automatic void comb_check_combine_record(brc_record_t record, brc_word 
     sb.fail($sformatf(
             "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
   check_record_margin(record, w);
+  check_record_engine(record, w);
   if (slot == COMB_NOT_RETAINED && record.retained)
     sb.fail($sformatf("%s: record %s, expected not retained", w.describe(), seen));
   if (slot == COMB_RETAINED_ANY)

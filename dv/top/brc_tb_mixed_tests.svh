@@ -1114,6 +1114,7 @@ function automatic void mix_check_record(brc_record_t record);
     sb.fail($sformatf("mixed_random: %s: record latency %0d below output latency %0d plus one",
                       w.describe(), record.latency, w.latency));
   check_record_margin(record, w);
+  check_record_engine(record, w);
   mix_records_read++;
 endfunction
 
@@ -1198,8 +1199,10 @@ task automatic mix_firmware();
                           mix_counter_seen[index], value));
       mix_counter_seen[index] = value;
     end else if (action < 65) begin
+      // Engines may hold jobs at any time
       apb.read(REG_STATUS, value);
-      if (value != 0) sb.fail($sformatf("mixed_random: STATUS reads 0x%08h", value));
+      if ((value & ~status_busy_mask()) != 0)
+        sb.fail($sformatf("mixed_random: STATUS reads 0x%08h", value));
       apb.read(REG_IRQ_STATUS, value);
       if (value[IRQ_APPLIED] || value[IRQ_INTEGRITY])
         sb.fail($sformatf("mixed_random: IRQ_STATUS reads 0x%02h", value));

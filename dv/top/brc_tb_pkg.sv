@@ -8,7 +8,7 @@ package brc_tb_pkg;
   longint tb_cycle = 0;
 
   // ID register of this release
-  localparam int TB_ID_VALUE = 'h4252_0102;
+  localparam int TB_ID_VALUE = 'h4252_0103;
 
   // Register map
   localparam int REG_ID = 'h000;
@@ -318,6 +318,9 @@ package brc_tb_pkg;
     int exp_rel_rule;
     brc_out_word out;
 
+    // Soft engine from the completion record, -1 until a record is read
+    int rec_engine;
+
     // Timing
     longint t_first_in;
     longint t_last_in;
@@ -359,6 +362,7 @@ package brc_tb_pkg;
       exp_margin = 0;
       exp_rel_rule = -1;
       out = null;
+      rec_engine = -1;
       t_first_in = -1;
       t_last_in = -1;
       t_last_out = -1;

@@ -91,10 +91,6 @@ function automatic int reg_active_flags(int flags);
   return value;
 endfunction
 
-function automatic int reg_build_value();
-  return (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) | (int'(COMBINE_EN) << 17);
-endfunction
-
 function automatic void reg_model_reset();
   brc_tb_profile_t prof;
   for (int p = 0; p < PROFILES; p++) begin
@@ -257,7 +253,7 @@ task automatic reg_check_all(string where);
   errors_before = sb.errors;
   held = rec_model.size();
   reg_read(REG_ID, REG_ID_VALUE, {where, ", ID"});
-  reg_read(REG_BUILD, reg_build_value(), {where, ", BUILD"});
+  reg_read(REG_BUILD, build_value(), {where, ", BUILD"});
   reg_read(REG_CTRL, 0, {where, ", CTRL"});
   reg_read(REG_STATUS, reg_status, {where, ", STATUS"});
   reg_read(REG_IRQ_STATUS, reg_irq_status | ((held > 0) ? 1 : 0), {where, ", IRQ_STATUS"});
@@ -449,6 +445,7 @@ function automatic void reg_check_retained_record(brc_record_t record, brc_word 
             slot
             ));
   check_record_margin(record, w);
+  check_record_engine(record, w);
 endfunction
 
 // Pop every record the model holds; retained words carry their slot
@@ -640,7 +637,7 @@ task automatic test_reg_map();
   end
 
   // Protection bits are ignored
-  reg_read(REG_BUILD, reg_build_value(), "BUILD with pprot 7", 0, 3'b111);
+  reg_read(REG_BUILD, build_value(), "BUILD with pprot 7", 0, 3'b111);
   pattern = int'(rng.next32());
   reg_write(reg_profile_addr(0, 3, 4), pattern, 0, 4'hF, 3'b111);
   reg_shadow[3][4] = pattern & REG_PROFILE_MASK[4];

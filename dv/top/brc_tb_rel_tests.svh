@@ -369,21 +369,29 @@ function automatic brc_word rel_soft_failure(int stream, int profile);
   return w;
 endfunction
 
-// Pop every record; the margin of a record is zero because no passing word makes one
+// Pop every record; the margin of a record is zero because no passing word makes one, and
+// the engine bit is zero unless the word was admitted
 task automatic rel_pop_records(string label);
   int status;
   int data[3];
   int popped;
+  int engines;
+  logic [95:0] bits;
+  brc_record_t record;
   popped = 0;
   apb.read(REG_REC_STATUS, status);
   while ((status & 'hFF) != 0 && popped < REC_DEPTH) begin
     for (int j = 0; j < 3; j++) apb.read(REG_REC_DATA0 + 4 * j, data[j]);
-    if (data[2][31:10] != 0)
+    bits = {data[2], data[1], data[0]};
+    record = bits[RECORD_W-1:0];
+    engines = (SOFT_EN && record.path.soft_dec) ? SOFT_ENGINES : 1;
+    if (record.margin != 0 || data[2][31:RECORD_W-64] != 0 || int'(record.soft_engine) >= engines)
       sb.fail($sformatf(
-              "%s: record stream %0d tag 0x%04h, REC_DATA2 0x%08h has margin or unused bits set",
+        "%s: record stream %0d tag 0x%04h path %b, REC_DATA2 0x%08h has margin, engine or unused bits set",
               label,
-              data[0] & 'h1F,
-              (data[0] >> 5) & 'hFFFF,
+        record.stream,
+        record.tag,
+        record.path,
               data[2]
               ));
     apb.write(REG_REC_POP, 1);

@@ -168,16 +168,28 @@ task automatic wait_apply();
   if (value[0]) sb.fail("APPLY still pending after 2000 reads");
 endtask
 
+// BUILD as the parameters give it; builds without the soft path have no engines
+function automatic int build_value();
+  int engines;
+  engines = SOFT_EN ? SOFT_ENGINES : 0;
+  return (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
+      (int'(COMBINE_EN) << 17) | ((engines & 3) << 18);
+endfunction
+
+// STATUS bits that may be set while soft jobs run: engine e busy at bit 2 + e
+function automatic int status_busy_mask();
+  return SOFT_EN ? ((1 << SOFT_ENGINES) - 1) << 2 : 0;
+endfunction
+
 task automatic show_identity();
   int id;
   int build;
   int expected;
   apb.read(REG_ID, id);
   apb.read(REG_BUILD, build);
-  $display("[%0d] ID 0x%08h BUILD 0x%08h (SOFT_EN %0d COMBINE_EN %0d)", tb_cycle, id, build,
-           SOFT_EN, COMBINE_EN);
-  expected = (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
-        (int'(COMBINE_EN) << 17);
+  $display("[%0d] ID 0x%08h BUILD 0x%08h (SOFT_EN %0d COMBINE_EN %0d SOFT_ENGINES %0d)", tb_cycle,
+           id, build, SOFT_EN, COMBINE_EN, SOFT_ENGINES);
+  expected = build_value();
   if (id != TB_ID_VALUE)
     sb.fail($sformatf("ID reads 0x%08h", id));
   if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
@@ -281,6 +293,8 @@ task automatic check_records();
   for (int r = 0; r < held; r++) begin
     for (int j = 0; j < 3; j++) apb.read(REG_REC_DATA0 + 4 * j, data[j]);
     apb.write(REG_REC_POP, 1);
+    if (data[2][31:RECORD_W-64] != 0)
+      sb.fail($sformatf("REC_DATA2 unused bits read 0x%08h", data[2]));
     bits   = {data[2], data[1], data[0]};
     record = bits[RECORD_W-1:0];
     found  = -1;
@@ -319,6 +333,7 @@ task automatic check_records();
       sb.fail($sformatf(
               "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
     check_record_margin(record, w);
+    check_record_engine(record, w);
   end
   apb.read(REG_REC_STATUS, status);
   if ((status & 'hFF) != 0) sb.fail($sformatf("REC_STATUS 0x%08h after popping", status));
@@ -587,6 +602,20 @@ function automatic void check_record_margin(brc_record_t record, brc_word w);
             "%s: record margin %0d, expected %0d", w.describe(), record.margin, w.exp_margin));
 endfunction
 
+// Engine of a record: the engine that the job was bound to, and 0 for a word never admitted
+function automatic void check_record_engine(brc_record_t record, brc_word w);
+  int engines;
+  engines = (SOFT_EN && w.exp_soft) ? SOFT_ENGINES : 1;
+  w.rec_engine = int'(record.soft_engine);
+  if (w.rec_engine >= engines)
+    sb.fail($sformatf(
+            "%s: record engine %0d, %s",
+            w.describe(),
+            record.soft_engine,
+            w.exp_soft ? $sformatf("the build has %0d", SOFT_ENGINES) : "the word was not admitted"
+            ));
+endfunction
+
 // Compare one record with its word
 function automatic void check_record(brc_record_t record, brc_word w);
   int low;
@@ -624,6 +653,7 @@ function automatic void check_record(brc_record_t record, brc_word w);
     sb.fail($sformatf(
             "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
   check_record_margin(record, w);
+  check_record_engine(record, w);
 
   // The slot is freed the cycle after the last output beat; without parity output pass 2
   // may still be writing parity rows then, which the hard-path bound covers

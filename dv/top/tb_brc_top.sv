@@ -296,8 +296,9 @@ module tb_brc_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "hard_b2b";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    $display("tb_brc_top: test %s seed %0d, P %0d OBUF_SLOTS %0d SOFT_EN %0d COMBINE_EN %0d",
-             test_name, seed, P, OBUF_SLOTS, SOFT_EN, COMBINE_EN);
+    $display(
+        "tb_brc_top: test %s seed %0d, P %0d OBUF_SLOTS %0d SOFT_EN %0d COMBINE_EN %0d SOFT_ENGINES %0d",
+        test_name, seed, P, OBUF_SLOTS, SOFT_EN, COMBINE_EN, SOFT_ENGINES);
 
     rng = new(longint'(seed));
     cov = new();
