@@ -178,14 +178,14 @@ endfunction
 // Scenarios
 
 // (512, 504), eta 6: I + 25 = 316 against T_corr = 728. The fourth word of a run finishes at
-// +3,250 charging I + 25 and at +4,498 at T_corr a job; DEADLINE 3,652 puts its Ug at +3,613.
+// +3,410 charging I + 25 and at +4,498 at T_corr a job, and DEADLINE puts its Ug at +3,773.
 task automatic test_soft_dr20();
   admit_bound_run("soft_dr20", 512, 504, 6, 75);
 endtask
 
-// (498, 482), eta 3: one vector an engine, I + 25 = 201 against T_corr = 763. The fourth
-// word finishes at +2,884 charging I + 25 and at +4,534 at T_corr a job; DEADLINE 3,117 puts
-// its Ug at +3,077.
+// (498, 482), eta 3: one vector an interpolator, I + 25 = 201 against T_corr = 763. The fourth
+// word finishes at +3,124 charging I + 25 and at +4,534 at T_corr a job, and DEADLINE puts its
+// Ug at +3,317.
 task automatic test_soft_dr20_b();
   admit_bound_run("soft_dr20_b", 498, 482, 3, 25);
 endtask

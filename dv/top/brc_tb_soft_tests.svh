@@ -29,18 +29,21 @@ function automatic int spec_step(int n, int k, int rho);
   return ceil_div(n - k - rho + 2, 2) + 4;
 endfunction
 
-// Interval bound J
+// Interval bound J. Every iteration is charged at s, the slower of d and the root counter's
+// pace, and the first vector's forward pass at least its bound F.
 function automatic int spec_interval(int n, int k, int eta, int rho);
   int points;
   int group;
-  int step;
-  int pace;
+  int cost;
+  int first;
   points = n - k - rho;
   group  = (1 << brc_model_eta_job(n, k, eta, rho)) / P;
   if (group < 1) group = 1;
-  step = spec_step(n, k, rho);
-  pace = ceil_div(n, 18);
-  return points * step + (group - 1) * ((step > pace) ? step : pace) + 25;
+  cost = spec_step(n, k, rho);
+  if (ceil_div(n, 18) > cost) cost = ceil_div(n, 18);
+  first = (points + 2) * (points + 2) / 4 + 4 * points + 31;
+  if (points * cost > first) first = points * cost;
+  return first + (group - 1) * cost + 25;
 endfunction
 
 // Decision bound D, from the start in brc_interp
@@ -65,8 +68,10 @@ function automatic int soft_budget_min(int n, int k, int eta);
   return spec_bound_budget(n, k, eta, 0);
 endfunction
 
+// With two engines up to ten pending jobs expire one a cycle, so the last word is final three
+// cycles later than with one
 function automatic int soft_guard_min(int n);
-  return ceil4(n) + 169;
+  return ceil4(n) + ((SOFT_ENGINES > 1) ? 172 : 169);
 endfunction
 
 // ------------------------------------------------------------------------
@@ -233,7 +238,7 @@ endfunction
 // Scenarios
 
 // Worst words one at a time on an idle engine: rho 0 and the chosen vector late in the last
-// engine's range, so that every engine walks its whole range
+// interpolator's range, so that every interpolator walks its whole range
 task automatic test_soft_latency();
   brc_word words[$];
   int indices[$];
@@ -253,7 +258,8 @@ task automatic test_soft_latency();
   words.push_back(soft_word_at(9, 1, 960));
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
-  $display("[%0d] soft_latency: %0d words sent one at a time, chosen indices in the last engine",
+  $display(
+      "[%0d] soft_latency: %0d words sent one at a time, chosen indices in the last interpolator",
            tb_cycle, words.size());
   send_one_by_one(words);
 
@@ -772,7 +778,7 @@ task automatic test_soft_queue_full();
   $display("soft_queue_full: %s", soft_line(late));
 endtask
 
-// Failing words faster than the engine at a tight deadline. The first phase sets SOFT_BUDGET
+// Failing words faster than the soft path at a tight deadline. The first phase sets SOFT_BUDGET
 // to the job's own bound D + C and the second far below it, which admission raises to D + C, so
 // in both every admitted job finishes and none expires. In the third a word with a short
 // deadline joins the stream of each failed word once its job is queued, and the job must
