@@ -10,10 +10,6 @@ function automatic int spec_charge(int n, int k, int eta, int rho);
   return charge;
 endfunction
 
-function automatic int out_beats(brc_word w);
-  return ceil_div(w.prof.out_parity ? w.n : w.k, 4);
-endfunction
-
 // ------------------------------------------------------------------------
 // Budget scenario state
 
@@ -144,7 +140,8 @@ function automatic void jobs_ahead(brc_word run[$], int j, ref brc_word ahead[$]
 endfunction
 
 // Upper bound of the estimate E_j from the jobs ahead: B is at most TIME plus one charge, W
-// the charges of the jobs ahead, and K at most TIME plus D + C of each started job
+// the charges of the jobs ahead, and K at most TIME plus D + C of each started job. Each
+// engine's estimate counts only the jobs bound to it, so the bound holds for the chosen engine.
 function automatic longint estimate_bound(brc_word w, brc_word ahead[$], int budget);
   longint time_now;
   longint prep_end;
@@ -227,7 +224,9 @@ function automatic void budget_check_run(string name, brc_word run[$], int faile
   int bound_budget;
   int delay;
   int reserve_free;
+  int backlog;
   bit mixed;
+  bit bounded;
   string state;
   string others;
 
@@ -254,26 +253,40 @@ function automatic void budget_check_run(string name, brc_word run[$], int faile
       budget_tally[w.profile][TALLY_REFUSED]++;
       state = "refused";
 
-      // On an idle soft path the estimate is known, and a word with room must be admitted
-      if (ahead.size() == 0 && estimate + 16 <= urgency)
-        sb.fail($sformatf(
-                "%s: %s: refused on an idle soft path with estimate at most +%0d and Ug +%0d (SOFT_BUDGET %0d DEADLINE %0d EXPIRE_GUARD %0d)",
-                name,
-                w.describe(),
-                estimate - w.t_last_in,
-                urgency - w.t_last_in,
-                w.prof.budget,
-                w.prof.deadline,
-                w.prof.guard
-                ));
+      // On an idle soft path the estimate is known, and a word with room must be admitted. The
+      // room is counted below Ug - 3 - X, so the beats that other streams may hold ahead of it
+      // are taken off.
+      if (ahead.size() == 0) begin
+        backlog =
+            backlog_ceiling(w.stream, urgency_ceiling(w), admit_earliest(w), admit_decided(w));
+        if (estimate + 16 + backlog <= urgency)
+          sb.fail($sformatf(
+                  "%s: %s: refused on an idle soft path with estimate at most +%0d, Ug +%0d and at most %0d beats of other streams ahead (SOFT_BUDGET %0d DEADLINE %0d EXPIRE_GUARD %0d)",
+                  name,
+                  w.describe(),
+                  estimate - w.t_last_in,
+                  urgency - w.t_last_in,
+                  backlog,
+                  w.prof.budget,
+                  w.prof.deadline,
+                  w.prof.guard
+                  ));
+      end
     end else begin
       budget_tally[w.profile][TALLY_ADMITTED]++;
       if (w.exp_reason == REASON_EXPIRED) begin
         budget_tally[w.profile][TALLY_EXPIRED]++;
         state = "EXPIRED";
-        if (!urgency_lowered(
-                run, j
-            ) && reserve_free > 4 + 2 && (!mixed || estimate + delay <= urgency)) begin
+        // The limit Ug - 3 - X also falls when X grows after the admission. The job is still
+        // bound when no stream that may be served first gained a word, or when the estimate
+        // leaves room for the most that the other streams can hold.
+        bounded = !urgency_lowered(run, j) && reserve_free > 4 + 2 &&
+            (!mixed || estimate + delay <= urgency);
+        if (bounded && backlog_may_rise(w, admit_earliest(w), w.out.t_first)) begin
+          backlog = backlog_peak(w, admit_earliest(w), w.out.t_first);
+          bounded = estimate + delay + 16 + backlog <= urgency;
+        end
+        if (bounded) begin
           budget_tally[w.profile][TALLY_BOUND_EXPIRED]++;
           sb.fail($sformatf(
                   "%s: %s: admitted and expired although the estimate bounds it: SOFT_BUDGET %0d (D + C %0d) DEADLINE %0d EXPIRE_GUARD %0d, %0d jobs ahead, estimate at most +%0d, other-profile delay %0d, Ug +%0d, left at +%0d",

@@ -565,12 +565,13 @@ endtask
 // Expiry in the middle of interpolation while the next job waits. A passing word with a short
 // deadline joins the stream of a job once the job is in the interpolators, and pulls the
 // stream's guarded urgency into the job's backward-forward iterations. A job of another stream
-// waits in READY behind it and must take the engines at once.
+// waits in READY behind it and must take the interpolators at once.
 task automatic expire_iter_run(string what, int stream, int follower_profile, int join_at,
                                int index);
   brc_word held;
   brc_word follower;
   brc_word waiting;
+  brc_word other;
   int front;
   int t_int;
   int t_out;
@@ -589,7 +590,15 @@ task automatic expire_iter_run(string what, int stream, int follower_profile, in
   follower = make_word(stream, follower_profile, 3, 0);
   $display("[%0d] soft_expire_iter: %s, a DEADLINE %0d word joins at +%0d", tb_cycle, what,
            stim.prof[follower_profile].deadline, join_at);
-  send_all('{held, waiting});
+
+  // With two engines a job of a third stream takes the other engine, so that the waiting job
+  // is bound behind the held one, whose engine has the earlier start estimate
+  if (SOFT_ENGINES > 1) begin
+    other = soft_word_at(stream + 2, 0, index);
+    send_all('{held, other, waiting});
+  end else begin
+    send_all('{held, waiting});
+  end
   send_at(follower, held.t_last_in + join_at);
   drain(60000);
   $display("soft_expire_iter: %s", soft_line(held));
@@ -824,16 +833,24 @@ task automatic test_soft_saturate();
     $display("soft_saturate: %s", sb.soft_summary());
     expired_total += sb.soft_expired;
 
-    // Check that admitted jobs finish, or expire ahead of a follower
+    // Check that admitted jobs finish, or expire ahead of a follower. A job admitted against
+    // Ug - 3 - X may expire when X grows later, which needs a word that joins a stream served
+    // before the job's.
     foreach (jobs[j]) begin
       if (!jobs[j].exp_soft) continue;
-      if (phase < 2 && jobs[j].exp_reason == REASON_EXPIRED)
-        sb.fail($sformatf(
-                "%s: admitted with SOFT_BUDGET %0d and then expired, latency %0d",
-                jobs[j].describe(),
-                budgets[phase],
-                jobs[j].latency
-                ));
+      if (phase < 2 && jobs[j].exp_reason == REASON_EXPIRED) begin
+        if (backlog_may_rise(jobs[j], admit_earliest(jobs[j]), jobs[j].out.t_first)) begin
+          $display("soft_saturate: %s expired after other streams ahead of it gained words",
+                   jobs[j].describe());
+        end else begin
+          sb.fail($sformatf(
+                  "%s: admitted with SOFT_BUDGET %0d and then expired, latency %0d",
+                  jobs[j].describe(),
+                  budgets[phase],
+                  jobs[j].latency
+                  ));
+        end
+      end
       if (phase == 2 && jobs[j].exp_reason != REASON_EXPIRED)
         sb.fail($sformatf(
                 "%s: finished with reason %s, but a follower's urgency was before its estimate",

@@ -789,3 +789,104 @@ function automatic void sample_urgency(brc_word words[$]);
   end
 endfunction
 
+
+// ------------------------------------------------------------------------
+// Output beats of the streams served ahead of a stream
+//
+// Admission, expiry and dispatch compare with Ug_s - 3 - X_s, where X_s counts the output beats
+// still to leave in the other streams that the output serves before s. The testbench bounds
+// X_s from the ports. A word counts from its last input beat until its first output beat, a
+// stream may be served first when its lowest possible urgency is not later than s's, and the
+// slacks below cover the join after the last input beat, the scheduler's late reading of X and
+// the update of a stream's count when a word leaves.
+
+localparam int JOIN_SLACK = 16;
+localparam int BACKLOG_SLACK = 8;
+localparam int LEAVE_SLACK = 16;
+
+function automatic int out_beats(brc_word w);
+  return ceil_div(w.prof.out_parity ? w.n : w.k, 4);
+endfunction
+
+function automatic longint word_deadline(brc_word w);
+  return w.t_last_in + w.prof.deadline;
+endfunction
+
+// Earliest cycle of a word's admission decision, two cycles after its hard verdict
+function automatic longint admit_earliest(brc_word w);
+  return w.t_last_in + verdict_delay(w.n, w.k) + 2;
+endfunction
+
+// Highest urgency U that a job's own stream can have while the job is pending
+function automatic longint urgency_ceiling(brc_word job);
+  return word_deadline(job) - out_beats(job);
+endfunction
+
+// Lowest urgency U of a stream at any cycle from first to last. Every word that may be in the
+// stream then counts, which can only lower each word's key.
+function automatic longint urgency_floor(int stream, longint first, longint last);
+  brc_word members[$];
+  longint  lowest;
+  longint  beats;
+  foreach (sb.done[i])
+  if (sb.done[i].stream == stream && sb.done[i].t_last_in >= 0 && sb.done[i].t_last_in <= last &&
+      sb.done[i].t_last_out + LEAVE_SLACK >= first)
+    members.push_back(sb.done[i]);
+  members.sort(m) with (m.t_first_in);
+  lowest = 64'h7FFF_FFFF_FFFF_FFFF;
+  beats  = 0;
+  foreach (members[i]) begin
+    beats += out_beats(members[i]);
+    if (word_deadline(members[i]) - beats < lowest) lowest = word_deadline(members[i]) - beats;
+  end
+  return lowest;
+endfunction
+
+// Most output beats that X_s can hold at some cycle from first to last, for a stream whose
+// urgency is at most limit
+function automatic int backlog_ceiling(int stream, longint limit, longint first, longint last);
+  bit ahead [STREAMS];
+  int beats;
+  foreach (ahead[t]) ahead[t] = t != stream && urgency_floor(t, first, last) <= limit;
+  beats = 0;
+  foreach (sb.done[i])
+  if (ahead[sb.done[i].stream] && sb.done[i].t_last_in >= 0 && sb.done[i].t_last_in <= last &&
+      sb.done[i].out != null && sb.done[i].out.t_first > first - BACKLOG_SLACK)
+    beats += out_beats(sb.done[i]);
+  return beats;
+endfunction
+
+// Most that X_s can hold at any one cycle from first to last. X_s grows only when a word
+// joins, so it peaks at a join or at the start.
+function automatic int backlog_peak(brc_word job, longint first, longint last);
+  int peak;
+  int beats;
+  longint at;
+  peak = backlog_ceiling(job.stream, urgency_ceiling(job), first, first);
+  foreach (sb.done[i]) begin
+    at = sb.done[i].t_last_in;
+    if (sb.done[i].stream == job.stream || at < first || at > last) continue;
+    beats = backlog_ceiling(job.stream, urgency_ceiling(job), at, at + JOIN_SLACK);
+    if (beats > peak) peak = beats;
+  end
+  return peak;
+endfunction
+
+// Whether X_s may have grown from first to last: a word joined another stream that may then be
+// served first, or an older word of the job's stream left, which can move U_s past others
+function automatic bit backlog_may_rise(brc_word job, longint first, longint last);
+  brc_word w;
+  foreach (sb.done[i]) begin
+    w = sb.done[i];
+    if (w == job || w.t_last_in < 0) continue;
+    if (w.stream == job.stream) begin
+      if (w.t_first_in < job.t_first_in && w.t_last_out + LEAVE_SLACK >= first &&
+          w.t_last_out <= last)
+        return 1;
+    end else if (w.t_last_in + JOIN_SLACK >= first - BACKLOG_SLACK && w.t_last_in <= last) begin
+      if (urgency_floor(w.stream, w.t_last_in, w.t_last_in + JOIN_SLACK) <= urgency_ceiling(job))
+        return 1;
+    end
+  end
+  return 0;
+endfunction
