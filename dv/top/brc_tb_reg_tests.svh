@@ -1567,9 +1567,102 @@ task automatic test_reg_dr11();
   for (int s = 0; s < SLOT_COUNT; s++) reg_slot_expect_free(s, "dr11 end");
 endtask
 
+// STATUS engine bits while soft jobs run. Two failed words back to back are bound to engines
+// 0 and 1, or both to engine 0 with one engine, as the records show. An engine's bit may be set
+// only while a job bound to it is in the block, and must be set once its job has been selected
+// and until it is near the end of its commit.
+task automatic test_reg_engine_busy();
+  brc_word words[$];
+  longint sampled[$];
+  int values[$];
+  int value;
+  int seen[brc_soft_pkg::SOFT_ENGINES_MAX];
+  int expected_engine;
+  longint sure_from;
+  longint sure_to;
+  bit possible;
+  bit sure;
+  bit busy;
+  int wrong;
+
+  max_cycles = 200000;
+  soft_profile(0, 458, 410, 10, 30000, soft_guard_min(458), soft_budget_min(458, 410, 10));
+  out.set_mode(READY_ALWAYS);
+  det.gap_percent = 0;
+  reg_read(REG_STATUS, 0, "STATUS before the soft jobs");
+  for (int i = 0; i < 2; i++) words.push_back(soft_word_at(1 + i, 0, 1000 - 40 * i));
+  $display("[%0d] reg_engine_busy: two soft jobs back to back, STATUS read throughout", tb_cycle);
+  fork
+    send_all(words);
+    begin
+      while (words[0].t_first_in < 0) @(posedge clk);
+      while (words[0].t_last_out < 0 || words[1].t_last_out < 0) begin
+        apb.read(REG_STATUS, value);
+        sampled.push_back(apb.last_access - 1);
+        values.push_back(value);
+      end
+    end
+  join
+  wait_idle(16);
+  reg_read(REG_STATUS, 0, "STATUS after the soft jobs");
+  model_push_done(words);
+  pop_all_records("reg_engine_busy");
+
+  // Binding: engine 0 on a tie, then the idle engine
+  foreach (words[i]) begin
+    expected_engine = (SOFT_ENGINES > 1) ? i : 0;
+    $display("reg_engine_busy: %s on engine %0d, latency %0d", words[i].describe(),
+             words[i].rec_engine, words[i].latency);
+    if (words[i].rec_engine != expected_engine)
+      sb.fail($sformatf(
+              "reg_engine_busy: %s bound to engine %0d, expected %0d",
+              words[i].describe(),
+              words[i].rec_engine,
+              expected_engine
+              ));
+  end
+
+  // Each sample against the jobs of each engine
+  foreach (seen[e]) seen[e] = 0;
+  wrong = 0;
+  foreach (values[r]) begin
+    if ((values[r] & ~status_busy_mask()) != 0)
+      sb.fail($sformatf("reg_engine_busy: STATUS reads 0x%08h at %0d", values[r], sampled[r]));
+    for (int e = 0; e < brc_soft_pkg::SOFT_ENGINES_MAX; e++) begin
+      possible = 0;
+      sure = 0;
+      foreach (words[i]) begin
+        if (words[i].rec_engine != e) continue;
+        sure_from = words[i].t_last_in + 300;
+        sure_to   = words[i].t_last_out - brc_model_out_latency(458, 410, 0) - 40;
+        if (sampled[r] >= words[i].t_last_in && sampled[r] <= words[i].t_last_out) possible = 1;
+        if (sampled[r] >= sure_from && sampled[r] <= sure_to) sure = 1;
+      end
+      busy = (values[r] >> (2 + e)) & 1;
+      if (busy) seen[e]++;
+      if ((busy && !possible) || (!busy && sure)) begin
+        wrong++;
+        if (wrong <= sb.max_report)
+          sb.fail($sformatf(
+                  "reg_engine_busy: engine %0d reads %s at %0d",
+                  e,
+                  busy ? "busy with no job of it in the block" : "idle while its job runs",
+                  sampled[r]
+                  ));
+      end
+    end
+  end
+  if (wrong > sb.max_report) sb.fail($sformatf("reg_engine_busy: %0d wrong samples", wrong));
+  $display("reg_engine_busy: %0d samples, engine 0 busy in %0d, engine 1 busy in %0d",
+           values.size(), seen[0], seen[1]);
+  for (int e = 0; e < SOFT_ENGINES; e++)
+    if (seen[e] == 0) sb.fail($sformatf("reg_engine_busy: engine %0d never read busy", e));
+endtask
+
 `BRC_TB_TEST("reg_map", test_reg_map())
 `BRC_TB_TEST("reg_slot_cmds", test_reg_slot_cmds())
 `BRC_TB_TEST("reg_irq_soft", test_reg_irq_soft())
 `BRC_TB_TEST("reg_reset_first", test_reg_reset_first())
 `BRC_TB_TEST("reg_dr12", test_reg_dr12())
 `BRC_TB_TEST("reg_dr11", test_reg_dr11())
+`BRC_TB_TEST("reg_engine_busy", test_reg_engine_busy())

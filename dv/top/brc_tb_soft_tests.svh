@@ -352,29 +352,27 @@ task automatic test_soft_interval();
             "soft interval %0d above the specification's I + 25 = %0d", worst, interval_spec));
 endtask
 
-// Deadline run with the soft engine
-task automatic test_deadline5_soft();
+// Deadline run with the soft path over 32 streams, a share of the words failing the hard
+// verdict. The deadline lets a failed word wait for one job ahead of it.
+task automatic soft_deadline_run(string name, int count, int awgn_percent, int failing_percent);
   brc_word words[$];
   brc_word round[$];
   longint stalls_before;
-  int count;
   int failed;
   int late;
   int guard;
   int budget;
   int deadline;
+  int admitted;
 
   max_cycles = 2000000;
-  count = 1500;
-  void'($value$plusargs("words=%d", count));
-
-  // The deadline lets a failed word wait for one job ahead of it
   guard = soft_guard_min(458);
   budget = soft_budget_min(458, 410, 10);
   deadline = brc_model_soft_latency_out(458, 410, 10, 0, P, 0) + guard +
       brc_model_interp_occupancy(458, 410, 10, 0, P) + 25;
   soft_profile(0, 458, 410, 10, deadline, guard, budget);
 
+  // Build the words round by round, a word on every stream in random order
   failed = 0;
   while (words.size() < count) begin
     round.delete();
@@ -382,8 +380,8 @@ task automatic test_deadline5_soft();
       brc_word w;
       int kind;
       kind = rng.range(0, 99);
-      if (kind < 3) w = channel_failure(s, 0, MODEL_CHANNEL_AWGN);
-      else if (kind < 5) w = channel_failure(s, 0, MODEL_CHANNEL_BURST);
+      if (kind < awgn_percent) w = channel_failure(s, 0, MODEL_CHANNEL_AWGN);
+      else if (kind < failing_percent) w = channel_failure(s, 0, MODEL_CHANNEL_BURST);
       else w = passing_word(s, 0);
       if (w.exp_outcome == OUTCOME_UNCORRECTABLE) failed++;
       round.push_back(w);
@@ -392,8 +390,8 @@ task automatic test_deadline5_soft();
     foreach (round[i]) if (words.size() < count) words.push_back(round[i]);
   end
   $display(
-      "[%0d] deadline5_soft: %0d words over 32 streams, %0d fail hard decoding (%0.1f%%), DEADLINE %0d EXPIRE_GUARD %0d SOFT_BUDGET %0d",
-      tb_cycle, words.size(), failed, 100.0 * failed / words.size(), deadline, guard, budget);
+      "[%0d] %s: %0d words over 32 streams, %0d fail hard decoding (%0.1f%%), DEADLINE %0d EXPIRE_GUARD %0d SOFT_BUDGET %0d",
+      tb_cycle, name, words.size(), failed, 100.0 * failed / words.size(), deadline, guard, budget);
 
   sb.clear_soft();
   sb.check_deadline = 1;
@@ -408,14 +406,25 @@ task automatic test_deadline5_soft();
   late = 0;
   foreach (words[i])
     if (words[i].t_last_out >= 0 && words[i].latency > words[i].prof.deadline) late++;
-  report_distribution("deadline5_soft", words);
-  $display("deadline5_soft: %s", sb.soft_summary());
-  $display("deadline5_soft: input stall cycles %0d, words past their deadline %0d",
+  admitted = sb.soft_corrected + sb.soft_failed + sb.soft_expired + sb.soft_integrity;
+  report_distribution(name, words);
+  $display("%s: %s", name, sb.soft_summary());
+  $display("%s: input stall cycles %0d, words past their deadline %0d", name,
            det.stall_cycles - stalls_before, late);
+  $display("%s: %0d soft engines: admitted %0d, corrected %0d, refused %0d, expired %0d", name,
+           SOFT_ENGINES, admitted, sb.soft_corrected, sb.soft_not_admitted, sb.soft_expired);
+
   // Back-to-back words hold three or four store slots and a soft job holds one more, so with
   // eight slots the free count is at the reserve of four and every job expires
   if (sb.soft_corrected == 0 && OBUF_SLOTS > 8)
-    sb.fail("deadline5_soft: no word was soft corrected");
+    sb.fail($sformatf("%s: no word was soft corrected", name));
+endtask
+
+task automatic test_deadline5_soft();
+  int count;
+  count = 1500;
+  void'($value$plusargs("words=%d", count));
+  soft_deadline_run("deadline5_soft", count, 3, 5);
 endtask
 
 // Failing channel words decoded one at a time; their LLRs and results go to a file for the

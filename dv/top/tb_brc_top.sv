@@ -207,6 +207,7 @@ module tb_brc_top;
   `include "brc_tb_chase_tests.svh"
   `include "brc_tb_admit_tests.svh"
   `include "brc_tb_budget_tests.svh"
+  `include "brc_tb_deadline_tests.svh"
   `include "brc_tb_enc_tests.svh"
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"

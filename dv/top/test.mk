@@ -43,6 +43,14 @@ TOP_SOFT_TESTS := soft_latency soft_interval deadline5_soft soft_ties soft_erasu
                   soft_budget_sweep soft_mixed_profiles
 $(foreach t,$(TOP_SOFT_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 
+# The one-engine build, with the figures of one engine
+$(foreach t,soft_latency soft_interval deadline5_soft soft_dr20,$(eval $(call TOP_TEST_AS,top_$(t)_one,$(t),1,one)))
+
+# Deadlines and admission bounds, in both builds
+TOP_DEADLINE_TESTS := soft_dr36 deadline_dr37_pair deadline_dr37_drain deadline4_soft
+$(foreach t,$(TOP_DEADLINE_TESTS),$(eval $(call TOP_TEST,$(t),1)))
+$(foreach t,$(TOP_DEADLINE_TESTS),$(eval $(call TOP_TEST_AS,top_$(t)_one,$(t),1,one)))
+
 # Chase agreement: the simulation writes every word's LLRs and result, and the brute-force
 # check reads them
 TOP_CHASE_WORDS := $(SIM_LOG_DIR)/top_chase.words
