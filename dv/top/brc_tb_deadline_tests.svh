@@ -235,6 +235,10 @@ endtask
 
 // ------------------------------------------------------------------------
 // DR-37: streams whose guarded urgency falls while other streams hold output beats ahead
+//
+// The words that pull the urgency have a DEADLINE far below the jobs', more than the 12 cycles
+// within which every deadline holds in general. No word with an earlier latest start joins after
+// them, so every deadline must still hold.
 
 // Profile of the soft jobs, and short-deadline profiles for the words that pull the urgency
 task automatic dr37_profiles(int deadlines[$]);
