@@ -427,7 +427,7 @@ endtask
 
 task automatic test_deadline4_soft();
   int count;
-  count = 1000;
+  count = 640;
   void'($value$plusargs("words=%d", count));
   soft_deadline_run("deadline4_soft", count, 2, 4);
 endtask

@@ -774,7 +774,8 @@ task automatic test_soft_apply();
 endtask
 
 // Four jobs queued and a fifth failure, which is not admitted; one more once the first job
-// has entered the interpolators
+// has entered the interpolators. The four waiting places are shared by the engines, so the
+// fifth is refused at any engine count.
 task automatic test_soft_queue_full();
   brc_word words[$];
   brc_word late;
