@@ -29,18 +29,21 @@ function automatic int spec_step(int n, int k, int rho);
   return ceil_div(n - k - rho + 2, 2) + 4;
 endfunction
 
-// Interval bound J
+// Interval bound J. Every iteration is charged at s, the slower of d and the root counter's
+// pace, and the first vector's forward pass at least its bound F.
 function automatic int spec_interval(int n, int k, int eta, int rho);
   int points;
   int group;
-  int step;
-  int pace;
+  int cost;
+  int first;
   points = n - k - rho;
   group  = (1 << brc_model_eta_job(n, k, eta, rho)) / P;
   if (group < 1) group = 1;
-  step = spec_step(n, k, rho);
-  pace = ceil_div(n, 18);
-  return points * step + (group - 1) * ((step > pace) ? step : pace) + 25;
+  cost = spec_step(n, k, rho);
+  if (ceil_div(n, 18) > cost) cost = ceil_div(n, 18);
+  first = (points + 2) * (points + 2) / 4 + 4 * points + 31;
+  if (points * cost > first) first = points * cost;
+  return first + (group - 1) * cost + 25;
 endfunction
 
 // Decision bound D, from the start in brc_interp
@@ -65,8 +68,10 @@ function automatic int soft_budget_min(int n, int k, int eta);
   return spec_bound_budget(n, k, eta, 0);
 endfunction
 
+// With two engines up to ten pending jobs expire one a cycle, so the last word is final three
+// cycles later than with one
 function automatic int soft_guard_min(int n);
-  return ceil4(n) + 169;
+  return ceil4(n) + ((SOFT_ENGINES > 1) ? 172 : 169);
 endfunction
 
 // ------------------------------------------------------------------------
@@ -233,7 +238,7 @@ endfunction
 // Scenarios
 
 // Worst words one at a time on an idle engine: rho 0 and the chosen vector late in the last
-// engine's range, so that every engine walks its whole range
+// interpolator's range, so that every interpolator walks its whole range
 task automatic test_soft_latency();
   brc_word words[$];
   int indices[$];
@@ -253,7 +258,8 @@ task automatic test_soft_latency();
   words.push_back(soft_word_at(9, 1, 960));
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
-  $display("[%0d] soft_latency: %0d words sent one at a time, chosen indices in the last engine",
+  $display(
+      "[%0d] soft_latency: %0d words sent one at a time, chosen indices in the last interpolator",
            tb_cycle, words.size());
   send_one_by_one(words);
 
@@ -346,29 +352,27 @@ task automatic test_soft_interval();
             "soft interval %0d above the specification's I + 25 = %0d", worst, interval_spec));
 endtask
 
-// Deadline run with the soft engine
-task automatic test_deadline5_soft();
+// Deadline run with the soft path over 32 streams, a share of the words failing the hard
+// verdict. The deadline lets a failed word wait for one job ahead of it.
+task automatic soft_deadline_run(string name, int count, int awgn_percent, int failing_percent);
   brc_word words[$];
   brc_word round[$];
   longint stalls_before;
-  int count;
   int failed;
   int late;
   int guard;
   int budget;
   int deadline;
+  int admitted;
 
   max_cycles = 2000000;
-  count = 1500;
-  void'($value$plusargs("words=%d", count));
-
-  // The deadline lets a failed word wait for one job ahead of it
   guard = soft_guard_min(458);
   budget = soft_budget_min(458, 410, 10);
   deadline = brc_model_soft_latency_out(458, 410, 10, 0, P, 0) + guard +
       brc_model_interp_occupancy(458, 410, 10, 0, P) + 25;
   soft_profile(0, 458, 410, 10, deadline, guard, budget);
 
+  // Build the words round by round, a word on every stream in random order
   failed = 0;
   while (words.size() < count) begin
     round.delete();
@@ -376,8 +380,8 @@ task automatic test_deadline5_soft();
       brc_word w;
       int kind;
       kind = rng.range(0, 99);
-      if (kind < 3) w = channel_failure(s, 0, MODEL_CHANNEL_AWGN);
-      else if (kind < 5) w = channel_failure(s, 0, MODEL_CHANNEL_BURST);
+      if (kind < awgn_percent) w = channel_failure(s, 0, MODEL_CHANNEL_AWGN);
+      else if (kind < failing_percent) w = channel_failure(s, 0, MODEL_CHANNEL_BURST);
       else w = passing_word(s, 0);
       if (w.exp_outcome == OUTCOME_UNCORRECTABLE) failed++;
       round.push_back(w);
@@ -386,8 +390,8 @@ task automatic test_deadline5_soft();
     foreach (round[i]) if (words.size() < count) words.push_back(round[i]);
   end
   $display(
-      "[%0d] deadline5_soft: %0d words over 32 streams, %0d fail hard decoding (%0.1f%%), DEADLINE %0d EXPIRE_GUARD %0d SOFT_BUDGET %0d",
-      tb_cycle, words.size(), failed, 100.0 * failed / words.size(), deadline, guard, budget);
+      "[%0d] %s: %0d words over 32 streams, %0d fail hard decoding (%0.1f%%), DEADLINE %0d EXPIRE_GUARD %0d SOFT_BUDGET %0d",
+      tb_cycle, name, words.size(), failed, 100.0 * failed / words.size(), deadline, guard, budget);
 
   sb.clear_soft();
   sb.check_deadline = 1;
@@ -402,14 +406,25 @@ task automatic test_deadline5_soft();
   late = 0;
   foreach (words[i])
     if (words[i].t_last_out >= 0 && words[i].latency > words[i].prof.deadline) late++;
-  report_distribution("deadline5_soft", words);
-  $display("deadline5_soft: %s", sb.soft_summary());
-  $display("deadline5_soft: input stall cycles %0d, words past their deadline %0d",
+  admitted = sb.soft_corrected + sb.soft_failed + sb.soft_expired + sb.soft_integrity;
+  report_distribution(name, words);
+  $display("%s: %s", name, sb.soft_summary());
+  $display("%s: input stall cycles %0d, words past their deadline %0d", name,
            det.stall_cycles - stalls_before, late);
+  $display("%s: %0d soft engines: admitted %0d, corrected %0d, refused %0d, expired %0d", name,
+           SOFT_ENGINES, admitted, sb.soft_corrected, sb.soft_not_admitted, sb.soft_expired);
+
   // Back-to-back words hold three or four store slots and a soft job holds one more, so with
   // eight slots the free count is at the reserve of four and every job expires
   if (sb.soft_corrected == 0 && OBUF_SLOTS > 8)
-    sb.fail("deadline5_soft: no word was soft corrected");
+    sb.fail($sformatf("%s: no word was soft corrected", name));
+endtask
+
+task automatic test_deadline5_soft();
+  int count;
+  count = 1500;
+  void'($value$plusargs("words=%d", count));
+  soft_deadline_run("deadline5_soft", count, 3, 5);
 endtask
 
 // Failing channel words decoded one at a time; their LLRs and results go to a file for the
@@ -559,12 +574,13 @@ endtask
 // Expiry in the middle of interpolation while the next job waits. A passing word with a short
 // deadline joins the stream of a job once the job is in the interpolators, and pulls the
 // stream's guarded urgency into the job's backward-forward iterations. A job of another stream
-// waits in READY behind it and must take the engines at once.
+// waits in READY behind it and must take the interpolators at once.
 task automatic expire_iter_run(string what, int stream, int follower_profile, int join_at,
                                int index);
   brc_word held;
   brc_word follower;
   brc_word waiting;
+  brc_word other;
   int front;
   int t_int;
   int t_out;
@@ -583,7 +599,15 @@ task automatic expire_iter_run(string what, int stream, int follower_profile, in
   follower = make_word(stream, follower_profile, 3, 0);
   $display("[%0d] soft_expire_iter: %s, a DEADLINE %0d word joins at +%0d", tb_cycle, what,
            stim.prof[follower_profile].deadline, join_at);
-  send_all('{held, waiting});
+
+  // With two engines a job of a third stream takes the other engine, so that the waiting job
+  // is bound behind the held one, whose engine has the earlier start estimate
+  if (SOFT_ENGINES > 1) begin
+    other = soft_word_at(stream + 2, 0, index);
+    send_all('{held, other, waiting});
+  end else begin
+    send_all('{held, waiting});
+  end
   send_at(follower, held.t_last_in + join_at);
   drain(60000);
   $display("soft_expire_iter: %s", soft_line(held));
@@ -750,7 +774,8 @@ task automatic test_soft_apply();
 endtask
 
 // Four jobs queued and a fifth failure, which is not admitted; one more once the first job
-// has entered the interpolators
+// has entered the interpolators. The four waiting places are shared by the engines, so the
+// fifth is refused at any engine count.
 task automatic test_soft_queue_full();
   brc_word words[$];
   brc_word late;
@@ -772,7 +797,7 @@ task automatic test_soft_queue_full();
   $display("soft_queue_full: %s", soft_line(late));
 endtask
 
-// Failing words faster than the engine at a tight deadline. The first phase sets SOFT_BUDGET
+// Failing words faster than the soft path at a tight deadline. The first phase sets SOFT_BUDGET
 // to the job's own bound D + C and the second far below it, which admission raises to D + C, so
 // in both every admitted job finishes and none expires. In the third a word with a short
 // deadline joins the stream of each failed word once its job is queued, and the job must
@@ -818,16 +843,24 @@ task automatic test_soft_saturate();
     $display("soft_saturate: %s", sb.soft_summary());
     expired_total += sb.soft_expired;
 
-    // Check that admitted jobs finish, or expire ahead of a follower
+    // Check that admitted jobs finish, or expire ahead of a follower. A job admitted against
+    // Ug - 3 - X may expire when X grows later, which needs a word that joins a stream served
+    // before the job's.
     foreach (jobs[j]) begin
       if (!jobs[j].exp_soft) continue;
-      if (phase < 2 && jobs[j].exp_reason == REASON_EXPIRED)
-        sb.fail($sformatf(
-                "%s: admitted with SOFT_BUDGET %0d and then expired, latency %0d",
-                jobs[j].describe(),
-                budgets[phase],
-                jobs[j].latency
-                ));
+      if (phase < 2 && jobs[j].exp_reason == REASON_EXPIRED) begin
+        if (backlog_may_rise(jobs[j], admit_earliest(jobs[j]), jobs[j].out.t_first)) begin
+          $display("soft_saturate: %s expired after other streams ahead of it gained words",
+                   jobs[j].describe());
+        end else begin
+          sb.fail($sformatf(
+                  "%s: admitted with SOFT_BUDGET %0d and then expired, latency %0d",
+                  jobs[j].describe(),
+                  budgets[phase],
+                  jobs[j].latency
+                  ));
+        end
+      end
       if (phase == 2 && jobs[j].exp_reason != REASON_EXPIRED)
         sb.fail($sformatf(
                 "%s: finished with reason %s, but a follower's urgency was before its estimate",

@@ -168,16 +168,28 @@ task automatic wait_apply();
   if (value[0]) sb.fail("APPLY still pending after 2000 reads");
 endtask
 
+// BUILD as the parameters give it; builds without the soft path have no engines
+function automatic int build_value();
+  int engines;
+  engines = SOFT_EN ? SOFT_ENGINES : 0;
+  return (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
+      (int'(COMBINE_EN) << 17) | ((engines & 3) << 18);
+endfunction
+
+// STATUS bits that may be set while soft jobs run: engine e busy at bit 2 + e
+function automatic int status_busy_mask();
+  return SOFT_EN ? ((1 << SOFT_ENGINES) - 1) << 2 : 0;
+endfunction
+
 task automatic show_identity();
   int id;
   int build;
   int expected;
   apb.read(REG_ID, id);
   apb.read(REG_BUILD, build);
-  $display("[%0d] ID 0x%08h BUILD 0x%08h (SOFT_EN %0d COMBINE_EN %0d)", tb_cycle, id, build,
-           SOFT_EN, COMBINE_EN);
-  expected = (P & 'hF) | ((OBUF_SLOTS & 'h7F) << 4) | (int'(SOFT_EN) << 16) |
-        (int'(COMBINE_EN) << 17);
+  $display("[%0d] ID 0x%08h BUILD 0x%08h (SOFT_EN %0d COMBINE_EN %0d SOFT_ENGINES %0d)", tb_cycle,
+           id, build, SOFT_EN, COMBINE_EN, SOFT_ENGINES);
+  expected = build_value();
   if (id != TB_ID_VALUE)
     sb.fail($sformatf("ID reads 0x%08h", id));
   if (build != expected) sb.fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", build, expected));
@@ -281,6 +293,8 @@ task automatic check_records();
   for (int r = 0; r < held; r++) begin
     for (int j = 0; j < 3; j++) apb.read(REG_REC_DATA0 + 4 * j, data[j]);
     apb.write(REG_REC_POP, 1);
+    if (data[2][31:RECORD_W-64] != 0)
+      sb.fail($sformatf("REC_DATA2 unused bits read 0x%08h", data[2]));
     bits   = {data[2], data[1], data[0]};
     record = bits[RECORD_W-1:0];
     found  = -1;
@@ -319,6 +333,7 @@ task automatic check_records();
       sb.fail($sformatf(
               "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
     check_record_margin(record, w);
+    check_record_engine(record, w);
   end
   apb.read(REG_REC_STATUS, status);
   if ((status & 'hFF) != 0) sb.fail($sformatf("REC_STATUS 0x%08h after popping", status));
@@ -587,6 +602,20 @@ function automatic void check_record_margin(brc_record_t record, brc_word w);
             "%s: record margin %0d, expected %0d", w.describe(), record.margin, w.exp_margin));
 endfunction
 
+// Engine of a record: the engine that the job was bound to, and 0 for a word never admitted
+function automatic void check_record_engine(brc_record_t record, brc_word w);
+  int engines;
+  engines = (SOFT_EN && w.exp_soft) ? SOFT_ENGINES : 1;
+  w.rec_engine = int'(record.soft_engine);
+  if (w.rec_engine >= engines)
+    sb.fail($sformatf(
+            "%s: record engine %0d, %s",
+            w.describe(),
+            record.soft_engine,
+            w.exp_soft ? $sformatf("the build has %0d", SOFT_ENGINES) : "the word was not admitted"
+            ));
+endfunction
+
 // Compare one record with its word
 function automatic void check_record(brc_record_t record, brc_word w);
   int low;
@@ -624,6 +653,7 @@ function automatic void check_record(brc_record_t record, brc_word w);
     sb.fail($sformatf(
             "%s: record erasures %0d, expected %0d", w.describe(), record.erasures, w.exp_rho));
   check_record_margin(record, w);
+  check_record_engine(record, w);
 
   // The slot is freed the cycle after the last output beat; without parity output pass 2
   // may still be writing parity rows then, which the hard-path bound covers
@@ -759,3 +789,104 @@ function automatic void sample_urgency(brc_word words[$]);
   end
 endfunction
 
+
+// ------------------------------------------------------------------------
+// Output beats of the streams served ahead of a stream
+//
+// Admission, expiry and dispatch compare with Ug_s - 3 - X_s, where X_s counts the output beats
+// still to leave in the other streams that the output serves before s. The testbench bounds
+// X_s from the ports. A word counts from its last input beat until its first output beat, a
+// stream may be served first when its lowest possible urgency is not later than s's, and the
+// slacks below cover the join after the last input beat, the scheduler's late reading of X and
+// the update of a stream's count when a word leaves.
+
+localparam int JOIN_SLACK = 16;
+localparam int BACKLOG_SLACK = 8;
+localparam int LEAVE_SLACK = 16;
+
+function automatic int out_beats(brc_word w);
+  return ceil_div(w.prof.out_parity ? w.n : w.k, 4);
+endfunction
+
+function automatic longint word_deadline(brc_word w);
+  return w.t_last_in + w.prof.deadline;
+endfunction
+
+// Earliest cycle of a word's admission decision, two cycles after its hard verdict
+function automatic longint admit_earliest(brc_word w);
+  return w.t_last_in + verdict_delay(w.n, w.k) + 2;
+endfunction
+
+// Highest urgency U that a job's own stream can have while the job is pending
+function automatic longint urgency_ceiling(brc_word job);
+  return word_deadline(job) - out_beats(job);
+endfunction
+
+// Lowest urgency U of a stream at any cycle from first to last. Every word that may be in the
+// stream then counts, which can only lower each word's key.
+function automatic longint urgency_floor(int stream, longint first, longint last);
+  brc_word members[$];
+  longint  lowest;
+  longint  beats;
+  foreach (sb.done[i])
+  if (sb.done[i].stream == stream && sb.done[i].t_last_in >= 0 && sb.done[i].t_last_in <= last &&
+      sb.done[i].t_last_out + LEAVE_SLACK >= first)
+    members.push_back(sb.done[i]);
+  members.sort(m) with (m.t_first_in);
+  lowest = 64'h7FFF_FFFF_FFFF_FFFF;
+  beats  = 0;
+  foreach (members[i]) begin
+    beats += out_beats(members[i]);
+    if (word_deadline(members[i]) - beats < lowest) lowest = word_deadline(members[i]) - beats;
+  end
+  return lowest;
+endfunction
+
+// Most output beats that X_s can hold at some cycle from first to last, for a stream whose
+// urgency is at most limit
+function automatic int backlog_ceiling(int stream, longint limit, longint first, longint last);
+  bit ahead [STREAMS];
+  int beats;
+  foreach (ahead[t]) ahead[t] = t != stream && urgency_floor(t, first, last) <= limit;
+  beats = 0;
+  foreach (sb.done[i])
+  if (ahead[sb.done[i].stream] && sb.done[i].t_last_in >= 0 && sb.done[i].t_last_in <= last &&
+      sb.done[i].out != null && sb.done[i].out.t_first > first - BACKLOG_SLACK)
+    beats += out_beats(sb.done[i]);
+  return beats;
+endfunction
+
+// Most that X_s can hold at any one cycle from first to last. X_s grows only when a word
+// joins, so it peaks at a join or at the start.
+function automatic int backlog_peak(brc_word job, longint first, longint last);
+  int peak;
+  int beats;
+  longint at;
+  peak = backlog_ceiling(job.stream, urgency_ceiling(job), first, first);
+  foreach (sb.done[i]) begin
+    at = sb.done[i].t_last_in;
+    if (sb.done[i].stream == job.stream || at < first || at > last) continue;
+    beats = backlog_ceiling(job.stream, urgency_ceiling(job), at, at + JOIN_SLACK);
+    if (beats > peak) peak = beats;
+  end
+  return peak;
+endfunction
+
+// Whether X_s may have grown from first to last: a word joined another stream that may then be
+// served first, or an older word of the job's stream left, which can move U_s past others
+function automatic bit backlog_may_rise(brc_word job, longint first, longint last);
+  brc_word w;
+  foreach (sb.done[i]) begin
+    w = sb.done[i];
+    if (w == job || w.t_last_in < 0) continue;
+    if (w.stream == job.stream) begin
+      if (w.t_first_in < job.t_first_in && w.t_last_out + LEAVE_SLACK >= first &&
+          w.t_last_out <= last)
+        return 1;
+    end else if (w.t_last_in + JOIN_SLACK >= first - BACKLOG_SLACK && w.t_last_in <= last) begin
+      if (urgency_floor(w.stream, w.t_last_in, w.t_last_in + JOIN_SLACK) <= urgency_ceiling(job))
+        return 1;
+    end
+  end
+  return 0;
+endfunction
