@@ -7,9 +7,10 @@ module brc_sel_store
   import brc_soft_pkg::*;
   import brc_sel_pkg::*;
 #(
-    parameter  int ENTRIES   = REC_ENTRIES,
+    parameter  int ENTRIES   = 8,
     parameter  int SPARES    = 2,
     parameter  int BANK_ROWS = SEL_BANK_ROWS,
+    parameter  int RD_PORTS  = 2,
     localparam int PHYS      = ENTRIES + SPARES,
     localparam int PHYS_W    = $clog2(PHYS)
 ) (
@@ -27,9 +28,9 @@ module brc_sel_store
     input  logic         [   PHYS_W-1:0] commit_phys_i,
     input  logic                         release_i,
     input  logic         [   PHYS_W-1:0] release_phys_i,
-    input  logic         [          1:0] rd_valid_i,
-    input  brc_rec_rd_t  [          1:0] rd_i,
-    output brc_rec_row_t [          1:0] rd_data_o
+    input  logic         [ RD_PORTS-1:0] rd_valid_i,
+    input  brc_rec_rd_t  [ RD_PORTS-1:0] rd_i,
+    output brc_rec_row_t [ RD_PORTS-1:0] rd_data_o
 );
 
   localparam int DEPTH = PHYS * BANK_ROWS;
@@ -39,16 +40,29 @@ module brc_sel_store
   typedef logic [PHYS_W-1:0] phys_t;
   typedef logic [ADDR_W-1:0] addr_t;
 
-  phys_t        [ENTRIES-1:0]                 map_q;
-  phys_t        [ENTRIES-1:0]                 map_d;
-  logic         [   PHYS-1:0]                 free_q;
-  logic         [   PHYS-1:0]                 free_d;
-  phys_t                                      alloc_phys;
-  addr_t                                      wr_addr;
-  addr_t        [        1:0]                 rd_addr;
-  logic         [        1:0][SEL_BANK_W-1:0] rd_bank;
-  logic         [        1:0][SEL_BANK_W-1:0] rd_bank_q;
-  brc_rec_row_t [        1:0][ SEL_BANKS-1:0] bank_data;
+  phys_t        [ ENTRIES-1:0]                 map_q;
+  phys_t        [ ENTRIES-1:0]                 map_d;
+  logic         [    PHYS-1:0]                 free_q;
+  logic         [    PHYS-1:0]                 free_d;
+  phys_t                                       alloc_phys;
+  addr_t                                       wr_addr;
+  addr_t        [RD_PORTS-1:0]                 rd_addr;
+  logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank;
+  logic         [RD_PORTS-1:0][SEL_BANK_W-1:0] rd_bank_q;
+  brc_rec_row_t [RD_PORTS-1:0][ SEL_BANKS-1:0] bank_data;
+
+  // Look up the copy that an entry names. Every entry is compared in turn, so that an entry
+  // number past the last one reads as copy 0 rather than an undefined value.
+  function automatic phys_t copy_of(input phys_t [ENTRIES-1:0] map, input rec_idx_t entry);
+    phys_t copy;
+    copy = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry == rec_idx_t'(e)) begin
+        copy = map[e];
+      end
+    end
+    return copy;
+  endfunction
 
   // Pick the lowest free spare
   always_comb begin
@@ -74,8 +88,12 @@ module brc_sel_store
       free_d[alloc_phys] = 1'b0;
     end
     if (commit_i) begin
-      map_d[commit_entry_i]         = commit_phys_i;
-      free_d[map_q[commit_entry_i]] = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (commit_entry_i == rec_idx_t'(e)) begin
+          map_d[e] = commit_phys_i;
+        end
+      end
+      free_d[copy_of(map_q, commit_entry_i)] = 1'b1;
     end
     if (release_i) begin
       free_d[release_phys_i] = 1'b1;
@@ -99,10 +117,11 @@ module brc_sel_store
   // Bank rows, row r of a record sitting in bank r mod 4
   assign wr_addr = addr_t'(wr_phys_i) * addr_t'(BANK_ROWS) + addr_t'(wr_row_i[REC_ROW_W-1:SEL_BANK_W]);
 
-  for (genvar port = 0; port < 2; port++) begin : g_port
+  for (genvar port = 0; port < RD_PORTS; port++) begin : g_port
     assign rd_bank[port] = rd_i[port].row[SEL_BANK_W-1:0];
-    assign rd_addr[port] = addr_t'(map_q[rd_i[port].entry]) * addr_t'(BANK_ROWS)
-        + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
+    assign rd_addr[port] = addr_t'(copy_of(
+        map_q, rd_i[port].entry
+    )) * addr_t'(BANK_ROWS) + addr_t'(rd_i[port].row[REC_ROW_W-1:SEL_BANK_W]);
 
     // One copy of every bank for each read port, written together
     for (genvar bank = 0; bank < SEL_BANKS; bank++) begin : g_bank
@@ -134,9 +153,8 @@ module brc_sel_store
                 rst_ni)
     `BRC_ASSERT(a_rd_entry_range, !rd_valid_i[port] || (int'(rd_i[port].entry) < ENTRIES), clk_i,
                 rst_ni)
-    `BRC_ASSERT(a_rd_not_written,
-                !(rd_valid_i[port] && (|wr_valid_i) && (map_q[rd_i[port].entry] == wr_phys_i)),
-                clk_i, rst_ni)
+    `BRC_ASSERT(a_rd_not_written, !(rd_valid_i[port] && (|wr_valid_i) && (copy_of(
+                map_q, rd_i[port].entry) == wr_phys_i)), clk_i, rst_ni)
 `ifndef FORMAL
     `BRC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_i[port], clk_i, rst_ni)
 `endif
