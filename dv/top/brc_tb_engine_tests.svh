@@ -92,12 +92,18 @@ function automatic int engine_group(int n, int k, int eta, int rho);
   return (group < 1) ? 1 : group;
 endfunction
 
-// Interval bound J, each forward iteration of the first vector at the iteration cost
+// Interval bound J: the first vector's forward pass at least its bound F, every iteration at
+// the larger of d and the root counter's pace
 function automatic int engine_interval_bound(int n, int k, int eta, int rho);
+  int points;
   int cost;
-  cost = engine_step(n, k, rho);
+  int first;
+  points = engine_points(n, k, rho);
+  cost   = engine_step(n, k, rho);
   if (engine_pace(n) > cost) cost = engine_pace(n);
-  return (engine_points(n, k, rho) + engine_group(n, k, eta, rho) - 1) * cost + 25;
+  first = (points + 2) * (points + 2) / 4 + 4 * points + 31;
+  if (points * cost > first) first = points * cost;
+  return first + (engine_group(n, k, eta, rho) - 1) * cost + 25;
 endfunction
 
 // Decision bound D
@@ -113,15 +119,6 @@ endfunction
 // Selection and re-encoding charge R + (n - k) + 1,024
 function automatic int engine_prep_charge(int n, int k);
   return ceil4(n) + (n - k) + 1024;
-endfunction
-
-// Charge Q of a waiting job
-function automatic int engine_charge(int n, int k, int eta, int rho);
-  int charge;
-  charge = engine_interval_bound(n, k, eta, rho);
-  if (engine_corr_bound(n, k, rho) + 4 > charge) charge = engine_corr_bound(n, k, rho) + 4;
-  if (engine_prep_charge(n, k) > charge) charge = engine_prep_charge(n, k);
-  return charge;
 endfunction
 
 // Run time S charged from the start in the interpolators
@@ -673,7 +670,8 @@ task automatic test_engine_same_cycle();
   $display(
       "engine_same_cycle: both commits in one cycle in %0d of %0d trials, an abort beside the other engine's commit in %0d, victim expired in %0d",
       overlap_trials, trials, beside_trials, expired);
-  $display("engine_same_cycle: same cycle %s", (overlap_trials > 0) ? "reached" : "not reached");
+  if (overlap_trials > 0) $display("engine_same_cycle: same cycle reached");
+  else $display("engine_same_cycle: same cycle not reached");
   if (expired == 0) sb.fail("engine_same_cycle: the third job never expired");
 endtask
 
@@ -688,6 +686,7 @@ task automatic test_engine_expire_ten();
   int follower_deadline;
   int joined_beats;
   int wait_from[$];
+  int fill_from;
   int follower_at[$];
   int best;
   int trial;
@@ -710,8 +709,9 @@ task automatic test_engine_expire_ten();
   $display("[%0d] engine_expire_ten: up to %0d pending jobs, follower DEADLINE %0d", tb_cycle,
            capacity, follower_deadline);
 
-  wait_from = '{480, 600, 720};
-  follower_at = '{270, 350};
+  fill_from = 380;
+  wait_from = '{620, 700};
+  follower_at = '{120, 200};
   best = 0;
   trial = 0;
   foreach (wait_from[w]) begin
@@ -730,10 +730,12 @@ task automatic test_engine_expire_ten();
       engine_watch = 1;
       wait_input_ready();
 
-      // Long jobs, the jobs that fill the interpolators, the waiting jobs, then the follower
+      // Long jobs, the jobs that fill the interpolators once the long ones have left the
+      // queue, the waiting jobs once the fills are in, then the follower
       send_all(jobs[0:SOFT_ENGINES-1]);
       first_last = jobs[0].t_last_in;
-      send_all(jobs[SOFT_ENGINES:3*SOFT_ENGINES-1]);
+      send_at(jobs[SOFT_ENGINES], first_last + fill_from);
+      send_all(jobs[SOFT_ENGINES+1:3*SOFT_ENGINES-1]);
       send_at(jobs[3*SOFT_ENGINES], first_last + wait_from[w]);
       send_all(jobs[3*SOFT_ENGINES+1:$]);
       engine_send_last_at(follower, first_last + wait_from[w] + follower_at[l]);
@@ -1026,7 +1028,7 @@ task automatic test_engine_abort_commit();
   $display("[%0d] engine_abort_commit: eta 2 job alone %0d cycles, follower DEADLINE %0d",
            tb_cycle, latency_short, follower_deadline);
 
-  offsets = '{-60, 0, 60};
+  offsets = '{-30, 0, 30};
   beside  = 0;
   foreach (offsets[i]) begin
     longint target;
