@@ -564,6 +564,9 @@ task automatic reset_in_traffic(int reset_after, brc_ready_e ready_mode);
   rst_n = 1'b1;
   det.abort = 0;
   out.set_mode(READY_TOGGLE);
+
+  // Let the interfaces see the release before offering, still inside the first cycle
+  #1;
   fork
     det.send(first, 1);
     begin
@@ -586,6 +589,7 @@ task automatic reset_in_traffic(int reset_after, brc_ready_e ready_mode);
     end
   join
   $display("[%0d] first word after reset accepted at cycle %0d", tb_cycle, first.t_first_in);
+  if (first.t_first_in < 0) sb.fail("the word offered in the first cycle after reset was not sent");
 endtask
 
 task automatic test_reset_mid();

@@ -915,6 +915,9 @@ task automatic soft_reset_at(int reset_after);
   @(negedge clk);
   rst_n = 1'b1;
   det.abort = 0;
+
+  // Let the interfaces see the release before offering, still inside the first cycle
+  #1;
   fork
     det.send(first, 1);
     begin
@@ -937,6 +940,7 @@ task automatic soft_reset_at(int reset_after);
   join
   $display("[%0d] soft_reset_mid: first word after reset accepted at cycle %0d", tb_cycle,
            first.t_first_in);
+  if (first.t_first_in < 0) sb.fail("soft_reset_mid: the word offered after reset was not sent");
   drain(30000);
   $display("soft_reset_mid: %s", soft_line(first));
 endtask
