@@ -7,8 +7,8 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 900
 
 SCHED_SBY := dv/formal/sched/brc_sched.sby
-SCHED_TASKS := safety progress cover soft_safety soft_progress
-SCHED_COVER_TASKS := soft_cover
+SCHED_TASKS := safety progress cover soft_safety soft_progress soft2_safety soft2_progress
+SCHED_COVER_TASKS := soft_cover soft2_cover
 SEL_SBY := dv/formal/sel/brc_sel.sby
 SEL_TASKS := sort sort_wide sort_cover queue array store0 store1 cover
 

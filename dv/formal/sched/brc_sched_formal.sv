@@ -373,6 +373,11 @@ module brc_sched_formal
   `SCHED_ASSUME(m_take_profile, !slot_take_i || (slot_desc_i.profile_id < PROF_W'(PROFILES_USED)))
   `SCHED_ASSUME(m_take_tag_width, !slot_take_i || ((slot_desc_i.tag >> CHECK_TAG_W) == '0))
 
+  // Take the geometry of a profile within the code limits, as the input unit gives it
+  `SCHED_ASSUME(
+      m_take_geom, !slot_take_i || ((slot_desc_i.geom == geom_of(slot_desc_i.profile
+      )) && (slot_desc_i.profile.n <= N_W'(N_MAX)) && (slot_desc_i.profile.k < slot_desc_i.profile.n)))
+
   // End a word once, from the second cycle after its take, never in two cycles running
   `SCHED_ASSUME(
       m_end_taken,

@@ -39,7 +39,7 @@
 `define CAND u_dut.g_soft.u_candidate
 `define SOFT u_dut.g_soft.u_soft
 `define ADMIT u_dut.g_soft.u_soft.u_admit
-`define LOAD u_dut.g_soft.u_soft.u_load
+`define ENGINE(k) u_dut.g_soft.u_soft.g_engine[k].u_engine
 
 module brc_sched_soft_formal
   import brc_pkg::*;
@@ -47,6 +47,7 @@ module brc_sched_soft_formal
 #(
     parameter int OBUF_SLOTS     = 4,
     parameter int STREAMS_USED   = 2,
+    parameter int SOFT_ENGINES   = 2,
     parameter int WORDS_MAX      = 0,
     parameter int PROGRESS_BOUND = 11,
     parameter int LEAVE_BOUND    = 8,
@@ -67,30 +68,30 @@ module brc_sched_soft_formal
     input logic                       out_done_i,
     input logic           [JOB_W-1:0] out_done_slot_i,
 
-    // Soft units, free within their handshakes
-    input logic             rec_done_valid_i,
-    input brc_job_tag_t     rec_done_job_i,
-    input logic             reenc_start_ready_i,
-    input logic             reenc_done_valid_i,
-    input brc_job_tag_t     reenc_done_job_i,
-    input logic             interp_load_free_i,
-    input logic             interp_start_ready_i,
-    input logic             interp_done_valid_i,
-    input brc_job_tag_t     interp_done_job_i,
-    input logic             dec_valid_i,
-    input brc_decision_t    dec_i,
-    input logic             corr_start_ready_i,
-    input logic             corr_result_valid_i,
-    input brc_corr_result_t corr_result_i,
-    input logic             commit_done_valid_i,
-    input brc_commit_done_t commit_done_i
+    // Soft units, free within their handshakes: the shared record, then each engine's units
+    input logic                                rec_done_valid_i,
+    input brc_job_tag_t                        rec_done_job_i,
+    input logic             [SOFT_ENGINES-1:0] reenc_start_ready_i,
+    input logic             [SOFT_ENGINES-1:0] reenc_done_valid_i,
+    input brc_job_tag_t     [SOFT_ENGINES-1:0] reenc_done_job_i,
+    input logic             [SOFT_ENGINES-1:0] interp_load_free_i,
+    input logic             [SOFT_ENGINES-1:0] interp_start_ready_i,
+    input logic             [SOFT_ENGINES-1:0] interp_done_valid_i,
+    input brc_job_tag_t     [SOFT_ENGINES-1:0] interp_done_job_i,
+    input logic             [SOFT_ENGINES-1:0] dec_valid_i,
+    input brc_decision_t    [SOFT_ENGINES-1:0] dec_i,
+    input logic             [SOFT_ENGINES-1:0] corr_start_ready_i,
+    input logic             [SOFT_ENGINES-1:0] corr_result_valid_i,
+    input brc_corr_result_t [SOFT_ENGINES-1:0] corr_result_i,
+    input logic             [SOFT_ENGINES-1:0] commit_done_valid_i,
+    input brc_commit_done_t [SOFT_ENGINES-1:0] commit_done_i
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
   localparam int SLOT_CNT_W = $clog2(OBUF_SLOTS + 1);
   localparam int SEQ_W = SLOT_CNT_W + 1;
   localparam int INDEX_W = (STREAMS_USED > 1) ? $clog2(STREAMS_USED) : 1;
-  localparam int ENTRIES = REC_ENTRIES;
+  localparam int ENTRIES = soft_entries(SOFT_ENGINES);
   localparam int WAIT_W = $clog2(PROGRESS_BOUND + 1);
   localparam int LEAVE_W = $clog2(LEAVE_BOUND + 1);
   localparam int AGE_W = 3;
@@ -125,34 +126,36 @@ module brc_sched_soft_formal
   // -------------------------------------------------------------------------
   // Scheduler
 
-  logic           slot_avail;
-  brc_job_tag_t   slot_tag;
-  logic           rel_valid;
-  brc_release_t   rel;
-  logic           record_valid;
-  brc_record_t    record;
-  brc_final_evt_t final_evt;
-  logic           final_valid;
-  brc_job_tag_t   final_job;
-  logic           final_corrected;
-  logic           admit_valid;
-  brc_admit_t     admit;
-  logic           reenc_start_valid;
-  brc_soft_job_t  reenc_start;
-  logic           interp_start_valid;
-  brc_soft_job_t  interp_start;
-  logic           dec_ready;
-  logic           corr_start_valid;
-  brc_soft_job_t  corr_start;
-  logic           commit_go;
-  brc_job_tag_t   commit_job;
-  logic           abort_valid;
-  brc_job_tag_t   abort_job;
+  logic                                  slot_avail;
+  brc_job_tag_t                          slot_tag;
+  logic                                  rel_valid;
+  brc_release_t                          rel;
+  logic                                  record_valid;
+  brc_record_t                           record;
+  brc_final_evt_t                        final_evt;
+  logic                                  final_valid;
+  brc_job_tag_t                          final_job;
+  logic                                  final_corrected;
+  logic                                  admit_valid;
+  brc_admit_t                            admit;
+  logic           [    SOFT_ENGINES-1:0] reenc_start_valid;
+  brc_soft_job_t  [    SOFT_ENGINES-1:0] reenc_start;
+  logic           [    SOFT_ENGINES-1:0] interp_start_valid;
+  brc_soft_job_t  [    SOFT_ENGINES-1:0] interp_start;
+  logic           [    SOFT_ENGINES-1:0] dec_ready;
+  logic           [    SOFT_ENGINES-1:0] corr_start_valid;
+  brc_soft_job_t  [    SOFT_ENGINES-1:0] corr_start;
+  logic           [    SOFT_ENGINES-1:0] commit_go;
+  brc_job_tag_t   [    SOFT_ENGINES-1:0] commit_job;
+  logic           [    SOFT_ENGINES-1:0] abort_valid;
+  brc_job_tag_t   [    SOFT_ENGINES-1:0] abort_job;
+  logic           [SOFT_ENGINES_MAX-1:0] engine_busy;
 
   brc_sched #(
-      .OBUF_SLOTS(OBUF_SLOTS),
-      .SOFT_EN   (1'b1),
-      .RESERVE   (1)
+      .OBUF_SLOTS  (OBUF_SLOTS),
+      .SOFT_EN     (1'b1),
+      .RESERVE     (1),
+      .SOFT_ENGINES(SOFT_ENGINES)
   ) u_dut (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -208,29 +211,30 @@ module brc_sched_soft_formal
       .commit_done_valid_i   (commit_done_valid_i),
       .commit_done_i         (commit_done_i),
       .abort_valid_o         (abort_valid),
-      .abort_job_o           (abort_job)
+      .abort_job_o           (abort_job),
+      .engine_busy_o         (engine_busy)
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{record_valid, record, final_evt, reenc_start.rec, interp_start.rec,
-                            corr_start.rec, admit.info.rec};
+  assign unused_outputs = ^{record_valid, record, final_evt, reenc_start, interp_start, corr_start,
+                            admit.info.rec, engine_busy};
 
   // -------------------------------------------------------------------------
   // Shadow of the slots
 
-  shadow_state_e                state_q           [  OBUF_SLOTS];
-  brc_job_tag_t                 job_q             [  OBUF_SLOTS];
-  logic          [STREAM_W-1:0] stream_q          [  OBUF_SLOTS];
-  seq_t                         seq_q             [  OBUF_SLOTS];
+  shadow_state_e                state_q          [  OBUF_SLOTS];
+  brc_job_tag_t                 job_q            [  OBUF_SLOTS];
+  logic          [STREAM_W-1:0] stream_q         [  OBUF_SLOTS];
+  seq_t                         seq_q            [  OBUF_SLOTS];
   slots_t                       used_q;
-  logic          [   AGE_W-1:0] age_q             [  OBUF_SLOTS];
+  logic          [   AGE_W-1:0] age_q            [  OBUF_SLOTS];
   slots_t                       cand_q;
   slots_t                       admitted_q;
-  brc_outcome_e                 hard_outcome_q    [  OBUF_SLOTS];
-  brc_reason_e                  hard_reason_q     [  OBUF_SLOTS];
-  logic          [ERRCNT_W-1:0] err_count_q       [  OBUF_SLOTS];
-  seq_t                         alloc_seq_q       [STREAMS_USED];
-  seq_t                         release_seq_q     [STREAMS_USED];
+  brc_outcome_e                 hard_outcome_q   [  OBUF_SLOTS];
+  brc_reason_e                  hard_reason_q    [  OBUF_SLOTS];
+  logic          [ERRCNT_W-1:0] err_count_q      [  OBUF_SLOTS];
+  seq_t                         alloc_seq_q      [STREAMS_USED];
+  seq_t                         release_seq_q    [STREAMS_USED];
   logic          [         2:0] verdict_gap_q;
   logic                         end_last_q;
   logic          [         3:0] words_q;
@@ -239,82 +243,119 @@ module brc_sched_soft_formal
   logic                         hold_q;
   brc_release_t                 hold_rel_q;
   logic                         fire_last_q;
-  logic          [  WAIT_W-1:0] wait_q            [  OBUF_SLOTS];
+  logic          [  WAIT_W-1:0] wait_q           [  OBUF_SLOTS];
 
-  // Soft job history: answers taken, expiry seen, commit granted and ended
+  // Soft job history: engine bound at admission, answers taken, expiry seen, commit granted
+  // and ended
+  soft_engine_t                 bound_q          [  OBUF_SLOTS];
   slots_t                       failed_q;
   slots_t                       expired_q;
   slots_t                       committed_q;
   slots_t                       commit_ended_q;
   slots_t                       integrity_q;
-  logic          [ LEAVE_W-1:0] leave_q           [  OBUF_SLOTS];
+  logic          [ LEAVE_W-1:0] leave_q          [  OBUF_SLOTS];
 
   // Admission order of the soft jobs: bit j of row i is set when job j was admitted before i
-  slots_t                       first_q           [  OBUF_SLOTS];
+  slots_t                       first_q          [  OBUF_SLOTS];
 
-  // Soft units holding a job, and units whose job was aborted in the last cycle
+  // Soft units holding a job, and units whose job was aborted in the last cycle. The selector's
+  // record is shared, every other unit is one per engine.
   slots_t                       sel_q;
-  slots_t                       reenc_q;
-  slots_t                       psel_q;
-  slots_t                       corr_q;
-  slots_t                       corr_go_q;
-  slots_t                       commit_q;
   slots_t                       sel_stale_q;
-  slots_t                       reenc_stale_q;
-  slots_t                       psel_stale_q;
-  slots_t                       corr_stale_q;
-  logic          [ERRCNT_W-1:0] result_count_q    [  OBUF_SLOTS];
-  logic                         dec_held_q;
-  brc_decision_t                dec_prev_q;
-  logic          [         2:0] reenc_age_q;
-  slots_t                       before_q          [  OBUF_SLOTS];
-  logic          [         2:0] go_gap_q;
+  slots_t                       reenc_q          [SOFT_ENGINES];
+  slots_t                       psel_q           [SOFT_ENGINES];
+  slots_t                       corr_q           [SOFT_ENGINES];
+  slots_t                       corr_go_q        [SOFT_ENGINES];
+  slots_t                       commit_q         [SOFT_ENGINES];
+  slots_t                       reenc_stale_q    [SOFT_ENGINES];
+  slots_t                       psel_stale_q     [SOFT_ENGINES];
+  slots_t                       corr_stale_q     [SOFT_ENGINES];
+  logic          [ERRCNT_W-1:0] result_count_q   [  OBUF_SLOTS];
+  logic                         dec_held_q       [SOFT_ENGINES];
+  brc_decision_t                dec_prev_q       [SOFT_ENGINES];
+  logic          [         2:0] reenc_age_q      [SOFT_ENGINES];
+  slots_t                       before_q         [  OBUF_SLOTS];
+  logic          [         2:0] go_gap_q         [SOFT_ENGINES];
 
-  slot_t                        take_slot;
-  slot_t                        end_slot;
-  slot_t                        verdict_slot;
-  slot_t                        done_slot;
-  slot_t                        offer_slot;
-  slot_t                        admit_slot;
-  slot_t                        final_slot;
-  slot_t                        abort_slot;
-  slot_t                        rec_slot;
-  slot_t                        reenc_start_slot;
-  slot_t                        reenc_done_slot;
-  slot_t                        interp_start_slot;
-  slot_t                        dec_slot;
-  slot_t                        corr_start_slot;
-  slot_t                        result_slot;
-  slot_t                        commit_go_slot;
-  slot_t                        commit_done_slot;
-  index_t                       take_index;
-  index_t                       offer_index;
-  logic                         rel_fire;
-  logic                         candidate;
-  brc_outcome_e                 verdict_outcome;
-  brc_reason_e                  verdict_reason;
+  // The same units over both engines
+  slots_t                       reenc_all;
+  slots_t                       psel_all;
+  slots_t                       corr_all;
+  slots_t                       corr_go_all;
+  slots_t                       commit_all;
+  slots_t                       reenc_stale_all;
+  slots_t                       psel_stale_all;
+  slots_t                       corr_stale_all;
 
-  assign take_slot         = slot_tag.id[SLOT_W-1:0];
-  assign end_slot          = word_end_job_i.id[SLOT_W-1:0];
-  assign verdict_slot      = verdict_i.job.id[SLOT_W-1:0];
-  assign done_slot         = out_done_slot_i[SLOT_W-1:0];
-  assign offer_slot        = rel.slot[SLOT_W-1:0];
-  assign admit_slot        = admit.info.job.id[SLOT_W-1:0];
-  assign final_slot        = final_job.id[SLOT_W-1:0];
-  assign abort_slot        = abort_job.id[SLOT_W-1:0];
-  assign rec_slot          = rec_done_job_i.id[SLOT_W-1:0];
-  assign reenc_start_slot  = reenc_start.job.id[SLOT_W-1:0];
-  assign reenc_done_slot   = reenc_done_job_i.id[SLOT_W-1:0];
-  assign interp_start_slot = interp_start.job.id[SLOT_W-1:0];
-  assign dec_slot          = dec_i.job.id[SLOT_W-1:0];
-  assign corr_start_slot   = corr_start.job.id[SLOT_W-1:0];
-  assign result_slot       = corr_result_i.job.id[SLOT_W-1:0];
-  assign commit_go_slot    = commit_job.id[SLOT_W-1:0];
-  assign commit_done_slot  = commit_done_i.job.id[SLOT_W-1:0];
-  assign take_index        = slot_desc_i.stream[INDEX_W-1:0];
-  assign offer_index       = rel.side.stream[INDEX_W-1:0];
-  assign rel_fire          = rel_valid && rel_ready_i;
-  assign candidate         = !verdict_i.ok && (verdict_i.reason == REASON_NONE);
+  always_comb begin
+    reenc_all       = '0;
+    psel_all        = '0;
+    corr_all        = '0;
+    corr_go_all     = '0;
+    commit_all      = '0;
+    reenc_stale_all = '0;
+    psel_stale_all  = '0;
+    corr_stale_all  = '0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      reenc_all       = reenc_all | reenc_q[k];
+      psel_all        = psel_all | psel_q[k];
+      corr_all        = corr_all | corr_q[k];
+      corr_go_all     = corr_go_all | corr_go_q[k];
+      commit_all      = commit_all | commit_q[k];
+      reenc_stale_all = reenc_stale_all | reenc_stale_q[k];
+      psel_stale_all  = psel_stale_all | psel_stale_q[k];
+      corr_stale_all  = corr_stale_all | corr_stale_q[k];
+    end
+  end
+
+  slot_t        take_slot;
+  slot_t        end_slot;
+  slot_t        verdict_slot;
+  slot_t        done_slot;
+  slot_t        offer_slot;
+  slot_t        admit_slot;
+  slot_t        final_slot;
+  slot_t        rec_slot;
+  slot_t        abort_slot       [SOFT_ENGINES];
+  slot_t        reenc_start_slot [SOFT_ENGINES];
+  slot_t        reenc_done_slot  [SOFT_ENGINES];
+  slot_t        interp_start_slot[SOFT_ENGINES];
+  slot_t        dec_slot         [SOFT_ENGINES];
+  slot_t        corr_start_slot  [SOFT_ENGINES];
+  slot_t        result_slot      [SOFT_ENGINES];
+  slot_t        commit_go_slot   [SOFT_ENGINES];
+  slot_t        commit_done_slot [SOFT_ENGINES];
+  index_t       take_index;
+  index_t       offer_index;
+  logic         rel_fire;
+  logic         candidate;
+  brc_outcome_e verdict_outcome;
+  brc_reason_e  verdict_reason;
+
+  assign take_slot    = slot_tag.id[SLOT_W-1:0];
+  assign end_slot     = word_end_job_i.id[SLOT_W-1:0];
+  assign verdict_slot = verdict_i.job.id[SLOT_W-1:0];
+  assign done_slot    = out_done_slot_i[SLOT_W-1:0];
+  assign offer_slot   = rel.slot[SLOT_W-1:0];
+  assign admit_slot   = admit.info.job.id[SLOT_W-1:0];
+  assign final_slot   = final_job.id[SLOT_W-1:0];
+  assign rec_slot     = rec_done_job_i.id[SLOT_W-1:0];
+  assign take_index   = slot_desc_i.stream[INDEX_W-1:0];
+  assign offer_index  = rel.side.stream[INDEX_W-1:0];
+  assign rel_fire     = rel_valid && rel_ready_i;
+  assign candidate    = !verdict_i.ok && (verdict_i.reason == REASON_NONE);
+
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_engine_slot
+    assign abort_slot[k]        = abort_job[k].id[SLOT_W-1:0];
+    assign reenc_start_slot[k]  = reenc_start[k].job.id[SLOT_W-1:0];
+    assign reenc_done_slot[k]   = reenc_done_job_i[k].id[SLOT_W-1:0];
+    assign interp_start_slot[k] = interp_start[k].job.id[SLOT_W-1:0];
+    assign dec_slot[k]          = dec_i[k].job.id[SLOT_W-1:0];
+    assign corr_start_slot[k]   = corr_start[k].job.id[SLOT_W-1:0];
+    assign result_slot[k]       = corr_result_i[k].job.id[SLOT_W-1:0];
+    assign commit_go_slot[k]    = commit_job[k].id[SLOT_W-1:0];
+    assign commit_done_slot[k]  = commit_done_i[k].job.id[SLOT_W-1:0];
+  end
 
   // Outcome of a word that does not go down the soft path
   always_comb begin
@@ -355,23 +396,62 @@ module brc_sched_soft_formal
                || ((reason == REASON_EXPIRED) && expired_q[slot]));
   endfunction
 
-  // Accepted answers of the soft units
-  logic answer_fail;
-  logic answer_result;
-  logic answer_commit;
-  logic result_ok;
+  // Accepted answers of each engine's units
+  logic [SOFT_ENGINES-1:0] answer_fail;
+  logic [SOFT_ENGINES-1:0] answer_result;
+  logic [SOFT_ENGINES-1:0] answer_commit;
 
-  assign answer_fail = dec_valid_i && dec_ready && !dec_i.pass && holds(psel_q, dec_i.job, job_q);
-  assign answer_result = corr_result_valid_i && holds(corr_q, corr_result_i.job, job_q);
-  assign answer_commit = commit_done_valid_i && holds(commit_q, commit_done_i.job, job_q);
-  assign result_ok = answer_result && corr_result_i.ok;
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_answer
+    assign answer_fail[k] = dec_valid_i[k] && dec_ready[k] && !dec_i[k].pass && holds(
+        psel_q[k], dec_i[k].job, job_q
+    );
+    assign answer_result[k] = corr_result_valid_i[k] && holds(
+        corr_q[k], corr_result_i[k].job, job_q
+    );
+    assign answer_commit[k] = commit_done_valid_i[k] && holds(
+        commit_q[k], commit_done_i[k].job, job_q
+    );
+  end
 
-  // Jobs in brc_psel that an older one waits ahead of, in the order they entered the engines
-  slots_t psel_older;
+  // Jobs that get a finishing answer in this cycle
+  slots_t finishing;
 
   always_comb begin
-    for (int i = 0; i < OBUF_SLOTS; i++) begin
-      psel_older[i] = ((before_q[i] & psel_q) != '0);
+    finishing = '0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      if (answer_fail[k]) begin
+        finishing[dec_slot[k]] = 1'b1;
+      end
+      if (answer_result[k] && !corr_result_i[k].ok) begin
+        finishing[result_slot[k]] = 1'b1;
+      end
+      if (answer_commit[k]) begin
+        finishing[commit_done_slot[k]] = 1'b1;
+      end
+    end
+  end
+
+  // Jobs aborted in this cycle
+  slots_t aborting;
+
+  always_comb begin
+    aborting = '0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      if (abort_valid[k]) begin
+        aborting[abort_slot[k]] = 1'b1;
+      end
+    end
+  end
+
+  // Jobs in an engine's brc_psel that an older one waits ahead of, in the order they entered
+  // its interpolators
+  slots_t psel_older[SOFT_ENGINES];
+
+  always_comb begin
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        psel_older[k][i] = ((before_q[i] & psel_q[k]) != '0);
+      end
     end
   end
 
@@ -485,6 +565,7 @@ module brc_sched_soft_formal
         hard_reason_q[i]  <= REASON_NONE;
         err_count_q[i]    <= '0;
         result_count_q[i] <= '0;
+        bound_q[i]        <= '0;
         wait_q[i]         <= '0;
         leave_q[i]        <= '0;
       end
@@ -509,21 +590,23 @@ module brc_sched_soft_formal
       commit_ended_q   <= '0;
       integrity_q      <= '0;
       sel_q            <= '0;
-      reenc_q          <= '0;
-      psel_q           <= '0;
-      corr_q           <= '0;
-      corr_go_q        <= '0;
-      commit_q         <= '0;
       sel_stale_q      <= '0;
-      reenc_stale_q    <= '0;
-      psel_stale_q     <= '0;
-      corr_stale_q     <= '0;
-      dec_held_q       <= 1'b0;
-      dec_prev_q       <= '0;
-      reenc_age_q      <= '0;
       before_q         <= '{default: '0};
       first_q          <= '{default: '0};
-      go_gap_q         <= '0;
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        reenc_q[k]       <= '0;
+        psel_q[k]        <= '0;
+        corr_q[k]        <= '0;
+        corr_go_q[k]     <= '0;
+        commit_q[k]      <= '0;
+        reenc_stale_q[k] <= '0;
+        psel_stale_q[k]  <= '0;
+        corr_stale_q[k]  <= '0;
+        dec_held_q[k]    <= 1'b0;
+        dec_prev_q[k]    <= '0;
+        reenc_age_q[k]   <= '0;
+        go_gap_q[k]      <= '0;
+      end
     end else begin
       end_last_q <= word_end_i;
       take_last_q <= slot_take_i;
@@ -532,10 +615,6 @@ module brc_sched_soft_formal
       hold_q <= rel_valid && !rel_ready_i;
       hold_rel_q <= rel;
       fire_last_q <= rel_fire;
-      dec_held_q <= dec_valid_i && !dec_ready && holds(
-          psel_q, dec_i.job, job_q
-      ) && !(abort_valid && (abort_job == dec_i.job));
-      dec_prev_q <= dec_i;
       expired_q <= expired_q | (expiring & live);
 
       // Slots
@@ -590,6 +669,7 @@ module brc_sched_soft_formal
         state_q[admit_slot]    <= admit.admitted ? SHADOW_SOFT : SHADOW_FINAL;
         admitted_q[admit_slot] <= admit.admitted;
         sel_q[admit_slot]      <= admit.admitted;
+        bound_q[admit_slot]    <= admit.engine;
       end
       if (final_valid) begin
         state_q[final_slot] <= SHADOW_FINAL;
@@ -604,21 +684,23 @@ module brc_sched_soft_formal
       end
 
       // Soft job history
-      if (answer_fail) begin
-        failed_q[dec_slot] <= 1'b1;
-      end
-      if (answer_result && !corr_result_i.ok) begin
-        failed_q[result_slot] <= 1'b1;
-      end
-      if (result_ok) begin
-        result_count_q[result_slot] <= corr_result_i.err_count;
-      end
-      if (commit_go) begin
-        committed_q[commit_go_slot] <= 1'b1;
-      end
-      if (answer_commit) begin
-        commit_ended_q[commit_done_slot] <= 1'b1;
-        integrity_q[commit_done_slot]    <= commit_done_i.integrity_ok;
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        if (answer_fail[k]) begin
+          failed_q[dec_slot[k]] <= 1'b1;
+        end
+        if (answer_result[k] && !corr_result_i[k].ok) begin
+          failed_q[result_slot[k]] <= 1'b1;
+        end
+        if (answer_result[k] && corr_result_i[k].ok) begin
+          result_count_q[result_slot[k]] <= corr_result_i[k].err_count;
+        end
+        if (commit_go[k]) begin
+          committed_q[commit_go_slot[k]] <= 1'b1;
+        end
+        if (answer_commit[k]) begin
+          commit_ended_q[commit_done_slot[k]] <= 1'b1;
+          integrity_q[commit_done_slot[k]]    <= commit_done_i[k].integrity_ok;
+        end
       end
 
       // Count from the first expiry or finishing answer of a live job to its end
@@ -629,9 +711,7 @@ module brc_sched_soft_formal
           if (leave_q[i] != LEAVE_LIMIT) begin
             leave_q[i] <= leave_q[i] + 1'b1;
           end
-        end else if (expiring[i] || (answer_fail && (dec_slot == slot_t'(i)))
-                     || (answer_result && !corr_result_i.ok && (result_slot == slot_t'(i)))
-                     || (answer_commit && (commit_done_slot == slot_t'(i)))) begin
+        end else if (expiring[i] || finishing[i]) begin
           leave_q[i] <= LEAVE_W'(1);
         end
       end
@@ -645,72 +725,79 @@ module brc_sched_soft_formal
         end
       end
 
-      // Cycles since the last re-encoder start and the last interpolator start
-      if (reenc_start_valid && reenc_start_ready_i) begin
-        reenc_age_q <= 3'd1;
-      end else if (reenc_age_q != 3'd7) begin
-        reenc_age_q <= reenc_age_q + 1'b1;
-      end
-      if (interp_start_valid && interp_start_ready_i) begin
-        go_gap_q <= '0;
-      end else if (go_gap_q != 3'(GO_SETTLE)) begin
-        go_gap_q <= go_gap_q + 1'b1;
-      end
-
-      // Soft units
-      sel_stale_q   <= '0;
-      reenc_stale_q <= '0;
-      psel_stale_q  <= '0;
-      corr_stale_q  <= '0;
+      // Each engine's units
+      sel_stale_q <= '0;
       if (rec_done_valid_i) begin
         sel_q[rec_slot] <= 1'b0;
       end
-      if (reenc_start_valid && reenc_start_ready_i) begin
-        reenc_q[reenc_start_slot] <= 1'b1;
-      end
-      if (reenc_done_valid_i) begin
-        reenc_q[reenc_done_slot] <= 1'b0;
-      end
-      if (interp_start_valid && interp_start_ready_i) begin
-        psel_q[interp_start_slot] <= 1'b1;
-        for (int i = 0; i < OBUF_SLOTS; i++) begin
-          before_q[i][interp_start_slot] <= 1'b0;
-        end
-        before_q[interp_start_slot] <= psel_q;
-      end
-      if (dec_valid_i && dec_ready) begin
-        psel_q[dec_slot] <= 1'b0;
-      end
-      if (corr_start_valid && corr_start_ready_i) begin
-        corr_q[corr_start_slot] <= 1'b1;
-      end
-      if (answer_result) begin
-        corr_q[result_slot]    <= 1'b0;
-        corr_go_q[result_slot] <= corr_result_i.ok;
-      end
-      if (commit_go) begin
-        corr_go_q[commit_go_slot] <= 1'b0;
-        commit_q[commit_go_slot]  <= 1'b1;
-      end
-      if (answer_commit) begin
-        commit_q[commit_done_slot] <= 1'b0;
-      end
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        dec_held_q[k] <= dec_valid_i[k] && !dec_ready[k] && holds(
+            psel_q[k], dec_i[k].job, job_q
+        ) && !(abort_valid[k] && (abort_job[k] == dec_i[k].job));
+        dec_prev_q[k] <= dec_i[k];
 
-      // Every unit drops an aborted job, and may still send one message of it
-      if (abort_valid) begin
-        sel_q[abort_slot]         <= 1'b0;
-        reenc_q[abort_slot]       <= 1'b0;
-        psel_q[abort_slot]        <= 1'b0;
-        corr_q[abort_slot]        <= 1'b0;
-        corr_go_q[abort_slot]     <= 1'b0;
-        sel_stale_q[abort_slot]   <= sel_q[abort_slot] && !rec_done_valid_i;
-        reenc_stale_q[abort_slot] <= reenc_q[abort_slot] && !reenc_done_valid_i;
-        psel_stale_q[abort_slot]  <= psel_q[abort_slot] && !(dec_valid_i && dec_ready);
-        corr_stale_q[abort_slot]  <= corr_q[abort_slot] && !corr_result_valid_i;
+        // Cycles since the last re-encoder start and the last interpolator start
+        if (reenc_start_valid[k] && reenc_start_ready_i[k]) begin
+          reenc_age_q[k] <= 3'd1;
+        end else if (reenc_age_q[k] != 3'd7) begin
+          reenc_age_q[k] <= reenc_age_q[k] + 1'b1;
+        end
+        if (interp_start_valid[k] && interp_start_ready_i[k]) begin
+          go_gap_q[k] <= '0;
+        end else if (go_gap_q[k] != 3'(GO_SETTLE)) begin
+          go_gap_q[k] <= go_gap_q[k] + 1'b1;
+        end
+
+        reenc_stale_q[k] <= '0;
+        psel_stale_q[k]  <= '0;
+        corr_stale_q[k]  <= '0;
+        if (reenc_start_valid[k] && reenc_start_ready_i[k]) begin
+          reenc_q[k][reenc_start_slot[k]] <= 1'b1;
+        end
+        if (reenc_done_valid_i[k]) begin
+          reenc_q[k][reenc_done_slot[k]] <= 1'b0;
+        end
+        if (interp_start_valid[k] && interp_start_ready_i[k]) begin
+          psel_q[k][interp_start_slot[k]] <= 1'b1;
+          for (int i = 0; i < OBUF_SLOTS; i++) begin
+            before_q[i][interp_start_slot[k]] <= 1'b0;
+          end
+          before_q[interp_start_slot[k]] <= psel_q[k];
+        end
+        if (dec_valid_i[k] && dec_ready[k]) begin
+          psel_q[k][dec_slot[k]] <= 1'b0;
+        end
+        if (corr_start_valid[k] && corr_start_ready_i[k]) begin
+          corr_q[k][corr_start_slot[k]] <= 1'b1;
+        end
+        if (answer_result[k]) begin
+          corr_q[k][result_slot[k]]    <= 1'b0;
+          corr_go_q[k][result_slot[k]] <= corr_result_i[k].ok;
+        end
+        if (commit_go[k]) begin
+          corr_go_q[k][commit_go_slot[k]] <= 1'b0;
+          commit_q[k][commit_go_slot[k]]  <= 1'b1;
+        end
+        if (answer_commit[k]) begin
+          commit_q[k][commit_done_slot[k]] <= 1'b0;
+        end
+
+        // Every unit of the engine drops an aborted job, and may still send one message of it
+        if (abort_valid[k]) begin
+          sel_q[abort_slot[k]] <= 1'b0;
+          reenc_q[k][abort_slot[k]] <= 1'b0;
+          psel_q[k][abort_slot[k]] <= 1'b0;
+          corr_q[k][abort_slot[k]] <= 1'b0;
+          corr_go_q[k][abort_slot[k]] <= 1'b0;
+          sel_stale_q[abort_slot[k]] <= sel_q[abort_slot[k]] && !rec_done_valid_i;
+          reenc_stale_q[k][abort_slot[k]] <= reenc_q[k][abort_slot[k]] && !reenc_done_valid_i[k];
+          psel_stale_q[k][abort_slot[k]] <= psel_q[k][abort_slot[k]]
+                                            && !(dec_valid_i[k] && dec_ready[k]);
+          corr_stale_q[k][abort_slot[k]] <= corr_q[k][abort_slot[k]] && !corr_result_valid_i[k];
+        end
       end
     end
   end
-
   // Start from reset
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -734,6 +821,11 @@ module brc_sched_soft_formal
   `SOFT_ASSUME(m_take_count, !slot_take_i || (WORDS_MAX == 0) || (words_q < 4'(WORDS_MAX)))
   `SOFT_ASSUME(m_take_tag, !slot_take_i || (slot_desc_i.job == slot_tag))
   `SOFT_ASSUME(m_take_stream, !slot_take_i || (slot_desc_i.stream < STREAM_W'(STREAMS_USED)))
+
+  // Take the geometry of a profile within the code limits, as the input unit gives it
+  `SOFT_ASSUME(
+      m_take_geom, !slot_take_i || ((slot_desc_i.geom == geom_of(slot_desc_i.profile
+      )) && (slot_desc_i.profile.n <= N_W'(N_MAX)) && (slot_desc_i.profile.k < slot_desc_i.profile.n)))
 
   // End a word once, from the second cycle after its take, never in two cycles running
   `SOFT_ASSUME(
@@ -760,18 +852,24 @@ module brc_sched_soft_formal
 
   // Soft units answer only for a job they hold or dropped in the last cycle
   `SOFT_ASSUME(m_rec_done, !rec_done_valid_i || holds(sel_q | sel_stale_q, rec_done_job_i, job_q))
-  `SOFT_ASSUME(m_reenc_ready, !reenc_start_ready_i || (reenc_q == '0))
-  `SOFT_ASSUME(m_reenc_time, !reenc_done_valid_i || (reenc_age_q >= 3'(REENC_MIN)))
-  `SOFT_ASSUME(m_interp_ready, !interp_start_ready_i || (go_gap_q == 3'(GO_SETTLE)))
-  `SOFT_ASSUME(m_reenc_done, !reenc_done_valid_i || holds(reenc_q | reenc_stale_q,
-                                                          reenc_done_job_i, job_q))
-  `SOFT_ASSUME(m_dec, !dec_valid_i || holds(psel_q | psel_stale_q, dec_i.job, job_q))
-  `SOFT_ASSUME(m_dec_order, !dec_valid_i || !psel_q[dec_slot] || !psel_older[dec_slot])
-  `SOFT_ASSUME(m_dec_hold, !dec_held_q || (dec_valid_i && (dec_i == dec_prev_q)))
-  `SOFT_ASSUME(m_corr_ready, !corr_start_ready_i || ((corr_q | corr_go_q | commit_q) == '0))
-  `SOFT_ASSUME(m_result, !corr_result_valid_i || holds(corr_q | corr_stale_q, corr_result_i.job,
-                                                       job_q))
-  `SOFT_ASSUME(m_commit_done, !commit_done_valid_i || holds(commit_q, commit_done_i.job, job_q))
+
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_unit
+    `SOFT_ASSUME(m_reenc_ready, !reenc_start_ready_i[k] || (reenc_q[k] == '0))
+    `SOFT_ASSUME(m_reenc_time, !reenc_done_valid_i[k] || (reenc_age_q[k] >= 3'(REENC_MIN)))
+    `SOFT_ASSUME(m_interp_ready, !interp_start_ready_i[k] || (go_gap_q[k] == 3'(GO_SETTLE)))
+    `SOFT_ASSUME(m_reenc_done, !reenc_done_valid_i[k] || holds(
+                 reenc_q[k] | reenc_stale_q[k], reenc_done_job_i[k], job_q))
+    `SOFT_ASSUME(m_dec, !dec_valid_i[k] || holds(psel_q[k] | psel_stale_q[k], dec_i[k].job, job_q))
+    `SOFT_ASSUME(m_dec_order,
+                 !dec_valid_i[k] || !psel_q[k][dec_slot[k]] || !psel_older[k][dec_slot[k]])
+    `SOFT_ASSUME(m_dec_hold, !dec_held_q[k] || (dec_valid_i[k] && (dec_i[k] == dec_prev_q[k])))
+    `SOFT_ASSUME(m_corr_ready,
+                 !corr_start_ready_i[k] || ((corr_q[k] | corr_go_q[k] | commit_q[k]) == '0))
+    `SOFT_ASSUME(m_result, !corr_result_valid_i[k] || holds(
+                 corr_q[k] | corr_stale_q[k], corr_result_i[k].job, job_q))
+    `SOFT_ASSUME(m_commit_done, !commit_done_valid_i[k] || holds(
+                 commit_q[k], commit_done_i[k].job, job_q))
+  end
 
   // -------------------------------------------------------------------------
   // Exactly once
@@ -786,6 +884,8 @@ module brc_sched_soft_formal
   `SOFT_CHECK(
       p_admit_candidate,
       !admit_valid || ((admit.info.job.id < JOB_W'(OBUF_SLOTS)) && (state_q[admit_slot] == SHADOW_JUDGED) && cand_q[admit_slot] && (age_q[admit_slot] == DECIDE_AGE) && (job_q[admit_slot] == admit.info.job)))
+
+  `SOFT_CHECK(p_admit_engine, !admit_valid || (int'(admit.engine) < SOFT_ENGINES))
 
   for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_decide
     `SOFT_CHECK(p_admit_timely,
@@ -803,17 +903,22 @@ module brc_sched_soft_formal
       p_final_corrected,
       !final_valid || (final_corrected == (committed_q[final_slot] && integrity_q[final_slot])))
 
-  // Abort a job only as it expires, never in its commit, and free every unit that holds it
-  `SOFT_CHECK(
-      p_abort_final,
-      !abort_valid || (final_valid && (final_job == abort_job) && !committed_q[abort_slot] && expired_q[abort_slot]))
+  // Abort a job only as it expires, never in its commit, on the engine it is bound to and on one
+  // engine at a time, and free every unit that holds it
+  `SOFT_CHECK(p_abort_one, $countones(abort_valid) <= 1)
   `SOFT_CHECK(
       p_abort_needed,
-      !final_valid || !(sel_q[final_slot] || reenc_q[final_slot] || psel_q[final_slot] || corr_q[final_slot] || corr_go_q[final_slot]) || abort_valid)
+      !final_valid || !(sel_q[final_slot] || reenc_all[final_slot] || psel_all[final_slot] || corr_all[final_slot] || corr_go_all[final_slot]) || (abort_valid != '0))
 
-  // Grant a commit only to a passing result of a live job that has not expired
-  `SOFT_CHECK(p_commit_live, !commit_go || (holds(corr_go_q, commit_job, job_q
-              ) && live[commit_go_slot] && !expired_q[commit_go_slot]))
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_abort
+    `SOFT_CHECK(p_abort_final,
+                !abort_valid[k] || (final_valid && (final_job == abort_job[k]) && !committed_q[abort_slot[k]] && expired_q[abort_slot[k]]))
+    `SOFT_CHECK(p_abort_engine, !abort_valid[k] || (bound_q[abort_slot[k]] == soft_engine_t'(k)))
+
+    // Grant a commit only to a passing result of a live job that has not expired
+    `SOFT_CHECK(p_commit_live, !commit_go[k] || (holds(corr_go_q[k], commit_job[k], job_q
+                ) && live[commit_go_slot[k]] && !expired_q[commit_go_slot[k]]))
+  end
 
   // Release each final word once, with its own stream and outcome
   `SOFT_CHECK(p_rel_range, !rel_valid || (rel.slot < JOB_W'(OBUF_SLOTS)))
@@ -832,12 +937,33 @@ module brc_sched_soft_formal
   `SOFT_CHECK(p_rel_head, !rel_valid || (offer_slot == head_slot[offer_index]))
 
   // -------------------------------------------------------------------------
+  // One holder of a job
+
+  // Only the units of the job's own engine hold it, and only one unit at a time
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_holder
+    logic [5*SOFT_ENGINES-1:0] holders;
+
+    for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_engine
+      assign holders[5*k+:5] = {
+        reenc_q[k][i], psel_q[k][i], corr_q[k][i], corr_go_q[k][i], commit_q[k][i]
+      };
+
+      `SOFT_CHECK(p_own_engine, (holders[5*k+:5] == '0) || (bound_q[i] == soft_engine_t'(k)))
+    end
+
+    `SOFT_CHECK(p_one_holder, $countones(holders) <= 1)
+  end
+
+  // -------------------------------------------------------------------------
   // Deadline progress
 
   // A passing result is granted its commit in the next cycle unless the job has expired
-  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_grant
-    `SOFT_CHECK(p_commit_next,
-                !corr_go_q[i] || (commit_go && (commit_go_slot == slot_t'(i))) || expired_q[i])
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_grant
+    for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_slot
+      `SOFT_CHECK(
+          p_commit_next,
+          !corr_go_q[k][i] || (commit_go[k] && (commit_go_slot[k] == slot_t'(i))) || expired_q[i])
+    end
   end
 
   // A live job ends within the bound of its first expiry or finishing answer, and a final
@@ -848,6 +974,7 @@ module brc_sched_soft_formal
       `SOFT_CHECK(p_head_progress, wait_q[i] != WAIT_LIMIT)
     end
   end
+
 
   // -------------------------------------------------------------------------
   // Inductive invariants
@@ -936,6 +1063,8 @@ module brc_sched_soft_formal
     `SOFT_CHECK(q_leave, (leave_q[i] == '0) || live[i])
     `SOFT_CHECK(q_leave_range, leave_q[i] <= LEAVE_LIMIT)
     `SOFT_CHECK(q_wait_range, wait_q[i] <= WAIT_LIMIT)
+
+    `SOFT_CHECK(q_bound_range, int'(bound_q[i]) < SOFT_ENGINES)
 
     // History of a soft job
     `SOFT_CHECK(q_history,
@@ -1097,6 +1226,8 @@ module brc_sched_soft_formal
     assign deciding = entry_deciding[e];
 
     `SOFT_CHECK(q_entry_state, entry_state <= JOB_FINAL)
+    `SOFT_CHECK(q_entry_engine_range, !entry_live[e] || (int'(`SOFT.engine_q[e]) < SOFT_ENGINES))
+    `SOFT_CHECK(q_entry_engine, !entry_live[e] || deciding || (`SOFT.engine_q[e] == bound_q[slot]))
     `SOFT_CHECK(q_entry_hard, entry_state != JOB_HARD)
     `SOFT_CHECK(q_entry_job,
                 !entry_live[e] || ((`SOFT.info_q[e].job.id < JOB_W'(OBUF_SLOTS)) && (job_q[slot] == `SOFT.info_q[e].job) && (live[slot] || ((state_q[slot] == SHADOW_JUDGED) && deciding))))
@@ -1108,7 +1239,7 @@ module brc_sched_soft_formal
     `SOFT_CHECK(q_entry_pending,
                 !entry_live[e] || entry_final[e]
                 || ((leave_q[slot] == '0) && !failed_q[slot] && !expired_q[slot]
-                    && (committed_q[slot] == ((entry_state == JOB_COMMIT) && commit_q[slot]))))
+                    && (committed_q[slot] == ((entry_state == JOB_COMMIT) && commit_all[slot]))))
 
     // Units that hold the job of each state
     `SOFT_CHECK(q_sel,
@@ -1118,31 +1249,32 @@ module brc_sched_soft_formal
     `SOFT_CHECK(q_sel_owed,
                 !((entry_state == JOB_QUEUED) && !`SOFT.rec_done_q[e]) || sel_q[slot] || deciding)
     `SOFT_CHECK(q_reenc,
-                !(entry_live[e] && reenc_q[slot]) || (entry_state == JOB_REENC)
+                !(entry_live[e] && reenc_all[slot]) || (entry_state == JOB_REENC)
                 || (entry_final[e] && `SOFT.abort_need_q[e]))
-    `SOFT_CHECK(q_reenc_owed, (entry_state != JOB_REENC) || reenc_q[slot])
+    `SOFT_CHECK(q_reenc_owed, (entry_state != JOB_REENC) || reenc_all[slot])
     `SOFT_CHECK(q_psel,
-                !(entry_live[e] && psel_q[slot]) || (entry_state == JOB_INTERP)
+                !(entry_live[e] && psel_all[slot]) || (entry_state == JOB_INTERP)
                 || (entry_final[e] && `SOFT.abort_need_q[e]))
-    `SOFT_CHECK(q_psel_owed, (entry_state != JOB_INTERP) || psel_q[slot])
+    `SOFT_CHECK(q_psel_owed, (entry_state != JOB_INTERP) || psel_all[slot])
     `SOFT_CHECK(q_corr,
-                !(entry_live[e] && corr_q[slot]) || (entry_state == JOB_CORR)
+                !(entry_live[e] && corr_all[slot]) || (entry_state == JOB_CORR)
                 || (entry_final[e] && `SOFT.abort_need_q[e]))
-    `SOFT_CHECK(q_corr_owed, (entry_state != JOB_CORR) || corr_q[slot])
+    `SOFT_CHECK(q_corr_owed, (entry_state != JOB_CORR) || corr_all[slot])
     `SOFT_CHECK(q_corr_go,
-                !(entry_live[e] && corr_go_q[slot])
-                || ((entry_state == JOB_COMMIT) && commit_go)
+                !(entry_live[e] && corr_go_all[slot])
+                || ((entry_state == JOB_COMMIT) && commit_go[bound_q[slot]])
                 || (entry_final[e] && `SOFT.abort_need_q[e]))
     `SOFT_CHECK(q_commit,
-                (entry_state != JOB_COMMIT) || commit_q[slot] || (corr_go_q[slot] && commit_go))
-    `SOFT_CHECK(q_commit_held, !(entry_live[e] && commit_q[slot]) || (entry_state == JOB_COMMIT))
+                (entry_state != JOB_COMMIT) || commit_all[slot]
+                || (corr_go_all[slot] && commit_go[bound_q[slot]]))
+    `SOFT_CHECK(q_commit_held, !(entry_live[e] && commit_all[slot]) || (entry_state == JOB_COMMIT))
     `SOFT_CHECK(q_committed,
-                !entry_live[e] || (committed_q[slot] == (commit_q[slot] || (entry_final[e]
+                !entry_live[e] || (committed_q[slot] == (commit_all[slot] || (entry_final[e]
                                                           && commit_ended_q[slot]))))
     `SOFT_CHECK(q_queued_free,
                 !((entry_state == JOB_QUEUED) || (entry_state == JOB_READY))
-                || !(reenc_q[slot] || psel_q[slot] || corr_q[slot] || corr_go_q[slot]
-                     || commit_q[slot]))
+                || !(reenc_all[slot] || psel_all[slot] || corr_all[slot] || corr_go_all[slot]
+                     || commit_all[slot]))
     `SOFT_CHECK(q_final_expired, !(entry_final[e] && `SOFT.abort_need_q[e]) || expired_q[slot])
     `SOFT_CHECK(q_final_reason,
                 !entry_final[e] || (((`SOFT.reason_q[e] == REASON_EXPIRED) && expired_q[slot])
@@ -1163,7 +1295,7 @@ module brc_sched_soft_formal
         q_entry_count,
         !(entry_live[e] && committed_q[slot]) || (`SOFT.err_count_q[e] == result_count_q[slot]))
     `SOFT_CHECK(q_entry_grant,
-                !(entry_live[e] && corr_go_q[slot] && commit_go)
+                !(entry_live[e] && corr_go_all[slot] && commit_go[bound_q[slot]])
                 || (`SOFT.err_count_q[e] == result_count_q[slot]))
 
     `SOFT_CHECK(q_entry_unused, (e < OBUF_SLOTS) || !entry_live[e])
@@ -1176,17 +1308,21 @@ module brc_sched_soft_formal
 
     for (genvar f = 0; f < ENTRIES; f++) begin : g_order
       if (f != e) begin : g_other
+        logic same_engine;
+
+        assign same_engine = (`SOFT.engine_q[f] == `SOFT.engine_q[e]);
+
         `SOFT_CHECK(q_queue_order,
                     !(((entry_state == JOB_REENC) || (entry_state == JOB_READY))
-                      && (`SOFT.state_q[f] == JOB_QUEUED))
+                      && (`SOFT.state_q[f] == JOB_QUEUED) && same_engine)
                     || `SOFT.age_q[f][e])
         `SOFT_CHECK(q_engine_order,
                     !((entry_state == JOB_INTERP)
                       && ((`SOFT.state_q[f] == JOB_QUEUED) || (`SOFT.state_q[f] == JOB_REENC)
-                          || (`SOFT.state_q[f] == JOB_READY)))
+                          || (`SOFT.state_q[f] == JOB_READY)) && same_engine)
                     || `SOFT.age_q[f][e])
         `SOFT_CHECK(q_interp_order,
-                    !((entry_state == JOB_INTERP) && (`SOFT.state_q[f] == JOB_INTERP))
+                    !((entry_state == JOB_INTERP) && (`SOFT.state_q[f] == JOB_INTERP) && same_engine)
                     || (`SOFT.age_q[f][e] == before_q[entry_slot[f]][slot]))
 
         // The age matrix follows the admission order
@@ -1207,45 +1343,79 @@ module brc_sched_soft_formal
     `SOFT_CHECK(q_job_entry, !live[i] || (job_entries[i] != job_leaving[i]))
     `SOFT_CHECK(q_job_leaving, !job_leaving[i] || (live[i] && (`SOFT.done_job_q == job_q[i])))
     `SOFT_CHECK(q_units_live,
-                live[i] || !(sel_q[i] || reenc_q[i] || psel_q[i] || corr_q[i] || corr_go_q[i]
-                             || commit_q[i]))
+                live[i] || !(sel_q[i] || reenc_all[i] || psel_all[i] || corr_all[i] || corr_go_all[i]
+                             || commit_all[i]))
     `SOFT_CHECK(q_units_entry,
-                !(sel_q[i] || reenc_q[i] || psel_q[i] || corr_q[i] || corr_go_q[i] || commit_q[i])
-                || job_entries[i] || (abort_valid && (abort_slot == slot_t'(i))))
+                !(sel_q[i] || reenc_all[i] || psel_all[i] || corr_all[i] || corr_go_all[i] || commit_all[i])
+                || job_entries[i] || aborting[i])
     `SOFT_CHECK(q_stale_live,
-                !(sel_stale_q[i] || reenc_stale_q[i] || psel_stale_q[i]
-                                || corr_stale_q[i]) || !live[i] || !job_entries[i])
+                !(sel_stale_q[i] || reenc_stale_all[i] || psel_stale_all[i]
+                                || corr_stale_all[i]) || !live[i] || !job_entries[i])
     `SOFT_CHECK(q_leave_count, !job_leaving[i] || (leave_q[i] != '0))
   end
 
-  // Start estimates of the engines
-  entries_t next_pick;
+  // Each engine's start estimate, one job at a time in its re-encoder and corrector, its
+  // decisions in start order, its queue head, and each start taking the oldest job of the
+  // engine that may take it
+  for (genvar k = 0; k < SOFT_ENGINES; k++) begin : g_engine
+    entries_t own;
+    entries_t next_pick;
 
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      next_pick[e] = (`SOFT.state_q[e] == JOB_REENC) || (`SOFT.state_q[e] == JOB_READY);
+    always_comb begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        own[e] = (`SOFT.state_q[e] != JOB_FREE) && (`SOFT.engine_q[e] == soft_engine_t'(k));
+        next_pick[e] = own[e] && ((`SOFT.state_q[e] == JOB_REENC)
+                                  || (`SOFT.state_q[e] == JOB_READY));
+      end
+    end
+
+    `SOFT_CHECK(q_go_gap, `ENGINE(k).u_load.since_go_q == go_gap_q[k])
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_reenc_age
+      `SOFT_CHECK(q_reenc_age,
+                  !own[e] || (((`SOFT.state_q[e] != JOB_REENC) || (reenc_age_q[k] != '0))
+                  && ((`SOFT.state_q[e] != JOB_READY) || (reenc_age_q[k] > 3'(REENC_MIN)))))
+    end
+    `SOFT_CHECK(q_next_age, (next_pick == '0) || ((`ENGINE(k).u_load.next_age_q
+                == ((reenc_age_q[k] < 3'd3) ?
+                    2'd0 : (reenc_age_q[k] > 3'd4) ? 2'd3 : 2'(reenc_age_q[k] - 3'd2))) && (
+                `ENGINE(k).u_load.next_last_q == ((reenc_age_q[k] < 3'd2) ? '0 : next_pick))))
+
+    `SOFT_CHECK(q_reenc_one, $countones(reenc_q[k]) <= 1)
+    `SOFT_CHECK(q_corr_one, $countones(corr_q[k] | corr_go_q[k] | commit_q[k]) <= 1)
+    for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_psel
+      for (genvar j = i + 1; j < OBUF_SLOTS; j++) begin : g_pair
+        `SOFT_CHECK(q_before_pair,
+                    !(psel_q[k][i] && psel_q[k][j]) || (before_q[i][j] != before_q[j][i]))
+      end
+    end
+    `SOFT_CHECK(q_commit_go, !commit_go[k] || corr_go_q[k][commit_go_slot[k]])
+
+    `SOFT_CHECK(p_head_one, $countones(`ENGINE(k).queue_head_q) <= 1)
+    `SOFT_CHECK(p_head_own, (`ENGINE(k).queue_head_q & ~own) == '0)
+    `SOFT_CHECK(p_reenc_one, !reenc_start_valid[k] || ($countones(`ENGINE(k).reenc_pick) == 1))
+    `SOFT_CHECK(p_interp_one, !interp_start_valid[k] || ($countones(`ENGINE(k).interp_pick) == 1))
+    `SOFT_CHECK(p_corr_one, !corr_start_valid[k] || ($countones(`ENGINE(k).match_dec) == 1))
+    `SOFT_CHECK(p_reenc_engine,
+                !reenc_start_valid[k] || (bound_q[reenc_start_slot[k]] == soft_engine_t'(k)))
+    `SOFT_CHECK(p_interp_engine,
+                !interp_start_valid[k] || (bound_q[interp_start_slot[k]] == soft_engine_t'(k)))
+    `SOFT_CHECK(p_corr_engine,
+                !corr_start_valid[k] || (bound_q[corr_start_slot[k]] == soft_engine_t'(k)))
+    for (genvar f = 0; f < ENTRIES; f++) begin : g_start_order
+      `SOFT_CHECK(p_reenc_oldest,
+                  !(reenc_start_valid[k] && own[f] && (`SOFT.state_q[f] == JOB_QUEUED))
+                  || !first_q[reenc_start_slot[k]][entry_slot[f]])
+      `SOFT_CHECK(p_interp_oldest,
+                  !(interp_start_valid[k] && own[f] && ((`SOFT.state_q[f] == JOB_QUEUED)
+                                                        || (`SOFT.state_q[f] == JOB_REENC)
+                                                        || (`SOFT.state_q[f] == JOB_READY)))
+                  || !first_q[interp_start_slot[k]][entry_slot[f]])
     end
   end
 
-  `SOFT_CHECK(q_go_gap, `LOAD.since_go_q == go_gap_q)
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_reenc_age
-    `SOFT_CHECK(q_reenc_age,
-                ((`SOFT.state_q[e] != JOB_REENC) || (reenc_age_q != '0))
-                && ((`SOFT.state_q[e] != JOB_READY) || (reenc_age_q > 3'(REENC_MIN))))
-  end
-  `SOFT_CHECK(
-      q_next_age,
-      (next_pick == '0) || ((`LOAD.next_age_q == ((reenc_age_q < 3'd3) ? 2'd0 : (reenc_age_q > 3'd4) ? 2'd3 : 2'(reenc_age_q - 3'd2))) && (`LOAD.next_last_q == ((reenc_age_q < 3'd2) ? '0 : next_pick))))
-
-  // One job at a time in the re-encoder and in the corrector
-  `SOFT_CHECK(q_reenc_one, $countones(reenc_q) <= 1)
-  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_psel
+  for (genvar i = 0; i < OBUF_SLOTS; i++) begin : g_before
     `SOFT_CHECK(q_before_self, !before_q[i][i])
-    for (genvar k = i + 1; k < OBUF_SLOTS; k++) begin : g_pair
-      `SOFT_CHECK(q_before_pair, !(psel_q[i] && psel_q[k]) || (before_q[i][k] != before_q[k][i]))
-    end
   end
-  `SOFT_CHECK(q_corr_one, $countones(corr_q | corr_go_q | commit_q) <= 1)
 
   // Admission order: a strict total order over the live soft jobs
   function automatic slots_t first_column(input int j);
@@ -1276,29 +1446,22 @@ module brc_sched_soft_formal
     end
   end
 
-  // One queue head, one job named by every start, and each start takes the oldest job
-  // that may take it
-  `SOFT_CHECK(p_head_one, $countones(`SOFT.queue_head_q) <= 1)
-  `SOFT_CHECK(p_reenc_one, !reenc_start_valid || ($countones(`SOFT.reenc_pick) == 1))
-  `SOFT_CHECK(p_interp_one, !interp_start_valid || ($countones(`SOFT.interp_pick) == 1))
-  `SOFT_CHECK(p_corr_one, !corr_start_valid || ($countones(`SOFT.match_dec) == 1))
-  for (genvar f = 0; f < ENTRIES; f++) begin : g_start_order
-    `SOFT_CHECK(p_reenc_oldest,
-                !(reenc_start_valid && (`SOFT.state_q[f] == JOB_QUEUED))
-                || !first_q[reenc_start_slot][entry_slot[f]])
-    `SOFT_CHECK(p_interp_oldest,
-                !(interp_start_valid && ((`SOFT.state_q[f] == JOB_QUEUED)
-                                         || (`SOFT.state_q[f] == JOB_REENC)
-                                         || (`SOFT.state_q[f] == JOB_READY)))
-                || !first_q[interp_start_slot][entry_slot[f]])
-  end
   `SOFT_CHECK(
       q_abort_done,
       !`SOFT.abort_valid_q || (`SOFT.done_valid_q && (`SOFT.abort_job_q == `SOFT.done_job_q)))
-  `SOFT_CHECK(q_commit_go, !commit_go || corr_go_q[commit_go_slot])
   `SOFT_CHECK(
       q_admit_entry,
       !(`ADMIT.admit_valid_q && `ADMIT.admit_q.admitted) || ((`SOFT.state_q[`ADMIT.admit_q.info.rec] == JOB_QUEUED) && (`SOFT.info_q[`ADMIT.admit_q.info.rec].job == `ADMIT.admit_q.info.job) && !`SOFT.rec_done_q[`ADMIT.admit_q.info.rec]))
+
+  // A result of a job aborted in the last cycle
+  logic late_result;
+
+  always_comb begin
+    late_result = 1'b0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      late_result |= corr_result_valid_i[k] && holds(corr_stale_q[k], corr_result_i[k].job, job_q);
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Reachability
@@ -1309,16 +1472,41 @@ module brc_sched_soft_formal
   `SOFT_COVER(c_soft_failed, rel_fire && (rel.side.reason == REASON_SOFT_FAILED))
   `SOFT_COVER(c_expired, rel_fire && (rel.side.reason == REASON_EXPIRED))
   `SOFT_COVER(c_refused, rel_fire && (rel.side.reason == REASON_NOT_ADMITTED))
-  `SOFT_COVER(c_abort_sel, abort_valid && sel_q[abort_slot])
-  `SOFT_COVER(c_abort_reenc, abort_valid && reenc_q[abort_slot])
-  `SOFT_COVER(c_abort_psel, abort_valid && psel_q[abort_slot])
-  `SOFT_COVER(c_abort_corr, abort_valid && corr_q[abort_slot])
-  `SOFT_COVER(c_abort_grant, abort_valid && corr_go_q[abort_slot])
+  `SOFT_COVER(c_abort_sel, (abort_valid != '0) && sel_q[final_slot])
+  `SOFT_COVER(c_abort_reenc, (abort_valid != '0) && reenc_all[final_slot])
+  `SOFT_COVER(c_abort_psel, (abort_valid != '0) && psel_all[final_slot])
+  `SOFT_COVER(c_abort_corr, (abort_valid != '0) && corr_all[final_slot])
+  `SOFT_COVER(c_abort_grant, (abort_valid != '0) && corr_go_all[final_slot])
   `SOFT_COVER(c_late_message, (rec_done_valid_i && holds(sel_stale_q, rec_done_job_i, job_q
-              )) || (corr_result_valid_i && holds(corr_stale_q, corr_result_i.job, job_q)))
+              )) || late_result)
   if (WORDS_MAX != 1) begin : g_cover_words
     `SOFT_COVER(c_two_live, $countones(live) >= 2)
     `SOFT_COVER(c_slot_reuse_soft, admit_valid && admit.admitted && used_q[take_slot])
+  end
+
+  // Both engines at once. A job bound to engine 0 while engine 0 holds a job and engine 1 none
+  // is a tie, because the estimate of an idle engine is E_prep, which no engine goes below. At
+  // four slots at most four jobs are pending, so four expiries in one cycle is the most.
+  if (SOFT_ENGINES > 1) begin : g_cover_engines
+    slots_t on_engine0;
+    slots_t on_engine1;
+
+    always_comb begin
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        on_engine0[i] = live[i] && (bound_q[i] == soft_engine_t'(0));
+        on_engine1[i] = live[i] && (bound_q[i] == soft_engine_t'(1));
+      end
+    end
+
+    `SOFT_COVER(c_bind_engine1,
+                admit_valid && admit.admitted && (admit.engine == soft_engine_t'(1)))
+    `SOFT_COVER(c_tie_engine0,
+                admit_valid && admit.admitted && (admit.engine == soft_engine_t'(0))
+                && ((on_engine0 & ~(slots_t'(1) << admit_slot)) != '0) && (on_engine1 == '0))
+    `SOFT_COVER(c_both_decisions, &(dec_valid_i & dec_ready))
+    `SOFT_COVER(c_both_grants, &commit_go)
+    `SOFT_COVER(c_both_commit_ends, &answer_commit)
+    `SOFT_COVER(c_expire_four, $countones(expiring & live) >= 4)
   end
 
 endmodule : brc_sched_soft_formal
@@ -1333,4 +1521,4 @@ endmodule : brc_sched_soft_formal
 `undef FREE
 `undef CAND
 `undef ADMIT
-`undef LOAD
+`undef ENGINE

@@ -109,6 +109,9 @@ module tb_brc_sched_formal;
       slot_desc.stream     = STREAM_W'($urandom_range(STREAMS_USED - 1));
       slot_desc.profile_id = PROF_W'($urandom_range(1));
       slot_desc.tag        = TAG_W'($urandom_range(3));
+      slot_desc.profile.n  = N_W'($urandom_range(N_MAX, 4));
+      slot_desc.profile.k  = N_W'($urandom_range(int'(slot_desc.profile.n) - 1, 2));
+      slot_desc.geom       = geom_of(slot_desc.profile);
     end
 
     slot         = pick_slot(SLOT_TAKEN);

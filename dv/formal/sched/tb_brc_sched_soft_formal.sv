@@ -4,51 +4,64 @@ module tb_brc_sched_soft_formal;
   import brc_pkg::*;
   import brc_soft_pkg::*;
 
+  parameter int SOFT_ENGINES = 2;
+
   localparam int SLOTS = 4;
   localparam int STREAMS_USED = 2;
   localparam int PHASE_CYCLES = 500;
 
-  logic                         clk;
-  logic                         rst_n;
-  time_t                        now;
-  logic                         slot_take;
-  brc_word_desc_t               slot_desc;
-  logic                         word_end;
-  brc_job_tag_t                 word_end_job;
-  logic                         verdict_valid;
-  brc_verdict_t                 verdict;
-  logic                         rel_ready;
-  logic                         out_done;
-  logic             [JOB_W-1:0] out_done_slot;
-  logic                         rec_done_valid;
-  brc_job_tag_t                 rec_done_job;
-  logic                         reenc_start_ready;
-  logic                         reenc_done_valid;
-  brc_job_tag_t                 reenc_done_job;
-  logic                         interp_load_free;
-  logic                         interp_start_ready;
-  logic                         interp_done_valid;
-  brc_job_tag_t                 interp_done_job;
-  logic                         dec_valid;
-  brc_decision_t                dec;
-  logic                         corr_start_ready;
-  logic                         corr_result_valid;
-  brc_corr_result_t             corr_result;
-  logic                         commit_done_valid;
-  brc_commit_done_t             commit_done;
+  // Traffic of a phase: free, or with both engines' answers given together
+  typedef enum int {
+    PHASE_FREE,
+    PHASE_TOGETHER
+  } phase_e;
 
-  int                           seed;
-  int                           total_cycles;
-  int                           cycles;
-  int                           released;
-  int                           soft_released;
-  int                           aborts;
-  int                           resets;
-  int                           act_pct;
+  logic                                clk;
+  logic                                rst_n;
+  time_t                               now;
+  logic                                slot_take;
+  brc_word_desc_t                      slot_desc;
+  logic                                word_end;
+  brc_job_tag_t                        word_end_job;
+  logic                                verdict_valid;
+  brc_verdict_t                        verdict;
+  logic                                rel_ready;
+  logic                                out_done;
+  logic             [       JOB_W-1:0] out_done_slot;
+  logic                                rec_done_valid;
+  brc_job_tag_t                        rec_done_job;
+  logic             [SOFT_ENGINES-1:0] reenc_start_ready;
+  logic             [SOFT_ENGINES-1:0] reenc_done_valid;
+  brc_job_tag_t     [SOFT_ENGINES-1:0] reenc_done_job;
+  logic             [SOFT_ENGINES-1:0] interp_load_free;
+  logic             [SOFT_ENGINES-1:0] interp_start_ready;
+  logic             [SOFT_ENGINES-1:0] interp_done_valid;
+  brc_job_tag_t     [SOFT_ENGINES-1:0] interp_done_job;
+  logic             [SOFT_ENGINES-1:0] dec_valid;
+  brc_decision_t    [SOFT_ENGINES-1:0] dec;
+  logic             [SOFT_ENGINES-1:0] corr_start_ready;
+  logic             [SOFT_ENGINES-1:0] corr_result_valid;
+  brc_corr_result_t [SOFT_ENGINES-1:0] corr_result;
+  logic             [SOFT_ENGINES-1:0] commit_done_valid;
+  brc_commit_done_t [SOFT_ENGINES-1:0] commit_done;
+
+  int                                  seed;
+  int                                  total_cycles;
+  int                                  cycles;
+  int                                  released;
+  int                                  soft_released;
+  int                                  aborts;
+  int                                  engine_jobs        [SOFT_ENGINES];
+  int                                  both_decisions;
+  int                                  expire_burst;
+  int                                  resets;
+  int                                  act_pct;
+  phase_e                              phase;
 
   brc_sched_soft_formal #(
       .OBUF_SLOTS  (SLOTS),
       .STREAMS_USED(STREAMS_USED),
+      .SOFT_ENGINES(SOFT_ENGINES),
       .WORDS_MAX   (0)
   ) u_harness (
       .clk_i               (clk),
@@ -176,49 +189,73 @@ module tb_brc_sched_soft_formal;
     end
 
     // Soft units, now and then with a late message of a job aborted in the last cycle
-    slot               = pick(u_harness.sel_q | u_harness.sel_stale_q);
-    rec_done_valid     = (slot >= 0) && chance(act_pct);
-    rec_done_job       = (slot >= 0) ? u_harness.job_q[slot] : '0;
+    slot           = pick(u_harness.sel_q | u_harness.sel_stale_q);
+    rec_done_valid = (slot >= 0) && chance(act_pct);
+    rec_done_job   = (slot >= 0) ? u_harness.job_q[slot] : '0;
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      drive_engine(k);
+    end
 
-    reenc_start_ready  = (u_harness.reenc_q == '0) && chance(60);
-    slot               = pick(u_harness.reenc_q | u_harness.reenc_stale_q);
-    reenc_done_valid   = (slot >= 0) && (u_harness.reenc_age_q >= 3'd4) && chance(act_pct);
-    reenc_done_job     = (slot >= 0) ? u_harness.job_q[slot] : '0;
+    // Give decisions, results and commit ends only when every engine has one, keeping a held
+    // decision on offer
+    if (phase == PHASE_TOGETHER) begin
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        if (!(&dec_valid) && !u_harness.dec_held_q[k]) begin
+          dec_valid[k] = 1'b0;
+        end
+      end
+      if (!(&corr_result_valid)) begin
+        corr_result_valid = '0;
+      end
+      if (!(&commit_done_valid)) begin
+        commit_done_valid = '0;
+      end
+    end
+  endtask
 
-    interp_load_free   = chance(80);
-    interp_start_ready = (u_harness.go_gap_q == 3'd4) && chance(60);
-    slot               = pick(u_harness.psel_q);
-    interp_done_valid  = chance(10);
-    interp_done_job    = (slot >= 0) ? u_harness.job_q[slot] : brc_job_tag_t'($urandom);
+  // One engine's units, answering only for the jobs that this engine holds
+  task automatic drive_engine(input int k);
+    int slot;
 
-    if (u_harness.dec_held_q) begin
-      dec_valid = 1'b1;
-      dec       = u_harness.dec_prev_q;
+    reenc_start_ready[k] = (u_harness.reenc_q[k] == '0) && chance(60);
+    slot = pick(u_harness.reenc_q[k] | u_harness.reenc_stale_q[k]);
+    reenc_done_valid[k] = (slot >= 0) && (u_harness.reenc_age_q[k] >= 3'd4) && chance(act_pct);
+    reenc_done_job[k] = (slot >= 0) ? u_harness.job_q[slot] : '0;
+
+    interp_load_free[k] = chance(80);
+    interp_start_ready[k] = (u_harness.go_gap_q[k] == 3'd4) && chance(60);
+    slot = pick(u_harness.psel_q[k]);
+    interp_done_valid[k] = chance(10);
+    interp_done_job[k] = (slot >= 0) ? u_harness.job_q[slot] : brc_job_tag_t'($urandom);
+
+    if (u_harness.dec_held_q[k]) begin
+      dec_valid[k] = 1'b1;
+      dec[k]       = u_harness.dec_prev_q[k];
     end else begin
-      slot      = pick((u_harness.psel_q & ~u_harness.psel_older) | u_harness.psel_stale_q);
-      dec_valid = (slot >= 0) && chance(act_pct);
-      dec       = '0;
+      slot = pick((u_harness.psel_q[k] & ~u_harness.psel_older[k]) | u_harness.psel_stale_q[k]);
+      dec_valid[k] = (slot >= 0) && chance(act_pct);
+      dec[k] = '0;
       if (slot >= 0) begin
-        dec.job  = u_harness.job_q[slot];
-        dec.pass = chance(75);
+        dec[k].job  = u_harness.job_q[slot];
+        dec[k].pass = chance(75);
       end
     end
 
-    corr_start_ready  = ((u_harness.corr_q | u_harness.corr_go_q | u_harness.commit_q) == '0)
-                        && chance(70);
-    slot = pick(u_harness.corr_q | u_harness.corr_stale_q);
-    corr_result_valid = (slot >= 0) && chance(act_pct);
-    corr_result = '0;
+    corr_start_ready[k] = ((u_harness.corr_q[k] | u_harness.corr_go_q[k] | u_harness.commit_q[k])
+                           == '0) && chance(70);
+    slot = pick(u_harness.corr_q[k] | u_harness.corr_stale_q[k]);
+    corr_result_valid[k] = (slot >= 0) && chance(act_pct);
+    corr_result[k] = '0;
     if (slot >= 0) begin
-      corr_result.job       = u_harness.job_q[slot];
-      corr_result.ok        = chance(85);
-      corr_result.err_count = ERRCNT_W'($urandom_range(9));
-      corr_result.tv_index  = TV_W'($urandom);
+      corr_result[k].job       = u_harness.job_q[slot];
+      corr_result[k].ok        = chance(85);
+      corr_result[k].err_count = ERRCNT_W'($urandom_range(9));
+      corr_result[k].tv_index  = TV_W'($urandom);
     end
-    slot                     = pick(u_harness.commit_q);
-    commit_done_valid        = (slot >= 0) && chance(act_pct);
-    commit_done.job          = (slot >= 0) ? u_harness.job_q[slot] : '0;
-    commit_done.integrity_ok = chance(90);
+    slot = pick(u_harness.commit_q[k]);
+    commit_done_valid[k] = (slot >= 0) && chance(act_pct);
+    commit_done[k].job = (slot >= 0) ? u_harness.job_q[slot] : '0;
+    commit_done[k].integrity_ok = chance(90);
   endtask
 
   initial begin
@@ -244,25 +281,29 @@ module tb_brc_sched_soft_formal;
     out_done_slot      = '0;
     rec_done_valid     = 1'b0;
     rec_done_job       = '0;
-    reenc_start_ready  = 1'b0;
-    reenc_done_valid   = 1'b0;
+    reenc_start_ready  = '0;
+    reenc_done_valid   = '0;
     reenc_done_job     = '0;
-    interp_load_free   = 1'b0;
-    interp_start_ready = 1'b0;
-    interp_done_valid  = 1'b0;
+    interp_load_free   = '0;
+    interp_start_ready = '0;
+    interp_done_valid  = '0;
     interp_done_job    = '0;
-    dec_valid          = 1'b0;
+    dec_valid          = '0;
     dec                = '0;
-    corr_start_ready   = 1'b0;
-    corr_result_valid  = 1'b0;
+    corr_start_ready   = '0;
+    corr_result_valid  = '0;
     corr_result        = '0;
-    commit_done_valid  = 1'b0;
+    commit_done_valid  = '0;
     commit_done        = '0;
     released           = 0;
     soft_released      = 0;
     aborts             = 0;
+    engine_jobs        = '{default: 0};
+    both_decisions     = 0;
+    expire_burst       = 0;
     resets             = 0;
     act_pct            = 50;
+    phase              = PHASE_FREE;
 
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -270,8 +311,9 @@ module tb_brc_sched_soft_formal;
     for (cycles = 0; cycles < total_cycles; cycles++) begin
       if ((cycles % PHASE_CYCLES) == 0) begin
         act_pct = $urandom_range(10, 90);
-        $display("cycle %0d: %0d words released, %0d of them soft, %0d aborts, activity %0d%%",
-                 cycles, released, soft_released, aborts, act_pct);
+        phase   = ((SOFT_ENGINES > 1) && chance(25)) ? PHASE_TOGETHER : PHASE_FREE;
+        $display("cycle %0d: %0d words released, %0d of them soft, %0d aborts, activity %0d%%, %s",
+                 cycles, released, soft_released, aborts, act_pct, phase.name());
       end
       // Reset now and then with jobs in flight
       if ((cycles % (PHASE_CYCLES * 3)) == (PHASE_CYCLES * 3 - 11)) begin
@@ -282,12 +324,12 @@ module tb_brc_sched_soft_formal;
         verdict_valid      = 1'b0;
         out_done           = 1'b0;
         rec_done_valid     = 1'b0;
-        reenc_done_valid   = 1'b0;
-        interp_done_valid  = 1'b0;
-        dec_valid          = 1'b0;
-        corr_result_valid  = 1'b0;
-        commit_done_valid  = 1'b0;
-        interp_start_ready = 1'b0;
+        reenc_done_valid   = '0;
+        interp_done_valid  = '0;
+        dec_valid          = '0;
+        corr_result_valid  = '0;
+        commit_done_valid  = '0;
+        interp_start_ready = '0;
         resets++;
         @(negedge clk);
         rst_n = 1'b1;
@@ -301,12 +343,28 @@ module tb_brc_sched_soft_formal;
         released++;
         soft_released += int'(u_harness.rel.side.path.soft_dec);
       end
-      aborts += int'(u_harness.abort_valid);
+      aborts += $countones(u_harness.abort_valid);
+      if (u_harness.admit_valid && u_harness.admit.admitted) begin
+        engine_jobs[u_harness.admit.engine]++;
+      end
+      both_decisions += int'((SOFT_ENGINES > 1) && (&(dec_valid & u_harness.dec_ready)));
+      if ($countones(u_harness.expiring & u_harness.live) > expire_burst) begin
+        expire_burst = $countones(u_harness.expiring & u_harness.live);
+      end
     end
 
     if ((soft_released == 0) || (aborts == 0)) begin
       $error("no soft word released or no abort seen");
     end
+    foreach (engine_jobs[k]) begin
+      if (engine_jobs[k] == 0) begin
+        $error("no job bound to engine %0d", k);
+      end
+    end
+    $display("tb_brc_sched_soft_formal: jobs bound to each engine %p", engine_jobs);
+    $display(
+        "tb_brc_sched_soft_formal: %0d cycles with decisions of both engines, at most %0d jobs expired in one cycle",
+        both_decisions, expire_burst);
     $display("PASS tb_brc_sched_soft_formal: %0d words released, %0d soft, %0d aborts, %0d resets",
              released, soft_released, aborts, resets);
     $finish;

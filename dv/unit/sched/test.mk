@@ -173,19 +173,6 @@ sched_soft_dispatch_corr_C     := dv/model/brc_model.c
 sched_soft_dispatch_corr_BUILD := one
 sched_soft_dispatch_corr_ARGS  := +seed=18 +test=dispatch_corr
 
-# The random and saturating runs with two soft engines
-TESTS += sched_soft_random_two
-sched_soft_random_two_TB   := dv/unit/sched/tb_soft.f
-sched_soft_random_two_TOP  := tb_brc_sched_soft
-sched_soft_random_two_C    := dv/model/brc_model.c
-sched_soft_random_two_ARGS := +seed=19 +test=random +count=1500
-
-TESTS += sched_soft_saturate_two
-sched_soft_saturate_two_TB   := dv/unit/sched/tb_soft.f
-sched_soft_saturate_two_TOP  := tb_brc_sched_soft
-sched_soft_saturate_two_C    := dv/model/brc_model.c
-sched_soft_saturate_two_ARGS := +seed=20 +test=saturate +count=120
-
 TESTS += sched_soft_bind_corr
 sched_soft_bind_corr_TB   := dv/unit/sched/tb_soft.f
 sched_soft_bind_corr_TOP  := tb_brc_sched_soft
@@ -227,6 +214,19 @@ sched_soft_backlog_TB   := dv/unit/sched/tb_soft.f
 sched_soft_backlog_TOP  := tb_brc_sched_soft
 sched_soft_backlog_C    := dv/model/brc_model.c
 sched_soft_backlog_ARGS := +seed=27 +test=backlog
+
+# The random and saturating runs with two soft engines
+TESTS += sched_soft_random_two
+sched_soft_random_two_TB   := dv/unit/sched/tb_soft.f
+sched_soft_random_two_TOP  := tb_brc_sched_soft
+sched_soft_random_two_C    := dv/model/brc_model.c
+sched_soft_random_two_ARGS := +seed=19 +test=random +count=1500
+
+TESTS += sched_soft_saturate_two
+sched_soft_saturate_two_TB   := dv/unit/sched/tb_soft.f
+sched_soft_saturate_two_TOP  := tb_brc_sched_soft
+sched_soft_saturate_two_C    := dv/model/brc_model.c
+sched_soft_saturate_two_ARGS := +seed=20 +test=saturate +count=120
 
 TESTS += sched_soft_backlog_one
 sched_soft_backlog_one_TB    := dv/unit/sched/tb_soft.f
