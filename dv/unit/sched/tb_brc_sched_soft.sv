@@ -2962,27 +2962,35 @@ module tb_brc_sched_soft;
     end
   endtask
 
-  // DR-36 at (512, 464) with rho 46 (N = 2, G = 1). Lone jobs with SOFT_BUDGET 0 are charged
-  // D + C with J = (N + G - 1) max(d, ceil(n/18)) + 25, and admitted exactly when E_prep is not
-  // later than Ug - 3
+  // DR-36. Lone jobs with SOFT_BUDGET 0 are charged D + C with
+  // J = (N + G - 1) max(d, ceil(n/18)) + 25 and D = J - 9 + ceil(n/18), and admitted exactly when
+  // E_prep is not later than Ug - 3. At (512, 464) with rho 46 (N = 2, G = 1) the root counter's
+  // pace sets every iteration. At (16, 8) with rho 4 (N = 4, G = 2) the iteration length d does.
   task automatic test_admit_bound_n2();
-    brc_profile_t profile;
-    int           word;
-    int           lead;
-    int           prep_run;
-    int           margins  [5];
-    bit           reached  [int];
-    $display("soft_admit_bound_n2: lone jobs at (512, 464) with rho 46, SOFT_BUDGET 0");
-    profile    = make_profile(512, 464, 10, 40000, 300, 0, 1'b1);
+    admit_boundary("soft_admit_bound_n2", make_profile(512, 464, 10, 40000, 300, 0, 1'b1), 46);
+  endtask
+
+  task automatic test_admit_bound_short();
+    admit_boundary("soft_admit_bound_short", make_profile(16, 8, 4, 40000, 176, 0, 1'b1), 4);
+  endtask
+
+  task automatic admit_boundary(string test, brc_profile_t profile, int rho);
+    int word;
+    int lead;
+    int prep_run;
+    int margins  [5];
+    bit reached  [int];
+    $display("%s: lone jobs at (%0d, %0d) with rho %0d, SOFT_BUDGET 0", test, profile.n, profile.k,
+             rho);
     worst_case = 1'b1;
     sel_time   = 60;
     reenc_time = 100;
-    prep_run   = spec_prep(profile) + spec_run(profile, 46);
-    $display("soft_admit_bound_n2: J %0d, D %0d, C %0d, E_prep - TIME %0d", spec_interval(
-             profile, 46), spec_decision(profile, 46), spec_corr(profile, 46), prep_run);
+    prep_run   = spec_prep(profile) + spec_run(profile, rho);
+    $display("%s: J %0d, D %0d, C %0d, E_prep - TIME %0d", test, spec_interval(profile, rho),
+             spec_decision(profile, rho), spec_corr(profile, rho), prep_run);
 
     // Measure the cycles from a word's end to its decision
-    ingest_word(0, profile, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, word);
+    ingest_word(0, profile, 1'b0, REASON_NONE, rho, PLAN_CORRECT, 1, word);
     while (!words[word].done) @(posedge clk);
     lead = time_gap(words[word].end_stamp, words[word].decide_time);
 
@@ -2991,27 +2999,27 @@ module tb_brc_sched_soft;
       time_t reach;
       reach = time_now +
           time_t'(int'(geom_of(profile).rows) + end_lead + lead + prep_run + margins[i]);
-      ingest_due(1 + i, profile, 1'b0, 46, PLAN_CORRECT, -1, lone_due(profile, reach), word);
+      ingest_due(1 + i, profile, 1'b0, rho, PLAN_CORRECT, -1, lone_due(profile, reach), word);
       while (!words[word].done) @(posedge clk);
       reached[words[word].room] = 1'b1;
-      $display("soft_admit_bound_n2: Ug - 3 - E %0d, admitted %0d, %s", words[word].room,
+      $display("%s: Ug - 3 - E %0d, admitted %0d, %s", test, words[word].room,
                words[word].admitted, words[word].side.reason.name());
       if (words[word].admitted != (words[word].room >= 0)) begin
         fail($sformatf(
-             "soft_admit_bound_n2: word %0d admitted %0d with Ug - 3 - E = %0d",
+             "%s: word %0d admitted %0d with Ug - 3 - E = %0d",
+             test,
              word,
              words[word].admitted,
              words[word].room
              ));
       end
       if (words[word].admitted && (words[word].side.reason != REASON_NONE)) begin
-        fail($sformatf(
-             "soft_admit_bound_n2: admitted word %0d ended %s", word, words[word].side.reason.name()
+        fail($sformatf("%s: admitted word %0d ended %s", test, word, words[word].side.reason.name()
              ));
       end
     end
     if (!reached.exists(-1) || !reached.exists(0)) begin
-      fail("soft_admit_bound_n2: no word met the admission test at Ug - 3 - E = -1 and 0");
+      fail($sformatf("%s: no word met the admission test at Ug - 3 - E = -1 and 0", test));
     end
   endtask
 
@@ -3294,6 +3302,7 @@ module tb_brc_sched_soft;
       "expire_ten": test_expire_ten();
       "same_cycle": test_same_cycle();
       "admit_bound_n2": test_admit_bound_n2();
+      "admit_bound_short": test_admit_bound_short();
       "backlog": test_backlog();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

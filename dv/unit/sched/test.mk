@@ -209,6 +209,12 @@ sched_soft_admit_bound_n2_TOP  := tb_brc_sched_soft
 sched_soft_admit_bound_n2_C    := dv/model/brc_model.c
 sched_soft_admit_bound_n2_ARGS := +seed=26 +test=admit_bound_n2
 
+TESTS += sched_soft_admit_bound_short
+sched_soft_admit_bound_short_TB   := dv/unit/sched/tb_soft.f
+sched_soft_admit_bound_short_TOP  := tb_brc_sched_soft
+sched_soft_admit_bound_short_C    := dv/model/brc_model.c
+sched_soft_admit_bound_short_ARGS := +seed=28 +test=admit_bound_short
+
 TESTS += sched_soft_backlog
 sched_soft_backlog_TB   := dv/unit/sched/tb_soft.f
 sched_soft_backlog_TOP  := tb_brc_sched_soft
