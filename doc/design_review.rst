@@ -565,6 +565,47 @@ SOFT_ENGINES = 1.
        draining), sched_soft_backlog, sched_backlog_directed,
        sched_backlog_random
 
+Review of the landed second engine
+----------------------------------
+
+The integrated two-engine RTL was then read against the specification by a
+reviewer with no part in it, who worked cases through the scheduler, the
+engine wrapper, the record store and the commit ports and confirmed the
+finding below in simulation. The review also checked, and found to hold, the
+per-engine estimates and the binding at a worked case of each side, the
+amended J and D, the lags of X_s and Ug_s in each rule, the live-entry bound
+of ten and the expiry bound t + 11, the routing of aborts and record reads,
+the record's engine bit, the busy bits, and the one-engine build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-38
+     - (458, 410), EXPIRE_GUARD 287. The scheduler chose the next word for
+       the output as soon as the previous word started and held that choice
+       until the output took it. Job j of stream 3 is bound to engine 0 near
+       its limit, and job o of stream 5, which the output serves after
+       stream 3, ends on engine 1 just before j, with six words of stream 5
+       behind it. j's commit ends while a stream-5 word is on the port and
+       the next stream-5 word is already chosen, so both go before stream 3.
+       j's follower misses its deadline by up to 31 cycles. One engine was
+       exposed too, and two engines make the case likelier.
+     - high
+     - The choice is made again in every cycle until the output starts the
+       word, so only the word in progress goes ahead of a stream that has
+       become more urgent, as the guard assumes. The interface
+       specification states the rule under Release and ordering.
+     - top_offer_give_way and top_offer_give_way_one (the case above over a
+       sweep of offsets, failing on the old rule), the scheduler unit tests
+       (whose model predicts the offer in every cycle), a_rel_head and
+       a_rel_give_way in every simulation
+
 Register block
 --------------
 

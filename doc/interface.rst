@@ -839,9 +839,11 @@ Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
 
 A word is released when it is final and every earlier word of its stream has
-left. Among released words, the output takes the one whose stream has the
-smallest U_s, and the lowest stream number on a tie. A word that starts on the
-output is sent to the end before the next word starts.
+left. When the output starts a word, it takes among the released words the one
+whose stream has the smallest U_s, and the lowest stream number on a tie. The
+choice is made again in every cycle until the word starts, so a stream that
+becomes more urgent while the output is busy goes next. A word that starts on
+the output is sent to the end before the next word starts.
 
 Words of one stream leave in the order in which their first beats were accepted,
 also when their soft jobs finish out of order on different engines. The order

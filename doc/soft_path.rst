@@ -68,8 +68,8 @@ output (brc_sched_backlog) are submodules of brc_sched_soft.
 
 Each message between the soft units carries the job tag (slot and
 generation). brc_sched sends an abort with the tag of an expired job to the
-engine that holds it, at most one abort a cycle, and brc_sel and brc_combine
-see the aborts of every engine. A unit that holds that tag drops the job in
+engine that holds it, at most one abort a cycle, and brc_sel sees the aborts
+of every engine. A unit that holds that tag drops the job in
 the next cycle and is then free for a new one. Because a unit also drops any
 later message of an aborted job, a stale result cannot reach the store.
 
@@ -103,8 +103,9 @@ Ports                  Connected to
 brc_sched takes the per-engine ports as packed arrays indexed by engine, and
 brc_obuf takes its commit ports the same way. No port of one engine waits for
 the other engine, so both engines can hand off, decide, commit and end a
-commit in the same cycle. brc_sel and brc_combine take the OR of the abort
-valids with the job of the valid one.
+commit in the same cycle. brc_sel takes the OR of the abort valids with the
+job of the valid one. brc_combine frees its slots from the scheduler's end
+message and needs no abort.
 
 Admission and selection
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -97,7 +97,7 @@ module brc_sched_backlog
     end
   end
 
-  `BRC_ASSERT(a_total_fits, total_rem <= SLOTS_MAX * ROWS_MAX, clk_i, rst_ni)
+  `BRC_ASSERT(a_total_fits, total_rem < 2 ** BACKLOG_W, clk_i, rst_ni)
 `endif
 
 endmodule : brc_sched_backlog

@@ -406,16 +406,33 @@ module brc_sched_engine
     end
   end
 
-  function automatic logic known_tag(input brc_job_tag_t tag, input mask_t states);
-    return tag_in(tag, states | (final_i & own_i), info_i) ||
-        (abort_out_q && (abort_out_job_q == tag)) || (abort_last_q && (abort_last_job_q == tag));
+  // Every value reaches the function as an argument, so that the assertions sample it as they do
+  // their other operands
+  function automatic logic known_tag(input brc_job_tag_t tag, input mask_t states,
+                                     input brc_soft_job_t info[ENTRIES], input logic out_valid,
+                                     input brc_job_tag_t out_job, input logic last_valid,
+                                     input brc_job_tag_t last_job);
+    return tag_in(tag, states, info) || (out_valid && (out_job == tag)) ||
+        (last_valid && (last_job == tag));
   endfunction
 
-  `BRC_ASSERT(a_reenc_done_tag, !reenc_done_valid_i || known_tag(reenc_done_job_i, reenc), clk_i,
-              rst_ni)
-  `BRC_ASSERT(a_dec_tag, !dec_valid_i || known_tag(dec_i.job, interp), clk_i, rst_ni)
-  `BRC_ASSERT(a_result_tag, !corr_result_valid_i || known_tag(corr_result_i.job, corr), clk_i,
-              rst_ni)
+  mask_t reenc_known;
+  mask_t interp_known;
+  mask_t corr_known;
+
+  assign reenc_known  = reenc | (final_i & own_i);
+  assign interp_known = interp | (final_i & own_i);
+  assign corr_known   = corr | (final_i & own_i);
+
+  `BRC_ASSERT(a_reenc_done_tag, !reenc_done_valid_i || known_tag(
+              reenc_done_job_i, reenc_known, info_i, abort_out_q, abort_out_job_q, abort_last_q,
+              abort_last_job_q), clk_i, rst_ni)
+  `BRC_ASSERT(a_dec_tag, !dec_valid_i || known_tag(dec_i.job, interp_known, info_i, abort_out_q,
+                                                   abort_out_job_q, abort_last_q, abort_last_job_q
+              ), clk_i, rst_ni)
+  `BRC_ASSERT(a_result_tag, !corr_result_valid_i || known_tag(
+              corr_result_i.job, corr_known, info_i, abort_out_q, abort_out_job_q, abort_last_q,
+              abort_last_job_q), clk_i, rst_ni)
   `BRC_ASSERT(a_commit_tag, !commit_done_valid_i || tag_in(commit_done_i.job, commit, info_i),
               clk_i, rst_ni)
 

@@ -52,10 +52,12 @@ module brc_sched_urgency
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
-  localparam int REM_MAX = OBUF_SLOTS * ROWS_MAX;
+  // Words of legal profiles have at most ROWS_MAX beats, but the sums are sized for any beat
+  // count that the word data can hold
+  localparam int REM_MAX = OBUF_SLOTS * ((1 << ROWCNT_W) - 1);
 
   if (REM_MAX >= 2 ** BACKLOG_W) begin : g_bad_slots
-    $error("OBUF_SLOTS words of ROWS_MAX beats do not fit backlog_t");
+    $error("OBUF_SLOTS words of the largest beat count do not fit backlog_t");
   end
 
   typedef logic [SLOT_W-1:0] slot_t;

@@ -438,12 +438,16 @@ module tb_brc_sched_soft;
     return search + banks * m + evaluator + forney + m + 6 + commit_time(profile);
   endfunction
 
-  // Interval bound J, with every iteration of the first vector at the root counter's pace when
-  // that is slower, and decision bound D
+  // Interval bound J: the first vector's forward pass at the larger of the interpolation bound's
+  // first-vector term F and N iterations at the step s, then G - 1 steps; and decision bound D
   function automatic int spec_interval(brc_profile_t profile, int rho);
     int step;
-    step = larger(iteration_time(profile, rho), root_pace(profile));
-    return (job_points(profile, rho) + job_groups(profile, rho) - 1) * step + 25;
+    int points;
+    int first;
+    step   = larger(iteration_time(profile, rho), root_pace(profile));
+    points = job_points(profile, rho);
+    first  = larger(points * step, (points + 2) * (points + 2) / 4 + 4 * points + 31);
+    return first + (job_groups(profile, rho) - 1) * step + 25;
   endfunction
 
   function automatic int spec_decision(brc_profile_t profile, int rho);
