@@ -54,6 +54,7 @@ help:
 	@echo "               of the routed netlist, a gate-level test and a reset from unknown state"
 	@echo "  formal       formal proofs"
 	@echo "  chase        Chase agreement of the soft path at scale, outside CI (CHASE_JOBS processes)"
+	@echo "  adapt-figure threshold adaptation at working probe periods on the reference model, outside CI"
 
 # ---------------------------------------------------------------------------
 # Lint
@@ -314,6 +315,7 @@ coverage-report:
 # Formal proofs
 
 include dv/formal/formal.mk
+include dv/model/adapt.mk
 
 formal: formal-sched formal-sel
 
