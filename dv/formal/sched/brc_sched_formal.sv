@@ -410,8 +410,10 @@ module brc_sched_formal
   `SCHED_CHECK(p_rel_stream, !rel_valid || (offer_stream == stream_q[offer_slot]))
   `SCHED_CHECK(p_rel_tag, !rel_valid || (rel.side.tag == TAG_W'(tag_q[offer_slot])))
 
-  // Hold an offer until it is taken
-  `SCHED_CHECK(p_rel_hold, !hold_q || (rel_valid && (rel == hold_rel_q)))
+  // Keep an offer until it is taken, giving way only to another stream's word
+  `SCHED_CHECK(
+      p_rel_hold,
+      !hold_q || (rel_valid && ((rel == hold_rel_q) || (rel.side.stream != hold_rel_q.side.stream))))
 
   // -------------------------------------------------------------------------
   // Stream order

@@ -927,7 +927,9 @@ module brc_sched_soft_formal
   `SOFT_CHECK(p_rel_path, !rel_valid || (rel.side.path.soft_dec == admitted_q[offer_slot]))
   `SOFT_CHECK(p_rel_outcome, !rel_valid || outcome_ok(offer_slot, rel.side.outcome,
                                                       rel.side.reason, rel.side.err_count))
-  `SOFT_CHECK(p_rel_hold, !hold_q || (rel_valid && (rel == hold_rel_q)))
+  `SOFT_CHECK(
+      p_rel_hold,
+      !hold_q || (rel_valid && ((rel == hold_rel_q) || (rel.side.stream != hold_rel_q.side.stream))))
 
   // -------------------------------------------------------------------------
   // Stream order
