@@ -4,26 +4,28 @@ Boracite-RS is a Reed-Solomon codec IP block for run-time GF(2^10) codes of up
 to 512 symbols with up to 48 parity symbols, written in SystemVerilog for the
 read channel of a tape drive. Every codeword crosses a four-symbol-a-cycle
 errors-and-erasures hard decoder with constant latency. A word that the hard
-decoder fails can be decoded again by a low-complexity Chase (LCC)
-soft-decision engine under a deadline, and each word leaves in stream order,
+decoder fails can be decoded again by one of two low-complexity Chase (LCC)
+soft-decision engines under a deadline, and each word leaves in stream order,
 corrected or marked uncorrectable with its erasure flags. The block also
 holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
 that a re-read of the same block is added into.
 
-This is release 1.2 of the block. Its ID register reads 0x4252_0102, the
-block code and release 1.2. Release 1.1 added a reliability for every output
-symbol, and release 1.2 added erasure threshold adaptation.
+This is release 1.3 of the block. Its ID register reads 0x4252_0103, the
+block code and release 1.3. Release 1.1 added a reliability for every output
+symbol, release 1.2 added erasure threshold adaptation, and release 1.3 added
+the second soft engine.
 
 ```
- s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store) --> m_dec (40b AXI-S)
-                          ^  metrics,    |  syndromes,    |          ^
-                          |  combine     |  BM, Chien,    +--> brc_sel --> brc_reenc --> brc_interp (P engines)
-                          |  add         |  verdict       |                                 |
-                     brc_combine <-------+----------------+                              brc_psel
-                     (4 LLR slots)       v                                                  |
-                          brc_sched (jobs, admission, deadlines, expiry, release) <---> brc_corr --> store commit
-                          ^
- APB4 --> brc_csr (profiles, APPLY, counters, records, combine slots, irq)
+ s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store, one commit port an engine) --> m_dec (40b AXI-S)
+                          ^  metrics,    |  syndromes,    |          ^                     ^
+                          |  combine     |  BM, Chien,    +--> brc_sel (record store, two read ports an engine)
+                          |  add         |  verdict       |          |                     |
+                     brc_combine <-------+                |          v                     |
+                     (4 LLR slots)       v                |   soft engine 0: brc_reenc -> brc_interp (P) -> brc_psel -> brc_corr
+                          brc_sched (jobs, binding, admission, deadlines, expiry, release)
+                                         ^                |   soft engine 1: brc_reenc -> brc_interp (P) -> brc_psel -> brc_corr
+                                         +---- start / abort / done of each engine ----+
+ APB4 --> brc_csr (profiles, APPLY, counters, records, combine slots, engine state, irq)
                  ^  thresholds
                  |
           brc_adapt (one controller per profile) <-- hard verdicts from brc_hdd
@@ -41,16 +43,24 @@ symbol, and release 1.2 added erasure threshold adaptation.
   Berlekamp-Massey for errors and erasures, 8-parallel Chien search and Forney
   with the error pattern's syndromes rechecked before any symbol is written.
   Latency is constant per profile.
-* LCC soft decoder: streaming selection of the n − k least reliable positions,
-  re-encoding by erasure decoding with the coordinate transform, P (default
-  eight) interpolation engines that run Kötter's forward algorithm for their
-  first test vector and one unified backward-forward iteration for each further
-  vector, two coefficient pairs a cycle, 18-lane Chien root counters per engine
+* Two LCC soft engines (SOFT_ENGINES = 2 in the full build, 1 as an option),
+  each with its own re-encoder, P interpolators (default eight), root counter
+  and corrector, sharing the selector and its record store, the four-deep soft
+  queue, the scheduler and the codeword store. Streaming selection of the
+  n − k least reliable positions, re-encoding by erasure decoding with the
+  coordinate transform, interpolators that run Kötter's forward algorithm for
+  their first test vector and one unified backward-forward iteration for each
+  further vector, two coefficient pairs a cycle, 18-lane Chien root counters
   choosing the lowest passing test vector, and a corrector that checks the
   result before one commit pass writes it back with a read-back syndrome check.
-* Scheduler with a four-deep soft queue, admission against the deadline, expiry
-  and abort of the unit holding a job, per-stream in-order release with the
-  stream's urgency, and completion records read over APB.
+  A saturated queue starts two jobs every 5,100 cycles at (458, 410), which
+  covers a hard-path failure rate of about one in 22.
+* Scheduler with a four-deep soft queue, binding of each job at its admission
+  to the engine with the earlier estimated finish, admission against the
+  deadline with the output backlog of the streams served first, expiry and
+  abort of the unit holding a job, per-stream in-order release with the
+  stream's urgency, and completion records (with the engine of a soft job)
+  read over APB.
 * Four retained LLR slots that firmware arms for a re-read, added in with
   saturation before the symbol metrics.
 * A 4-bit reliability for every output symbol, for the outer code to rank
@@ -65,9 +75,9 @@ symbol, and release 1.2 added erasure threshold adaptation.
   arrival at a bound.
 * Systematic encoder at four symbols a cycle whose generators are built in
   hardware after reset and after a profile change.
-* Builds: full (`SOFT_EN=1 COMBINE_EN=1`, default), hard-only
-  (`SOFT_EN=0 COMBINE_EN=1`) and hard-only without combining
-  (`SOFT_EN=0 COMBINE_EN=0`).
+* Builds: full (`SOFT_EN=1 COMBINE_EN=1 SOFT_ENGINES=2`, default), full with
+  one soft engine (`SOFT_ENGINES=1`), hard-only (`SOFT_EN=0 COMBINE_EN=1`) and
+  hard-only without combining (`SOFT_EN=0 COMBINE_EN=0`).
 
 You can find the ports, registers, code format and every rule a verifier
 needs in the [interface specification](doc/interface.rst). The
@@ -108,17 +118,18 @@ copy deletes its builds once its test ends.
 | --- | --- |
 | `make test` | every unit and top-level test and the Python checks, each writing coverage data. It closes with "N passed, M failed" |
 | `make test TESTS_ONLY=top_hard_b2b` | one test |
-| `make lint` | Verilator `-Wall` and slang on the three builds |
-| `make elab` | synthesis design-rule check of the three builds (latches, loops, undriven and multiply driven nets) |
+| `make lint` | Verilator `-Wall` and slang on the four builds |
+| `make elab` | synthesis design-rule check of the four builds (latches, loops, undriven and multiply driven nets) |
 | `make formal` | scheduler and selector proofs |
 | `make formal-sched-cover` | reachability of the scheduler's soft-job states, outside CI |
 | `make chase` | Chase agreement of the soft path at scale, outside CI |
+| `make adapt-figure` | threshold adaptation at working probe periods on the reference model, outside CI |
 | `make coverage-report` | line, branch and cover-point coverage from the data of the last `make test` |
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make mutants` | the mutant table in `dv/mutants.tsv` against its tests, and the eqy proofs of the rows marked equivalent |
 | `make mutants-ci` | the rows of the units listed in `dv/mutants_units.txt` |
-| `make synth` | full-size synthesis for ASAP7 at 333 MHz (needs `FLOW_HOME`) |
-| `make pnr` | layout of the reduced build (P = 2, OBUF_SLOTS = 8) with sign-off figures, equivalence of the routed netlist, a gate-level test and a reset from unknown state |
+| `make synth` | full-size synthesis (two soft engines, P = 8, 64 slots) for ASAP7 at 333 MHz (needs `FLOW_HOME`) |
+| `make pnr` | layout of the reduced build (two soft engines with P = 2 each, OBUF_SLOTS = 8) with sign-off figures, equivalence of the routed netlist, a gate-level test and a reset from unknown state |
 | `make sim-alt TEST=name` | one test in the second simulator |
 | `make sim-alt-ci` | one test of each testbench and build, and the top-level soft, encoder, combining and register scenarios, in the second simulator |
 | `make sim-alt-all` | every simulation test in the second simulator |
@@ -135,20 +146,26 @@ where a row says otherwise. Targets are the specification's.
 | --- | --- | --- | --- |
 | Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path), unchanged by the output reliability and the adaptation event | `make test` (top_hard_b2b) |
 | Threshold adaptation on a channel with one best threshold (4), (120, 96), WIN 5, PROBE 0, HYST 1, range 0 to 10, 1,400 words, started at each bound | reaches the best threshold and holds it, every step as the model predicts | reaches 4 after 255 (from 0) and 383 (from 10) counted words and holds it between probes; every word's erasure flags, outcome and output match the model's threshold. Hard failures 13.1% (from 0) and 18.9% (from 10) of the words, against 2.8% at the best fixed threshold, because the runs start at a bound and with PROBE 0 every held window is followed by a probe window one step away | `make test` (top_adapt_best_min, top_adapt_best_max) |
+| Threshold adaptation at working probe periods on the same channel, (120, 96), WIN 5, HYST 1, range 0 to 10, 6,000 words on the reference model's controller, started at each bound | reaches and holds the best threshold | PROBE 2: holds 4 from counted word 959 (from 0) and 1,279 (from 10), then 5.0% and 4.8% hard failures against 2.9% at the best fixed threshold. PROBE 3: from word 2,271 and 2,303, then 3.8% and 4.4% against 3.2%. PROBE 0 on the same words: from word 383, then 8.5% | `make adapt-figure` (outside CI, reference model only) |
 | Threshold adaptation on a flat region with a cliff (failures 1.7% up to threshold 4, 4.6% at 5, 59% at 6), WIN 4, PROBE 0, 700 words, started at 4 | never stays past the cliff | never held at 6 or above; hard failures 1.7% of the words, the same as the best fixed thresholds 0 to 4 | `make test` (top_adapt_cliff) |
 | Adaptation rules: APPLY of another profile, APPLY of its own fields, an empty range, the bound interrupt, two profiles at once, an APPLY in the cycle of a window end, reset in mid-traffic | as the specification states | every threshold, ADAPT_STATUS and ADAPT_FAILS as the model gives; one bound interrupt a restart | `make test` (top_adapt_apply_other, top_adapt_apply_own, top_adapt_empty_range, top_adapt_bound_irq, top_adapt_two_profiles, top_adapt_step_apply, top_adapt_reset_mid, top_adapt_regs, adapt_basic, adapt_random, adapt_dense) |
 | Output reliability of every lane and the margin M, against the reference model | every lane of every word in every top-level test, three builds | exact in every top-level test; every table entry, the capped rule below and at UNC_CAP, erased and invalid lanes, hard classes 0 to 3, unchecked, soft-corrected and uncorrectable words all reached | `make test` (top_rel_hard_classes, top_rel_soft_mix, top_rel_events, top_rel_table_rewrite, top_rel_regs and their hard-only builds, and every other top-level test) |
 | Input stalls, (458, 410) back to back | none | 0 | `make test` (top_hard_b2b) |
-| Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,596 (6,698 at (512, 464)) against the bound T_soft of 7,064 | `make test` (top_soft_latency) |
-| Interval between soft jobs, saturated queue | ≤ 5,100 | 4,527 | `make test` (top_soft_interval, interp_worst) |
+| Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,596 (6,698 at (512, 464)) against the bound T_soft of 7,064; 6,596 on every job with both engines busy; 6,596 in the one-engine build | `make test` (top_soft_latency, top_engine_latency, top_soft_latency_one) |
+| Interval between soft jobs, saturated queue, (458, 410), η = 10 | ≤ 5,100 on each engine; two jobs every 5,100 cycles with two engines | 4,527 between the results of each engine (I + 25 = 4,556); all results 2,275 cycles apart on average with two engines (worst 2,393), 4,527 with one | `make test` (top_engine_saturate, top_engine_saturate_one, top_soft_interval, top_soft_interval_one, interp_worst) |
 | Interpolation, start to last snapshot, (458, 410), η = 10, P = 8 | ≤ 5,075 | 4,525 | `make test` (interp_worst) |
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
 | Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
-| Deadline run with the soft engine, 32 streams, 5% failing the hard verdict | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5_soft) |
-| Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | (512, 504): 20 admitted, 20 corrected, 35 refused, 0 expired; (498, 482): 19, 19, 36, 0 (each 15, 15, 40, 0 with the earlier corrector charge) | `make test` (top_soft_dr20, top_soft_dr20_b) |
-| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 70 corrected, 14 soft failed and 27 refused in the sweep, 46 corrected, 5 soft failed and 9 refused with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
-| Expiry of seven pending jobs in one cycle at 64 slots, from the expiry test to the end of the job | ≤ 8 cycles, word final ≤ 9 | the last ends 8 cycles after the expiry | `make test` (sched_soft_expire_seven) |
+| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 78, corrected 58, refused 12, expired 0; one engine 47, 32, 43, 0. One in 25: two engines 27, 18, 1, 0; one engine 18, 13, 10, 0 | `make test` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one) |
+| Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | two engines: (512, 504) 37 admitted, 37 corrected, 18 refused, 0 expired; (498, 482) 27, 27, 28, 0. One engine: (512, 504) 20, 20, 35, 0 | `make test` (top_soft_dr20, top_soft_dr20_b, top_soft_dr20_one) |
+| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 63 corrected, 23 soft failed and 25 refused in the sweep, 52 corrected and 8 soft failed with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
+| Expiry of every pending job in one cycle at 64 slots (ten with two engines, seven with one), from the expiry test to the end of the job | ≤ 11 cycles with two engines (word final ≤ 12), ≤ 8 with one (≤ 9) | the last ends 11 cycles after the expiry with two engines and 8 with one; at the top level ten pending jobs (seven with one engine) expired together with no deadline missed | `make test` (sched_soft_expire_ten, sched_soft_expire_seven, top_engine_expire_ten, top_engine_expire_ten_one) |
+| Binding at admission (DR-35): a new job beside an engine whose corrector is two jobs deep, with the other engine interpolating or idle; equal estimates | bound to the engine with the earlier estimated finish, engine 0 on a tie; no admitted job expires | bound as the estimates give, engine 0 on ties; every admitted job finished within its estimate and deadline | `make test` (sched_soft_bind_corr, sched_soft_bind_idle, sched_soft_bind_tie, top_engine_dr35_corr, top_engine_dr35_idle) |
+| Admission of short jobs (DR-36), (512, 464) with ρ = 46 and (16, 8) with ρ = 4 | admitted exactly when the estimate with J = max(N·s, F) + (G − 1)·s + 25 fits | admitted and refused to the cycle that the formulas give; every finish within its estimate | `make test` (sched_soft_admit_bound_n2, sched_soft_admit_bound_short, top_soft_dr36, top_soft_dr36_one) |
+| Two streams at their limits in one cycle, and a stream's backlog draining when another reaches its limit (DR-37), one and two engines | no deadline missed | none missed; the pair case missed a deadline by 19 cycles on the release 1.2 scheduler | `make test` (top_deadline_dr37_pair, top_deadline_dr37_pair_one, top_deadline_dr37_drain, top_deadline_dr37_drain_one, sched_soft_backlog) |
+| Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
+| Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
 | Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make test` (top_hard_b2b_reduced) |
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
@@ -162,9 +179,9 @@ where a row says otherwise. Targets are the specification's.
 | Combining of a re-read, full and hard-only builds | every combined word decodes as the model decodes the saturated sums | blocks whose two reads each fail decode once combined, on the hard path and on the soft path; sums at both ends of the LLR range exact | `make test` (top_combine_two_reads, top_combine_saturate and their `_hard` versions) |
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
-| Lint, three builds | clean | clean | `make lint` |
+| Lint, four builds | clean | clean | `make lint` |
 | Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 163 of 163 cover properties and 112 of 112 covergroup bins hit | `make test`, then `make coverage-report` |
-| Design-rule check, three builds | clean | clean | `make elab` |
+| Design-rule check, four builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
@@ -174,17 +191,51 @@ where a row says otherwise. Targets are the specification's.
 | Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +765.2 ps, hold +95.8 ps. Fast: setup +1,532.7 ps, hold +26.8 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` (1,026 s in all) |
-| Full-size synthesis (P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +12.8 ps worst setup slack (the encoder's input to parity path), 742,572 cells, 133,250 µm² | `make synth` |
+| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` |
 
 ## Known issues
 
+* The deadline guarantee with soft jobs holds when no enabled profile's
+  DEADLINE is shorter than another's by more than ⌈n/4⌉ − out(w) (12 cycles at
+  (458, 410) in data-only output), as the interface specification states
+  under Deadline. A word with a much shorter deadline that arrives after a job
+  of another stream reached its limit can otherwise go first. Several
+  scenarios (soft_expire_iter, soft_saturate, the four-profile budget runs and
+  others) use shorter-deadline followers on purpose and still meet every
+  deadline, but they test outside the guarantee.
+* X_s counts every stream that the output serves first, normal traffic
+  included, so admission and expiry are somewhat earlier than they need be.
+  Admission reads X_s at the decision, so a stream that later moves ahead of
+  the job's stream can expire an admitted job. The deadline still holds, but
+  the correction is lost. The port-level checks of the admission tests allow
+  for that growth.
+* The scheduler proofs leave the binding free, because TIME and the engines'
+  load figures are free inputs there, so the binding rule is checked in
+  simulation only. The two-engine reachability run (`make formal-sched-cover`,
+  outside CI) reached a binding to engine 1, a tie bound to engine 0, an
+  expiry and aborts in four units within 22 steps before its hour ran out,
+  but not both engines' events in one cycle, which the simulation tests
+  sched_soft_props_two, sched_soft_same_cycle and top_engine_same_cycle
+  reach.
+* The scheduler's release register used to hold its choice of the next word
+  until the output took it, so a word of a less urgent stream could go before
+  a stream that had reached its limit meanwhile (DR-38, found by the review of
+  the landed second engine). The choice is now made again in every cycle
+  until the word starts. The one-engine build had the same fault.
+
 * Full-size synthesis spends spare time on area, so its setup margin moves by
   tens to a hundred picoseconds from run to run and its worst path moves
-  between units. On this tree it gave +12.8 ps, on the encoder's path from
-  its input register to the parity registers, which releases 1.1 and 1.2 did
-  not change (release 1.0 gave +9.6 ps on the same path). Earlier trees gave
-  from −26 to +163 ps. The design has not been laid out at full size.
-* `make pnr` lays out a reduced build only (P = 2, OBUF_SLOTS = 8). The port
+  between units. On this tree, with two soft engines, it gave +20.1 ps, on a
+  re-encoder's erasure core. Three earlier synthesis runs of the two-engine
+  design missed the clock by 1,670, 114 and 26 ps (the record store's read
+  address into four banks of macros, the scheduler's backlog sums, the
+  corrector bound and the start estimate), and the RTL was changed at each
+  path: a registered base row per record entry with the address driven only
+  into the bank being read, groups of eight streams in the first stage of the
+  backlog sums with registered queries, and compares made ahead of the late
+  selects. The design has not been laid out at full size.
+* `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
+  OBUF_SLOTS = 8). The port
   delays are taken against a virtual clock whose source latency is the clock
   tree's insertion delay at the fast corner (200 ps in the constraints). With
   the ports timed from the ideal edge, hold repair had padded the input paths
@@ -227,11 +278,14 @@ where a row says otherwise. Targets are the specification's.
   they were two cycles before the decision. A job that starts or leaves in
   those two cycles is still charged, so the estimate is conservative there.
 * a_finish_bound compares each finish with the RTL's own estimate, so it
-  cannot show an estimate that is too long. sched_soft_admit_bound checks
-  the estimate against the specification's formulas at its boundary. The
-  scheduler's soft unit testbench switches a_finish_bound off in 9 of its 19
-  soft tests, because their stand-in soft units run slower than the
-  specification's bounds to reach expiry and queue cases.
+  cannot show an estimate that is too long. sched_soft_admit_bound,
+  sched_soft_admit_bound_n2 and sched_soft_admit_bound_short check the
+  estimate against the specification's formulas at its boundary, and the
+  scheduler's soft unit testbench checks every binding against the formulas
+  wherever the two engines' estimates clearly differ or tie. Its slow stand-in
+  tests move the estimate that a_finish_bound reads out of the way, because
+  their soft units run slower than the specification's bounds to reach expiry
+  and queue cases.
 * T_corr is two cycles above the corrector's schedule when two banks of
   corrections fold after the search (1,133 at (458, 410) against the stated
   1,135), and one to four cycles above it for n < 8. The specification keeps
@@ -278,8 +332,10 @@ where a row says otherwise. Targets are the specification's.
   testbench cannot tell from the port alone which later words take a step it
   causes. The adaptation tests use longer codes, and the top-level testbench
   fails a run in which such a word changes a threshold.
-* brc_sched.sv has about 775 lines, past the guide of about 600 lines of
-  logic for one module. It was over the guide before release 1.1 too.
+* brc_sched.sv has about 800 lines and brc_sched_soft.sv about 850, past the
+  guide of about 600 lines of logic for one module. The per-engine handoffs
+  moved into brc_sched_engine, but the engine ports and the backlog sums grew
+  both files again.
 * Mutant rows m040 to m043 were drawn and first run in a scratch copy of the
   tree, before the table that holds them was committed. `make mutants-ci`
   runs them again from the committed table.
