@@ -21,8 +21,15 @@ int engine_abort_beside_commit = 0;
 logic [1:0] engine_commit_write;
 logic [1:0] engine_commit_write_q;
 logic [1:0] engine_abort;
+// A gate-level build has no unit boundaries to reach, and the file list of the RTL builds
+// marks them with the store read path's name
+`ifdef BRC_TB_COMMIT_RDATA
 assign engine_commit_write = 2'(dut.u_obuf.cm_wr_valid_i);
 assign engine_abort = 2'(dut.u_sched.abort_valid_o);
+`else
+assign engine_commit_write = '0;
+assign engine_abort = '0;
+`endif
 
 c_engine_commits_same_cycle :
 cover property (@(posedge clk) disable iff (!rst_n) engine_commit_write == 2'b11);
