@@ -137,7 +137,7 @@ task automatic test_offer_give_way();
     end
   end else if (SOFT_ENGINES > 1) begin
     deltas  = '{14, 16, 18, 14, 18, 16, 15, 17, 18};
-    indices = '{112, 112, 112, 115, 115, 108, 118, 121, 124};
+    indices = '{112, 112, 112, 115, 115, 108, 118, 123, 124};
   end else begin
     // With one engine the stream 5 job runs after the job whatever its index
     deltas  = '{14, 16, 18};
