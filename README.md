@@ -164,7 +164,7 @@ where a row says otherwise. Targets are the specification's.
 | Binding at admission (DR-35): a new job beside an engine whose corrector is two jobs deep, with the other engine interpolating or idle; equal estimates | bound to the engine with the earlier estimated finish, engine 0 on a tie; no admitted job expires | bound as the estimates give, engine 0 on ties; every admitted job finished within its estimate and deadline | `make test` (sched_soft_bind_corr, sched_soft_bind_idle, sched_soft_bind_tie, top_engine_dr35_corr, top_engine_dr35_idle) |
 | Admission of short jobs (DR-36), (512, 464) with ρ = 46 and (16, 8) with ρ = 4 | admitted exactly when the estimate with J = max(N·s, F) + (G − 1)·s + 25 fits | admitted and refused to the cycle that the formulas give; every finish within its estimate | `make test` (sched_soft_admit_bound_n2, sched_soft_admit_bound_short, top_soft_dr36, top_soft_dr36_one) |
 | Two streams at their limits in one cycle, and a stream's backlog draining when another reaches its limit (DR-37), one and two engines | no deadline missed | none missed; the pair case missed a deadline by 19 cycles on the release 1.2 scheduler | `make test` (top_deadline_dr37_pair, top_deadline_dr37_pair_one, top_deadline_dr37_drain, top_deadline_dr37_drain_one, sched_soft_backlog) |
-| A soft job whose commit ends near its limit while a less urgent stream's released backlog drains (DR-38), a sweep of offsets and chosen vectors, one and two engines | no deadline missed | smallest slack 72 cycles; the job went out inside the other stream's backlog in 8 of 9 runs | `make test` (top_offer_give_way, top_offer_give_way_one) |
+| A soft job whose commit ends near its limit while a less urgent stream's released backlog drains (DR-38), nine pairs of offsets and chosen vectors, one and two engines | no deadline missed | smallest slack +65 cycles with two engines and +161 with one; the job went out right after the word in progress inside the other stream's backlog in 8 of 9 runs. The same test on the old release rule missed the deadline in 6 of the 9 pairs, by up to 31 cycles | `make test` (top_offer_give_way, top_offer_give_way_one) |
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
@@ -188,11 +188,11 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (48: the 30 drawn over every unit, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
-| Reduced-build synthesis (P = 2, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +117.0 ps, 79,347.0 µm² | `make pnr` |
-| Reduced-build layout | every net routed, no router or final rule violation | 681,229 cells, 98 macros, die 482.9 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +765.2 ps, hold +95.8 ps. Fast: setup +1,532.7 ps, hold +26.8 ps | `make pnr` |
+| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +132.3 ps, 115,251.0 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 1,001,370 cells, 186 macros, die 584.7 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +680.6 ps, hold +99.7 ps. Fast: setup +1,484.7 ps, hold +25.0 ps | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
-| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` (1,026 s in all) |
+| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` (synthesis 191 s, layout 1,284 s, sign-off 51 s, equivalence 484 s; the gate-level step first failed to build, because a new scenario file named units inside the block, and it and the reset step passed with `make pnr-gls` and `make pnr-reset` once the testbench guarded those names) |
 | Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` |
 
 ## Known issues
