@@ -181,7 +181,7 @@ where a row says otherwise. Targets are the specification's.
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
 | Lint, four builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.2% of lines, 98.7% of branches; 163 of 163 cover properties and 112 of 112 covergroup bins hit | `make test`, then `make coverage-report` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.3% of lines, 98.8% of branches; 184 of 185 cover properties (see Known issues) and 112 of 112 covergroup bins hit | `make test`, then `make coverage-report` |
 | Design-rule check, four builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler with two soft engines (4 slots, 2 streams, each engine's units a free environment with aborts): the properties above, one holder of each job and only units of its own engine, starts and aborts on the bound engine, one queue head and oldest-first starts per engine | proved | proved unbounded by k-induction (soft2_safety, soft2_progress), with the binding and the admission left free | `make formal` |
@@ -250,12 +250,17 @@ where a row says otherwise. Targets are the specification's.
   synthesized against the routed netlist with the rule on (tools/README.rst
   gives the reason).
 * CI time was measured on a clean clone of this tree (its last commit before
-  this README change). On an idle 8-core machine `.ci/run` passed in 876 s
-  with 5,791 s of processor time (lint 39 s, test 606 s with 253 tests, the
-  proofs beside them 140 s, sim-alt-ci 19 s, mutants-ci 187 s with 38 rows).
-  It was not timed on 2 cores. Release 1.0's run of 6,190 s of processor time
-  took 53 minutes pinned to 2 cores, so this tree needs about 50 minutes
-  there, inside the 120-minute limit.
+  the README's layout figures). On an 8-core machine `.ci/run` passed in
+  1,615 s with 11,033 s of processor time (lint 78 s, test 1,111 s with 298
+  tests, the proofs beside them 253 s, sim-alt-ci 57 s, mutants-ci 331 s with
+  44 rows). It was not timed on 2 cores. From the processor time it needs
+  about 95 minutes there, inside the 120-minute limit but with little to
+  spare; the one-engine figure tests and the new top-level scenarios added
+  most of the growth.
+* One cover property of the two-engine proof harness, four expiries in one
+  cycle (c_expire_four), is not hit by the simulated property tests. Ten
+  expiries in one cycle are reached by sched_soft_expire_ten and
+  top_engine_expire_ten.
 * The mutant rows of brc_interp and brc_psel (m018, m020, m023, m028) are run
   by `make mutants` but not by `make mutants-ci`, because the proofs of m023
   and m028 take about four and two minutes. Both proofs are of the unit at
