@@ -37,6 +37,10 @@ package brc_soft_pkg;
   // Cycles from the stream order and remaining beats to the backlog sums formed from them
   localparam int BACKLOG_LAG = 2;
 
+  // Beats of slack kept below the shortest deadline by the total backlog test, for the lags of
+  // the total, of the limit and of a word's join
+  localparam int BACKLOG_MARGIN = 32;
+
   // Cycles from a soft candidate to its admission decision
   localparam int ADMIT_STAGES = 5;
 
