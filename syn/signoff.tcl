@@ -65,6 +65,60 @@ set check_handle [open $check_file r]
 set check_count [regexp -all -line {^\s*violation type:} [read $check_handle]]
 close $check_handle
 
+# Measure the clock tree at each corner. The port delays are taken from the
+# clock at the reference pin, so its arrival is the latency that the registers
+# outside the block must see.
+set reference_pin [get_pins {u_rst_sync.sync_q[1]$_DFF_PN0_/CLK}]
+foreach corner $::env(CORNERS) {
+  with_output_to_variable arrival_text { report_arrival -scene $corner $reference_pin }
+  if {![regexp {\(clk_i \^\) r ([0-9.]+):([0-9.]+)} $arrival_text -> reference_early reference_late]} {
+    puts "signoff: no clock arrival at the reference pin at $corner"
+    exit 1
+  }
+  with_output_to_variable latency_text { report_clock_latency -corner $corner }
+  if {![regexp -line {^\s*([0-9.]+)\s+([0-9.]+)\s+latency\s*$} $latency_text -> tree_min tree_max]} {
+    puts "signoff: no clock latency at $corner"
+    exit 1
+  }
+  set insertion($corner) [format "%.2f %.2f %.2f" $reference_late $tree_min $tree_max]
+}
+
+# Report the worst port paths at each corner
+proc port_slack {corner delay args} {
+  set paths [find_timing_paths -corner $corner -path_delay $delay {*}$args -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts "signoff: no port path $args at $corner"
+    exit 1
+  }
+  set slack [get_property [lindex $paths 0] slack]
+  foreach path [lrange $paths 1 end] {
+    set slack [expr {min($slack, [get_property $path slack])}]
+  }
+  return $slack
+}
+
+set port_report $::env(REPORTS_DIR)/6_signoff_ports.rpt
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set port_ws($corner,$delay) [format "%.2f %.2f" \
+      [port_slack $corner $delay -from $inputs] [port_slack $corner $delay -to $outputs]]
+  }
+}
+with_output_to_variable port_text {
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      report_checks -corner $corner -path_delay $delay -from $inputs -format full_clock_expanded
+      report_checks -corner $corner -path_delay $delay -to $outputs -format full_clock_expanded
+    }
+  }
+}
+set port_handle [open $port_report w]
+puts $port_handle $port_text
+close $port_handle
+puts "signoff: worst port paths written to $port_report"
+
 # Write the figures
 set handle [open $out_file w]
 puts $handle "cells $cells"
@@ -78,6 +132,9 @@ foreach corner $::env(CORNERS) {
   set hold [worst_slack -min -corner $corner]
   puts $handle [format "setup_ws_ps_%s %.2f" $corner $setup]
   puts $handle [format "hold_ws_ps_%s %.2f" $corner $hold]
+  puts $handle "clock_insertion_ps_$corner $insertion($corner)"
+  puts $handle "port_setup_ws_ps_$corner $port_ws($corner,max)"
+  puts $handle "port_hold_ws_ps_$corner $port_ws($corner,min)"
   puts "signoff: corner $corner setup [format %.2f $setup] ps, hold [format %.2f $hold] ps"
 }
 close $handle
