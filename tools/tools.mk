@@ -186,8 +186,9 @@ pnr-layout:
 	    echo "pnr-layout: FAILED"; exit 1; }
 	@[ -f $(PNR_NETLIST) ] || { echo "pnr-layout: FAILED, no $(PNR_NETLIST)"; exit 1; }
 
-# Routing and timing at both corners, from the final layout. Every figure must
-# be there, and a missing or unreadable one fails the step.
+# Routing, timing, port slacks and clock insertion delays at both corners, from
+# the final layout. Every figure must be there, and a missing or unreadable one
+# fails the step.
 pnr-signoff:
 	$(need_flow)
 	@[ -f $(PNR_RESULTS)/6_final.odb ] || { echo "pnr-signoff: no final layout, run make pnr-layout"; exit 1; }
@@ -200,10 +201,14 @@ pnr-signoff:
 	    seen++; if ($$2 != 0) { print "pnr-signoff: " $$1 " is " $$2; bad = 1 }; next } \
 	  $$1 ~ /^(setup|hold)_ws_ps_(WC|BC)$$/ && $$2 ~ /^-?[0-9.]+$$/ { \
 	    seen++; if ($$2 < 0) { print "pnr-signoff: " $$1 " is negative"; bad = 1 }; next } \
+	  $$1 ~ /^port_(setup|hold)_ws_ps_(WC|BC)$$/ && $$2 ~ /^-?[0-9.]+$$/ && $$3 ~ /^-?[0-9.]+$$/ { \
+	    seen++; if ($$2 < 0 || $$3 < 0) { print "pnr-signoff: " $$1 " is negative"; bad = 1 }; next } \
+	  $$1 ~ /^clock_insertion_ps_(WC|BC)$$/ && $$2 ~ /^[0-9.]+$$/ && $$3 ~ /^[0-9.]+$$/ && $$4 ~ /^[0-9.]+$$/ { \
+	    seen++; next } \
 	  $$1 ~ /^(cells|macros)$$/ && $$2 ~ /^[0-9]+$$/ { next } \
 	  $$1 == "die_um" && $$2 ~ /^[0-9.]+$$/ && $$3 ~ /^[0-9.]+$$/ { next } \
 	  { print "pnr-signoff: unparsed line: " $$0; bad = 1 } \
-	  END { if (seen != 7) { print "pnr-signoff: " seen " of 7 figures found"; bad = 1 }; exit bad }' \
+	  END { if (seen != 13) { print "pnr-signoff: " seen " of 13 figures found"; bad = 1 }; exit bad }' \
 	  $(PNR_DIR)/signoff.txt || { echo "pnr-signoff: FAILED"; exit 1; }
 	@echo "pnr-signoff: clean"
 
