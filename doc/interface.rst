@@ -79,6 +79,42 @@ The streams follow AXI4-Stream. A beat is transferred in a cycle in which
 tvalid and tready are both high, and a source that raises tvalid holds tvalid,
 tdata, tuser and tlast until the beat is transferred.
 
+Port timing
+~~~~~~~~~~~
+
+Every port except ``clk_i`` and ``rst_ni`` is timed from the rising edge of
+``clk_i`` as it arrives at the block's registers, after the block's own clock
+tree. The block leaves the budgets below to the logic outside. An input may
+change from the minimum input delay after that edge and must be stable from
+the maximum input delay after it. An output is stable from the maximum output
+delay before the next edge until the minimum output delay after it. The clock
+has 50 ps of uncertainty on top of these figures. ``rst_ni`` is asserted
+asynchronously and its release is synchronized inside the block, so it has no
+budget.
+
+=======  ==============  ==============
+Ports    Max delay (ps)  Min delay (ps)
+=======  ==============  ==============
+Inputs   600             50
+Outputs  600             0
+=======  ==============  ==============
+
+The budgets hold at the top level only if the registers that drive and sample
+the ports see the clock at the same time as the block's registers. Because the
+block's tree delay differs between corners, you must balance your clock tree
+to it at each corner, or take the difference out of the budgets. The delays
+are measured from the clock pin of the reset synchronizer's output flop
+(``u_rst_sync``). The table gives the clock arrival there and the earliest and
+latest arrival over all registers and macros, in the reduced build that
+``make pnr`` lays out.
+
+===================  ==============  =============  ===========
+Corner               Reference (ps)  Earliest (ps)  Latest (ps)
+===================  ==============  =============  ===========
+Slow (SS RVT cells)  562             505            573
+Fast (FF RVT cells)  329             296            345
+===================  ==============  =============  ===========
+
 Code format
 -----------
 

@@ -237,18 +237,14 @@ where a row says otherwise. Targets are the specification's.
   backlog sums with registered queries, and compares made ahead of the late
   selects. The design has not been laid out at full size.
 * `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
-  OBUF_SLOTS = 8). The port
-  delays are taken against a virtual clock whose source latency is the clock
-  tree's insertion delay at the fast corner (200 ps in the constraints). With
-  the ports timed from the ideal edge, hold repair had padded the input paths
-  by the whole tree delay and left an encoder input path 0.1 ps short of setup
-  time. With 400 ps, or 300 ps, the outputs missed hold at the fast corner by
-  38 and 18 ps. The constraints assume that the registers outside the block
-  see a clock tree of the same delay. The equivalence check proves the RTL
-  against the synthesized netlist with its clock-and-reset control rule off,
-  because every ASAP7 flip-flop stores the complement of its input, and the
-  synthesized against the routed netlist with the rule on (tools/README.rst
-  gives the reason).
+  OBUF_SLOTS = 8). The port delays are measured from the clock at the reset
+  synchronizer's output flop, so they assume that the registers outside the
+  block see a clock tree of the block's own insertion delay at each corner
+  (the interface specification, Port timing, gives the figures). The
+  equivalence check proves the RTL against the synthesized netlist with its
+  clock-and-reset control rule off, because every ASAP7 flip-flop stores the
+  complement of its input, and the synthesized against the routed netlist
+  with the rule on (tools/README.rst gives the reason).
 * CI time was measured on a clean clone of this tree (its last commit before
   the README's layout figures). On an 8-core machine `.ci/run` passed in
   1,615 s with 11,033 s of processor time (lint 78 s, test 1,111 s with 298
