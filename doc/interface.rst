@@ -176,7 +176,9 @@ An APPLY that takes effect in that cycle or later does not change it, even
 while the beat still waits inside the block for a store slot or for the hard
 decoder.
 
-``s_dec_tready_o`` can be low between words and inside a word. It is low while
+``s_dec_tready_o`` can be low between words and inside a word. The stall that
+spaces a word can come before its first beat or after some of its beats. It is
+low while
 the block waits for a free store slot, while it spaces a word behind a longer
 one so that the stages of the hard decoder do not overlap, and while the output is
 stalled and the store is full. With ``m_dec_tready_i`` held high and enough
@@ -360,6 +362,7 @@ soft path, when ρ > n − k − 2, when four jobs are already waiting (whatever
 their engines), or when the admission test under `Deadlines and expiry`_
 fails. A word with reason length
 or profile is not decoded at all, and its output symbols are the hard decisions.
+A word of a disabled profile has reason profile, also when its length is wrong.
 
 Hard path
 ---------
@@ -381,9 +384,11 @@ roots and values match the syndromes, and a wrong word would be marked
 corrected. A passing word leaves as clean or corrected. A failing word leaves
 with its received symbols unless the soft path corrects it.
 
-For a given profile the hard-path latency, from the cycle of a word's last input
-beat to the cycle of its last output beat, is constant whatever the number of
-errors. It holds with ``m_dec_tready_i`` high and no released words of any
+For a given profile and words of 17 symbols or more the hard-path latency, from
+the cycle of a word's last input beat to the cycle of its last output beat, is
+constant whatever the number of errors. A word of 16 symbols or fewer can be
+accepted whole while it waits for the hard decoder, and its latency grows by
+that wait. The latency holds with ``m_dec_tready_i`` high and no released words of any
 stream waiting for the output ahead of the word, which is the case for
 back-to-back hard-path traffic. At (458, 410) it is at most 256 cycles, in both
 output modes. Note that a word leaving the soft path, corrected or expired, is
@@ -407,9 +412,9 @@ Verdict                     +L, with L = P + C + 6
 Pass 2                      Writes store row r at +L+1+r, the last at +L+R
 ==========================  ===================================================
 
-A word's first beat waits at the input only where one of its stages, its rows
+A word's first beat waits inside the block only where one of its stages, its rows
 in the 512-row word buffer or its pass 2 would overlap those of the word before
-it. Back-to-back words of one code therefore start every max(⌈n/4⌉, n − k, 4)
+it. Back-to-back words of one code therefore end every max(⌈n/4⌉, n − k, 4)
 cycles and flow without a stall when ⌈n/4⌉ ≥ n − k and n > 12. A shorter
 code that follows a longer one waits until its pass 2 can start after the
 longer word's pass 2 ends.
@@ -669,8 +674,10 @@ CORR), bound to engine e, expires when any of the following holds:
   and TIME + S_j > Ug_s − 3 − X_s or K_e + C_j > Ug_s − 3 − X_s, so the job
   could not finish before the first rule expires it (S_j, K_e and C_j as
   defined below),
-* the free store slots have fallen to the reserve of four and j is the oldest
-  pending soft job of any engine (oldest last input beat).
+* the free store slots fall to the reserve of four and j is the oldest
+  pending soft job of any engine (oldest last input beat). The rule fires
+  again only after the word that it expired has left or more than four slots
+  are free.
 
 A rule fires in the cycle in which its condition holds, and TIME is that
 cycle's value. brc_sched reads Ug_s two cycles late for the first rule and
@@ -930,7 +937,8 @@ Bits        Field          Meaning
 26          path.soft_dec  Admitted to the soft path
 27          path.combined  Combined with a retained slot
 34:28       err_count      Symbols changed
-44:35       erasures       ρ, including missing symbols of a short word
+44:35       erasures       ρ, including missing symbols of a short word,
+                           and n for reason profile
 54:45       tv_index       Chosen test-vector index, zero unless soft corrected
 56:55       retain_slot    Retained slot, valid when retained is set
 57          retained       The LLRs of the word stay in a slot. Clear when
@@ -966,8 +974,8 @@ ARMED      3      Holds LLRs and waits for the re-read named by firmware
 =========  =====  ==============================================================
 
 A word that fails the hard verdict, whose profile sets RETAIN and whose reason
-is not length or profile, takes the lowest free slot while its pass-2 stream
-is written. No slot is taken if none is free, and a slot freed in the same
+is not length or profile, takes the lowest free slot in the cycle of its hard
+verdict. No slot is taken if none is free, and a slot freed in the same
 cycle is not taken. The slot is PENDING from the verdict until its last pass-2
 row is written and the admission decision is known. It then stays PENDING if
 the word is admitted to the soft path and becomes BUSY otherwise. A soft
@@ -1125,7 +1133,8 @@ Parity follows the last message symbol in the same beat when k mod 4 is not
 zero. Codewords leave in message order, and with ``m_enc_tready_i`` high the
 encoder sustains one codeword every ⌈n/4⌉ cycles.
 
-A message that ends early is padded with zero symbols. One that reaches k
+A message that ends early is padded with zero symbols. Every beat of such a
+message counts as four symbols. One that reaches k
 symbols without tlast ends there, and its further beats up to tlast are
 dropped.
 A message for a profile with ENABLE clear is accepted and dropped, and nothing
