@@ -151,6 +151,7 @@ module brc_ingest
   row_t                               staged_row_q;
   brc_word_desc_t                     staged_desc_q;
   brc_llr_row_t                       staged_llr;
+  logic                               comb_fresh_q;
 
   // Metrics and output
   brc_sym_metric_t [       LANES-1:0] metric;
@@ -370,6 +371,8 @@ module brc_ingest
     end
     if (emit) begin
       staged_row_q <= row;
+    end else if (comb_fresh_q) begin
+      staged_row_q.llr <= staged_llr;
     end
     if (take) begin
       word_rows_q   <= head_geom.rows;
@@ -380,7 +383,9 @@ module brc_ingest
   end
 
   // Add a retained slot's rows into a combined word. The slot row is read in the cycle the row is
-  // emitted, so it lines up with the staged row and holds while the pipeline is held.
+  // emitted and is valid only in the next cycle, when the sums also go back into the staged row.
+  // A staged row held behind a first row that waits for the hard decoder then keeps its sums,
+  // whatever the slot RAM outputs later.
   if (COMBINE_EN) begin : g_combine
     always_comb begin
       comb_word_o.job        = slot_tag_i;
@@ -396,9 +401,18 @@ module brc_ingest
     assign comb_rd_row_o = ROW_W'(row_index_q);
     assign comb_done_o = staged_valid_q && staged_row_q.eop && staged_desc_q.combined && advance;
 
+    // Mark the cycle in which the staged row's slot data arrives
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        comb_fresh_q <= 1'b0;
+      end else begin
+        comb_fresh_q <= comb_rd_valid_o;
+      end
+    end
+
     always_comb begin
       staged_llr = staged_row_q.llr;
-      if (staged_desc_q.combined) begin
+      if (comb_fresh_q) begin
         for (int lane = 0; lane < LANES; lane++) begin
           for (int b = 0; b < SYM_W; b++) begin
             staged_llr[lane][b] = llr_add(staged_row_q.llr[lane][b], comb_rd_data_i[lane][b]);
@@ -414,6 +428,7 @@ module brc_ingest
     assign comb_rd_valid_o = 1'b0;
     assign comb_rd_row_o   = '0;
     assign comb_done_o     = 1'b0;
+    assign comb_fresh_q    = 1'b0;
     assign staged_llr      = staged_row_q.llr;
     assign unused_combine  = ^{comb_hit_i, comb_rd_data_i};
   end
@@ -502,7 +517,10 @@ module brc_ingest
   `BRC_ASSERT(a_comb_first_read, take && combine |-> comb_rd_valid_o && (row_index_q == '0), clk_i,
               rst_ni)
   `BRC_ASSERT(a_comb_done_combined, comb_done_o |-> staged_desc_q.combined, clk_i, rst_ni)
+  `BRC_ASSERT(a_comb_fresh_staged, comb_fresh_q |-> staged_valid_q && staged_desc_q.combined,
+              clk_i, rst_ni)
   `BRC_COVER(c_comb_held, staged_desc_q.combined && staged_valid_q && !advance, clk_i, rst_ni)
+  `BRC_COVER(c_comb_fold_held, comb_fresh_q && !advance, clk_i, rst_ni)
 
   // Check port boundary
   `BRC_ASSERT(a_boundary, idle && skid_empty |-> boundary_o, clk_i, rst_ni)

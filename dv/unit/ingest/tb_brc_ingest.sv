@@ -97,6 +97,8 @@ module tb_brc_ingest #(
   // Traffic knobs
   int unsigned                      gap_pct;
   int unsigned                      grant_pct;
+  int unsigned                      sop_wait;
+  int unsigned                      sop_waited;
   int unsigned                      short_pct;
   int unsigned                      long_pct;
   int unsigned                      disabled_pct;
@@ -138,6 +140,7 @@ module tb_brc_ingest #(
   int unsigned                      comb_rows;
   brc_llr_row_t                     comb_slot        [  ROWS_MAX];
   bit                               comb_read_due;
+  int unsigned                      comb_held_cycles;
   int unsigned                      comb_read_row;
   int unsigned                      comb_done_at     [         $];
   int unsigned                      combined_words;
@@ -447,14 +450,20 @@ module tb_brc_ingest #(
     slot_avail = !slots_held && ($urandom_range(99) < grant_pct);
     comb_hit   = COMBINE_EN && ($urandom_range(99) < comb_pct);
 
-    // Serve the row read in the last cycle, or hold; garbage when no combined word is open
+    // Serve the row read in the last cycle, and garbage in any other cycle, as the slot RAM does
     if (comb_read_due) begin
       comb_rd_data  = comb_slot[comb_read_row];
       comb_read_due = 1'b0;
-    end else if (!comb_open && $urandom_range(1)) begin
+    end else begin
       comb_rd_data = brc_llr_row_t'(random_beat());
     end
     hdd_start_ready = $urandom_range(99) < grant_pct;
+
+    // Keep a first row waiting for the hard decoder for sop_wait cycles
+    if (sop_wait > 0 && u_dut.beat_valid_q && u_dut.beat_q.sop) begin
+      hdd_start_ready = sop_waited >= sop_wait;
+      sop_waited = hdd_start_ready ? 0 : sop_waited + 1;
+    end
     slot_tag = brc_job_tag_t'($urandom);
 
     if (accepted) begin
@@ -706,6 +715,9 @@ module tb_brc_ingest #(
     @(negedge clk);
     drive_inputs();
     #4;
+    if (u_dut.staged_valid_q && u_dut.staged_desc_q.combined && u_dut.sop_held) begin
+      comb_held_cycles++;
+    end
     sample_outputs();
   endtask
 
@@ -904,6 +916,36 @@ module tb_brc_ingest #(
     next_profile = -1;
   endtask
 
+  // Combined words back to back, each first row held for the hard decoder while the second
+  // combined row is staged
+  task automatic test_comb_held_row();
+    int unsigned held_before;
+    int unsigned combined_before;
+    $display("tb_brc_ingest: combined rows held behind a waiting first row");
+    gap_pct = 0;
+    grant_pct = 100;
+    short_pct = 0;
+    long_pct = 0;
+    change_pct = 0;
+    comb_pct = 100;
+    for (int pid = 0; pid < PROFILES; pid++) profiles[pid] = make_profile(0, 1'b1);
+    held_before = comb_held_cycles;
+    combined_before = combined_words;
+    for (int wait_cycles = 1; wait_cycles <= 6; wait_cycles++) begin
+      sop_wait   = wait_cycles;
+      sop_waited = 0;
+      run_words(4);
+    end
+    sop_wait = 0;
+    comb_pct = 30;
+    $display("tb_brc_ingest: %0d combined words, %0d held cycles of a combined row",
+             combined_words - combined_before, comb_held_cycles - held_before);
+    if (COMBINE_EN && comb_held_cycles == held_before) begin
+      $display("ERROR no combined row was held behind a waiting first row");
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("words=%d", words_per_phase)) words_per_phase = 300;
@@ -952,6 +994,9 @@ module tb_brc_ingest #(
     comb_pct = 30;
     comb_open = 1'b0;
     comb_read_due = 1'b0;
+    comb_held_cycles = 0;
+    sop_wait = 0;
+    sop_waited = 0;
     combined_words = 0;
     sat_high = 0;
     sat_low = 0;
@@ -1004,6 +1049,8 @@ module tb_brc_ingest #(
       errors++;
     end
 
+    test_comb_held_row();
+
     // APPLY against waiting and newly accepted first beats
     test_apply_in_skid();
     test_apply_on_first();
@@ -1034,7 +1081,9 @@ module tb_brc_ingest #(
              stamps_checked[LEN_EXACT], stamps_checked[LEN_SHORT], stamps_checked[LEN_LONG]);
     $display("tb_brc_ingest: %0d combined words, %0d sums saturated high and %0d low",
              combined_words, sat_high, sat_low);
-    if (COMBINE_EN && (combined_words == 0 || sat_high == 0 || sat_low == 0)) begin
+    $display("tb_brc_ingest: %0d cycles with a combined row held", comb_held_cycles);
+    if (COMBINE_EN && (combined_words == 0 || sat_high == 0 || sat_low == 0
+        || comb_held_cycles == 0)) begin
       $display("ERROR combined words or saturation at both ends not seen");
       errors++;
     end
