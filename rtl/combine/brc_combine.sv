@@ -207,11 +207,12 @@ module brc_combine
 
   assign read_end = done_i ? reading : '0;
 
-  // Remember whose data the RAM outputs hold
+  // Select the slot read in the last cycle. A slot RAM's output is only valid in the cycle after
+  // its read, so the row reads as zero in any other cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_sel_q <= '0;
-    end else if (ram_re != '0) begin
+    end else begin
       out_sel_q <= ram_re;
     end
   end

@@ -119,6 +119,7 @@ module tb_brc_combine #(
   int                              done_wait;
   bit                              done_due;
   bit                              data_due;
+  int unsigned                     gap_checks;
   brc_llr_row_t                    data_expect;
   int unsigned                     hold_pct;
   int unsigned                     words_combined;
@@ -496,11 +497,10 @@ module tb_brc_combine #(
       end
     end
 
-    // Data read this cycle shows next cycle
-    if (rd_valid) begin
-      data_due    = 1'b1;
-      data_expect = rows[read_slot][rd_row];
-    end
+    // Data read this cycle shows next cycle, and a cycle without a read gives zero
+    if (!rd_valid && data_due && data_expect != '0) gap_checks++;
+    data_due    = 1'b1;
+    data_expect = rd_valid ? rows[read_slot][rd_row] : '0;
 
     // Registered outputs and the fill context
     exp_retain_valid = retain_now;
@@ -1045,6 +1045,7 @@ module tb_brc_combine #(
     $display("tb_brc_combine: seed %0d, SOFT_EN %0d", seed, SOFT_EN);
     errors         = 0;
     checks         = 0;
+    gap_checks     = 0;
     cycle          = 0;
     job_count      = 1;
     hold_pct       = 0;
@@ -1075,7 +1076,9 @@ module tb_brc_combine #(
              combines, mismatches, refusals);
     $display("tb_brc_combine: %0d automatic frees, %0d finals with no pending match", auto_frees,
              stale_finals);
-    if (combines == 0 || mismatches == 0 || refusals == 0 || (SOFT_EN && auto_frees == 0)) begin
+    $display("tb_brc_combine: %0d rows checked after a cycle without a read", gap_checks);
+    if (combines == 0 || mismatches == 0 || refusals == 0 || gap_checks == 0
+        || (SOFT_EN && auto_frees == 0)) begin
       $display("ERROR traffic missed a case");
       errors++;
     end
