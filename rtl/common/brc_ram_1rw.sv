@@ -66,6 +66,8 @@ module brc_ram_1rw #(
     return best;
   endfunction
 
+  // Read data is valid only in the cycle after the read. The macros leave it undefined after an
+  // edge without a read, so a reader that needs it longer must register it.
   localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
 
   // Port checks
