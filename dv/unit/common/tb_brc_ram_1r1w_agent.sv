@@ -65,6 +65,7 @@ module tb_brc_ram_1r1w_agent #(
       if (wr_en && rd_addr == wr_addr) rd_en = 1'b0;
       @(posedge clk);
       #1;
+      expect_valid = 1'b0;
       if (rd_en) begin
         expect_valid = written[rd_addr];
         expected = model[rd_addr];
@@ -95,13 +96,9 @@ module tb_brc_ram_1r1w_agent #(
     run_phase(50, 50);
     run_phase(10, 90);
 
-    // Read data holds while no read is issued
+    // Idle cycles, then reads again. Read data is only defined in the cycle after a read.
     run_phase(0, 0);
-    @(negedge clk);
-    if (expect_valid && rd_data !== expected) begin
-      $display("ERROR %m: held read %h, expected %h", rd_data, expected);
-      errors++;
-    end
+    run_phase(0, 50);
     done = 1'b1;
   end
 
