@@ -13,7 +13,12 @@ module brc_sched_backlog
     input  logic     [ STREAMS-1:0] before_i      [STREAMS],
     input  backlog_t                rem_i         [STREAMS],
     input  logic     [STREAM_W-1:0] query_stream_i[QUERIES],
-    output backlog_t                backlog_o     [QUERIES]
+    output backlog_t                backlog_o     [QUERIES],
+
+    // Total of every stream, and its test against the limit
+    input  backlog_t limit_i,
+    output backlog_t total_o,
+    output logic     fits_o
 );
 
   // The first stage selects the row and adds each group of streams, the second adds the group
@@ -73,6 +78,66 @@ module brc_sched_backlog
   end
 
   assign backlog_o = backlog_q;
+
+  // Add every stream in the same two stages, so the total has the lag of the sums above. The
+  // total drives control, so its registers are reset.
+  backlog_t total_group_d[GROUPS];
+  backlog_t total_group_q[GROUPS];
+  backlog_t total_d;
+  backlog_t total_q;
+  logic     fits_q;
+
+  always_comb begin
+    backlog_t level[GROUP];
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < GROUP; i++) begin
+        level[i] = rem_i[g*GROUP+i];
+      end
+      for (int step = 1; step < GROUP; step *= 2) begin
+        for (int i = 0; i < GROUP; i += 2 * step) begin
+          level[i] = level[i] + level[i+step];
+        end
+      end
+      total_group_d[g] = level[0];
+    end
+  end
+
+  always_comb begin
+    backlog_t level[GROUPS];
+    for (int g = 0; g < GROUPS; g++) begin
+      level[g] = total_group_q[g];
+    end
+    for (int step = 1; step < GROUPS; step *= 2) begin
+      for (int i = 0; i < GROUPS; i += 2 * step) begin
+        level[i] = level[i] + level[i+step];
+      end
+    end
+    total_d = level[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        total_group_q[g] <= '0;
+      end
+      total_q <= '0;
+    end else begin
+      total_group_q <= total_group_d;
+      total_q       <= total_d;
+    end
+  end
+
+  // Compare against the limit a cycle later, to keep the compare off the adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fits_q <= 1'b1;
+    end else begin
+      fits_q <= (total_q <= limit_i);
+    end
+  end
+
+  assign total_o = total_q;
+  assign fits_o  = fits_q;
 
   // Check the inputs
   logic [STREAMS-1:0] diagonal;

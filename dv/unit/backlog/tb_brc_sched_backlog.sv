@@ -18,6 +18,9 @@ module tb_brc_sched_backlog;
   backlog_t                   rem           [STREAMS];
   logic        [STREAM_W-1:0] query_stream  [QUERIES];
   backlog_t                   backlog       [QUERIES];
+  backlog_t                   limit;
+  backlog_t                   total;
+  logic                       fits;
 
   int unsigned                seed;
   int unsigned                cycles;
@@ -34,6 +37,17 @@ module tb_brc_sched_backlog;
   // Expected sums, oldest first, one entry a driven cycle
   sums_t                      expected_queue[      $];
 
+  // Total beats, limit and reset of every driven cycle, for the total and its test
+  typedef struct {
+    int unsigned total;
+    int unsigned limit;
+    bit          reset;
+  } total_entry_t;
+
+  total_entry_t total_history[$];
+  int unsigned  total_checks;
+  int unsigned  fits_seen    [2];
+
   brc_sched_backlog #(
       .QUERIES(QUERIES)
   ) u_dut (
@@ -42,7 +56,10 @@ module tb_brc_sched_backlog;
       .before_i      (order_rows),
       .rem_i         (rem),
       .query_stream_i(query_stream),
-      .backlog_o     (backlog)
+      .backlog_o     (backlog),
+      .limit_i       (limit),
+      .total_o       (total),
+      .fits_o        (fits)
   );
 
   // Clock
@@ -78,6 +95,58 @@ module tb_brc_sched_backlog;
     end
     return sums;
   endfunction
+
+  function automatic int unsigned model_total();
+    int unsigned sum;
+    sum = 0;
+    for (int t = 0; t < STREAMS; t++) begin
+      sum += int'(rem[t]);
+    end
+    return sum;
+  endfunction
+
+  // Check the total of the inputs of the cycle before, and its test against the limit of this
+  // cycle. A reset in any of those cycles leaves the outputs at their reset values.
+  task automatic check_total();
+    int          last;
+    int unsigned expected_total;
+    bit          expected_fits;
+    last = total_history.size() - 1;
+    if (last < 2) begin
+      return;
+    end
+    if (total_history[last].reset || total_history[last-1].reset || total_history[last-2].reset) begin
+      return;
+    end
+    expected_total = total_history[last-1].total;
+    expected_fits  = (total_history[last-2].total <= total_history[last].limit);
+    total_checks++;
+    fits_seen[expected_fits]++;
+    if ((total !== backlog_t'(expected_total)) || (fits !== expected_fits)) begin
+      if (errors < 20) begin
+        $display("ERROR cycle %0d: total %0d fits %0d, expected %0d and %0d", cycle, total, fits,
+                 expected_total, expected_fits);
+      end
+      errors++;
+    end
+    if (total_history.size() > 4) begin
+      total_history.delete(0);
+    end
+  endtask
+
+  // Draw a limit near the total, or at it, so that both outcomes and the tie are seen
+  task automatic random_limit();
+    int unsigned sum;
+    sum = model_total();
+    case ($urandom_range(
+        3
+    ))
+      0: limit = backlog_t'(sum);
+      1: limit = backlog_t'((sum > 0) ? sum - 1 : 0);
+      2: limit = backlog_t'($urandom_range(REM_TOTAL_MAX));
+      default: limit = backlog_t'(sum + $urandom_range(200));
+    endcase
+  endtask
 
   // -------------------------------------------------------------------------
   // Stimulus
@@ -175,7 +244,9 @@ module tb_brc_sched_backlog;
   task automatic end_cycle();
     sums_t expected;
     expected_queue.push_back(model_sums());
+    total_history.push_back('{total: model_total(), limit: int'(limit), reset: !rst_n});
     @(negedge clk);
+    check_total();
     if (expected_queue.size() >= BACKLOG_LAG) begin
       expected = expected_queue[0];
       expected_queue.delete(0);
@@ -225,6 +296,9 @@ module tb_brc_sched_backlog;
         2: weight_rem($urandom_range(STREAMS - 1));
         default: random_rem($urandom_range(100));
       endcase
+      if ($urandom_range(1) == 0) begin
+        random_limit();
+      end
       if ($urandom_range(3) == 0) begin
         sweep_queries($urandom_range(STREAMS - 1));
       end else begin
@@ -297,6 +371,15 @@ module tb_brc_sched_backlog;
       end_cycle();
     end
     hold(BACKLOG_LAG);
+
+    $display("tb_brc_sched_backlog: the total against a limit at it, one below and one above");
+    full_rem(0, STREAMS - 1);
+    for (int i = 0; i < 3; i++) begin
+      limit = backlog_t'(REM_TOTAL_MAX - 1 + i);
+      hold(4);
+    end
+    limit = '1;
+    hold(4);
   endtask
 
   // -------------------------------------------------------------------------
@@ -315,8 +398,12 @@ module tb_brc_sched_backlog;
     cycle = 0;
     max_seen = 0;
 
+    total_checks = 0;
+    fits_seen = '{0, 0};
+
     // Reset with quiet inputs
     rst_n = 1'b0;
+    limit = '1;
     fixed_order(1'b0);
     clear_rem();
     sweep_queries(0);
@@ -336,6 +423,12 @@ module tb_brc_sched_backlog;
 
     $display("tb_brc_sched_backlog: %0d sums checked, largest %0d, %0d errors", checks, max_seen,
              errors);
+    $display("tb_brc_sched_backlog: %0d totals checked, %0d over the limit, %0d within it",
+             total_checks, fits_seen[0], fits_seen[1]);
+    if ((fits_seen[0] == 0) || (fits_seen[1] == 0)) begin
+      $display("ERROR the total was not seen on both sides of the limit");
+      errors++;
+    end
     if (directed && max_seen != REM_TOTAL_MAX) begin
       $display("ERROR the largest sum was %0d, not %0d", max_seen, REM_TOTAL_MAX);
       errors++;
