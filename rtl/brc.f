@@ -50,6 +50,7 @@ rtl/soft/brc_soft_engine.sv
 rtl/sched/brc_sched_order.sv
 rtl/sched/brc_sched_urgency.sv
 rtl/sched/brc_sched_backlog.sv
+rtl/sched/brc_sched_long.sv
 rtl/sched/brc_sched_admit.sv
 rtl/sched/brc_sched_load.sv
 rtl/sched/brc_sched_expiry.sv

@@ -95,7 +95,13 @@ module brc_sched
     output brc_job_tag_t [SOFT_ENGINES-1:0] abort_job_o,
 
     // Engines holding a job past its queue
-    output logic [SOFT_ENGINES_MAX-1:0] engine_busy_o
+    output logic [SOFT_ENGINES_MAX-1:0] engine_busy_o,
+
+    // Total backlog test against the shortest deadline
+    input  logic     [DEADLINE_W-1:0] dl_min_i,
+    input  backlog_t                  backlog_limit_i,
+    input  logic                      backlog_wait_i,
+    output logic                      backlog_fits_o
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
@@ -566,6 +572,30 @@ module brc_sched
         .pass_valid_o       (pass_valid)
     );
 
+    // Mark the words whose window is above the shortest deadline
+    logic [OBUF_SLOTS-1:0] slot_busy;
+    logic                  long_word;
+
+    always_comb begin
+      for (int i = 0; i < OBUF_SLOTS; i++) begin
+        slot_busy[i] = (job_state[i] != JOB_FREE);
+      end
+    end
+
+    brc_sched_long #(
+        .OBUF_SLOTS(OBUF_SLOTS)
+    ) u_long (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .dl_min_i     (dl_min_i),
+        .take_valid_i (take_q),
+        .take_slot_i  (take_slot_q),
+        .take_window_i(take_data_q.deadline),
+        .window_i     (deadline_q),
+        .busy_i       (slot_busy),
+        .long_o       (long_word)
+    );
+
     brc_sched_soft #(
         .OBUF_SLOTS  (OBUF_SLOTS),
         .P           (P),
@@ -589,6 +619,10 @@ module brc_sched
         .ug_i                (urgency_g),
         .before_i            (order_before),
         .rem_i               (stream_rem),
+        .backlog_long_i      (long_word),
+        .backlog_wait_i      (backlog_wait_i),
+        .backlog_limit_i     (backlog_limit_i),
+        .backlog_fits_o      (backlog_fits_o),
         .reserve_low_i       (reserve_low),
         .slot_freed_i        (out_done_i),
         .slot_freed_slot_i   (out_done_slot_i),
@@ -661,6 +695,9 @@ module brc_sched
     assign abort_job_o          = '0;
     assign engine_busy_o        = '0;
 
+    // Without soft jobs nothing holds a backlog, so the test is off and the total always fits
+    assign backlog_fits_o       = 1'b1;
+
     // The soft ports are idle in a hard-only build
     logic unused_soft;
     assign unused_soft = ^{rec_done_valid_i, rec_done_job_i, reenc_start_ready_i,
@@ -668,7 +705,8 @@ module brc_sched
                            interp_start_ready_i, interp_done_valid_i, interp_done_job_i,
                            dec_valid_i, dec_i, corr_start_ready_i, corr_result_valid_i,
                            corr_result_i, commit_done_valid_i, commit_done_i, reserve_low,
-                           urgency_g[0], order_before[0], stream_rem[0]};
+                           urgency_g[0], order_before[0], stream_rem[0], dl_min_i,
+                           backlog_limit_i, backlog_wait_i};
   end
 
   // -------------------------------------------------------------------------

@@ -41,6 +41,9 @@ module brc_sched_expiry
     input logic             slot_freed_i,
     input logic [JOB_W-1:0] slot_freed_slot_i,
 
+    // Total backlog over its limit while the test is on
+    input logic drain_i,
+
     // Jobs to expire now
     output logic [ENTRIES-1:0] expire_o
 );
@@ -134,6 +137,7 @@ module brc_sched_expiry
   mask_t                     expire_reach;
   mask_t                     expire_hopeless;
   mask_t                     expire_reserve;
+  mask_t                     expire_drain;
   logic                      reserve_fire;
   brc_job_tag_t              reserve_job;
 
@@ -142,6 +146,7 @@ module brc_sched_expiry
     expire_hopeless = waiting_i & settled & hopeless_q & (interp_idle | dispatch_try_i);
     expire_reserve = pending_i & oldest_i & {ENTRIES{reserve_low_q && reserve_armed_q}};
     reserve_fire = (expire_reserve != '0);
+    expire_drain = pending_i & {ENTRIES{drain_i}};
 
     reserve_job = '0;
     for (int e = 0; e < ENTRIES; e++) begin
@@ -168,7 +173,7 @@ module brc_sched_expiry
     end
   end
 
-  assign expire_o = expire_reach | expire_hopeless | expire_reserve;
+  assign expire_o = expire_reach | expire_hopeless | expire_reserve | expire_drain;
 
   logic unused_reserve_job;
   assign unused_reserve_job = ^reserve_job.gen;
@@ -197,6 +202,10 @@ module brc_sched_expiry
   `BRC_COVER(c_expire_reach, expire_reach != '0, clk_i, rst_ni)
   `BRC_COVER(c_expire_hopeless, expire_hopeless != '0, clk_i, rst_ni)
   `BRC_COVER(c_expire_reserve, reserve_fire, clk_i, rst_ni)
+  `BRC_COVER(c_expire_drain, expire_drain != '0, clk_i, rst_ni)
+  `BRC_COVER(c_expire_drain_only,
+             (expire_drain & ~(expire_reach | expire_hopeless | expire_reserve)) != '0, clk_i,
+             rst_ni)
   `BRC_COVER(c_hopeless_backlog, (expire_hopeless & backlog_only_q) != '0, clk_i, rst_ni)
 `endif
 

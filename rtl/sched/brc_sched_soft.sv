@@ -35,6 +35,12 @@ module brc_sched_soft
     input logic     [STREAMS-1:0] before_i[STREAMS],
     input backlog_t               rem_i   [STREAMS],
 
+    // Total backlog test against the shortest deadline
+    input  logic     backlog_long_i,
+    input  logic     backlog_wait_i,
+    input  backlog_t backlog_limit_i,
+    output logic     backlog_fits_o,
+
     // Store level
     input logic             reserve_low_i,
     input logic             slot_freed_i,
@@ -187,9 +193,9 @@ module brc_sched_soft
   // -------------------------------------------------------------------------
   // Admission
 
-  time_t                               start_base    [SOFT_ENGINES];
-  logic             [       SUM_W-1:0] waiting_charge[SOFT_ENGINES];
-  time_t                               corr_free     [SOFT_ENGINES];
+  time_t                               start_base      [SOFT_ENGINES];
+  logic             [       SUM_W-1:0] waiting_charge  [SOFT_ENGINES];
+  time_t                               corr_free       [SOFT_ENGINES];
   logic             [SOFT_ENGINES-1:0] interp_busy;
   logic                                admit_room;
   mask_t                               alloc_pick;
@@ -198,8 +204,11 @@ module brc_sched_soft
   logic             [    STREAM_W-1:0] cand_query;
   backlog_t                            cand_backlog;
 
-  // The queue holds four waiting jobs, whatever their engines
-  assign admit_room = (popcount(waiting) < COUNT_W'(WAIT_MAX));
+  // The queue holds four waiting jobs, whatever their engines. No job is taken while the total
+  // backlog test drains the soft path.
+  logic                                backlog_drain_q;
+
+  assign admit_room = (popcount(waiting) < COUNT_W'(WAIT_MAX)) && !backlog_drain_q;
 
   brc_sched_admit #(
       .P           (P),
@@ -266,6 +275,9 @@ module brc_sched_soft
     query_stream[ENTRIES] = cand_query;
   end
 
+  logic     backlog_fits;
+  backlog_t backlog_total;
+
   brc_sched_backlog #(
       .QUERIES(QUERIES)
   ) u_backlog (
@@ -274,8 +286,23 @@ module brc_sched_soft
       .before_i      (before_i),
       .rem_i         (rem_i),
       .query_stream_i(query_stream),
-      .backlog_o     (backlog)
+      .backlog_o     (backlog),
+      .limit_i       (backlog_limit_i),
+      .total_o       (backlog_total),
+      .fits_o        (backlog_fits)
   );
+
+  assign backlog_fits_o = backlog_fits;
+
+  // Drain the soft path while a long word is in the block, or a lower shortest deadline waits,
+  // and the total backlog is over its limit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_drain_q <= 1'b0;
+    end else begin
+      backlog_drain_q <= (backlog_long_i || backlog_wait_i) && !backlog_fits;
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -316,6 +343,7 @@ module brc_sched_soft
       .reserve_low_i    (reserve_low_i),
       .slot_freed_i     (slot_freed_i),
       .slot_freed_slot_i(slot_freed_slot_i),
+      .drain_i          (backlog_drain_q),
       .expire_o         (expire)
   );
 
@@ -719,6 +747,35 @@ module brc_sched_soft
   end
 
   `BRC_ASSERT(a_retire_one, (is_final == '0) || one_hot(retire_pick), clk_i, rst_ni)
+
+  // The drain follows the test and the total two cycles late, and no job is admitted during it
+  logic backlog_on_last_q;
+  logic backlog_over_last_q;
+  logic backlog_over_prev_q;
+  logic backlog_drain_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_on_last_q    <= 1'b0;
+      backlog_over_last_q  <= 1'b0;
+      backlog_over_prev_q  <= 1'b0;
+      backlog_drain_last_q <= 1'b0;
+    end else begin
+      backlog_on_last_q    <= backlog_long_i || backlog_wait_i;
+      backlog_over_last_q  <= backlog_total > backlog_limit_i;
+      backlog_over_prev_q  <= backlog_over_last_q;
+      backlog_drain_last_q <= backlog_drain_q;
+    end
+  end
+
+`ifndef FORMAL
+  `BRC_ASSERT(a_drain_test, backlog_drain_q == (backlog_on_last_q && backlog_over_prev_q), clk_i,
+              rst_ni)
+`endif
+  `BRC_ASSERT(a_drain_refused, !(admit_valid_o && admit_o.admitted && backlog_drain_last_q), clk_i,
+              rst_ni)
+  `BRC_COVER(c_drain_refused, admit_valid_o && !admit_o.admitted && backlog_drain_last_q, clk_i,
+             rst_ni)
 
   // The age matrix orders every pair of live entries one way, and no entry against itself
   for (genvar e = 0; e < ENTRIES; e++) begin : g_age

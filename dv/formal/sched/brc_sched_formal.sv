@@ -153,7 +153,13 @@ module brc_sched_formal
       .commit_done_valid_i (1'b0),
       .commit_done_i       ('0),
       .abort_valid_o       (),
-      .abort_job_o         ()
+      .abort_job_o         (),
+
+      // Nor does it read the backlog test
+      .dl_min_i       ('0),
+      .backlog_limit_i('0),
+      .backlog_wait_i (1'b0),
+      .backlog_fits_o ()
   );
 
   logic unused_outputs;

@@ -84,7 +84,12 @@ module brc_sched_soft_formal
     input logic             [SOFT_ENGINES-1:0] corr_result_valid_i,
     input brc_corr_result_t [SOFT_ENGINES-1:0] corr_result_i,
     input logic             [SOFT_ENGINES-1:0] commit_done_valid_i,
-    input brc_commit_done_t [SOFT_ENGINES-1:0] commit_done_i
+    input brc_commit_done_t [SOFT_ENGINES-1:0] commit_done_i,
+
+    // Shortest deadline, backlog limit and APPLY wait, free in every cycle
+    input logic     [DEADLINE_W-1:0] dl_min_i,
+    input backlog_t                  backlog_limit_i,
+    input logic                      backlog_wait_i
 );
 
   localparam int SLOT_W = $clog2(OBUF_SLOTS);
@@ -150,6 +155,7 @@ module brc_sched_soft_formal
   logic           [    SOFT_ENGINES-1:0] abort_valid;
   brc_job_tag_t   [    SOFT_ENGINES-1:0] abort_job;
   logic           [SOFT_ENGINES_MAX-1:0] engine_busy;
+  logic                                  backlog_fits;
 
   brc_sched #(
       .OBUF_SLOTS  (OBUF_SLOTS),
@@ -212,12 +218,16 @@ module brc_sched_soft_formal
       .commit_done_i         (commit_done_i),
       .abort_valid_o         (abort_valid),
       .abort_job_o           (abort_job),
-      .engine_busy_o         (engine_busy)
+      .engine_busy_o         (engine_busy),
+      .dl_min_i              (dl_min_i),
+      .backlog_limit_i       (backlog_limit_i),
+      .backlog_wait_i        (backlog_wait_i),
+      .backlog_fits_o        (backlog_fits)
   );
 
   logic unused_outputs;
   assign unused_outputs = ^{record_valid, record, final_evt, reenc_start, interp_start, corr_start,
-                            admit.info.rec, engine_busy};
+                            admit.info.rec, engine_busy, backlog_fits};
 
   // -------------------------------------------------------------------------
   // Shadow of the slots

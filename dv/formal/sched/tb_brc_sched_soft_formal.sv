@@ -17,6 +17,10 @@ module tb_brc_sched_soft_formal;
   } phase_e;
 
   logic                                clk;
+  logic             [  DEADLINE_W-1:0] dl_min;
+  backlog_t                            backlog_limit;
+  logic                                backlog_wait;
+  bit                                  backlog_test;
   logic                                rst_n;
   time_t                               now;
   logic                                slot_take;
@@ -92,7 +96,10 @@ module tb_brc_sched_soft_formal;
       .corr_result_valid_i (corr_result_valid),
       .corr_result_i       (corr_result),
       .commit_done_valid_i (commit_done_valid),
-      .commit_done_i       (commit_done)
+      .commit_done_i       (commit_done),
+      .dl_min_i            (dl_min),
+      .backlog_limit_i     (backlog_limit),
+      .backlog_wait_i      (backlog_wait)
   );
 
   initial begin
@@ -178,6 +185,13 @@ module tb_brc_sched_soft_formal;
       verdict.reason    = (verdict.ok || chance(85)) ? REASON_NONE : REASON_ERASURES;
       verdict.erasures  = ERASCNT_W'($urandom_range(16));
       verdict.err_count = verdict.ok ? ERRCNT_W'($urandom_range(24)) : '0;
+    end
+
+    // Backlog test inputs, which drain the soft path in some phases
+    if (backlog_test && chance(2)) begin
+      dl_min        = DEADLINE_W'(1300 + $urandom_range(1500));
+      backlog_limit = backlog_t'($urandom_range(300));
+      backlog_wait  = chance(20);
     end
 
     rel_ready = chance(70);
@@ -270,6 +284,10 @@ module tb_brc_sched_soft_formal;
 
     rst_n              = 1'b0;
     now                = '0;
+    dl_min             = '1;
+    backlog_limit      = '1;
+    backlog_wait       = 1'b0;
+    backlog_test       = 1'b0;
     slot_take          = 1'b0;
     slot_desc          = '0;
     word_end           = 1'b0;
@@ -311,7 +329,13 @@ module tb_brc_sched_soft_formal;
     for (cycles = 0; cycles < total_cycles; cycles++) begin
       if ((cycles % PHASE_CYCLES) == 0) begin
         act_pct = $urandom_range(10, 90);
-        phase   = ((SOFT_ENGINES > 1) && chance(25)) ? PHASE_TOGETHER : PHASE_FREE;
+        phase = ((SOFT_ENGINES > 1) && chance(25)) ? PHASE_TOGETHER : PHASE_FREE;
+        backlog_test = chance(40);
+        if (!backlog_test) begin
+          dl_min        = '1;
+          backlog_limit = '1;
+          backlog_wait  = 1'b0;
+        end
         $display("cycle %0d: %0d words released, %0d of them soft, %0d aborts, activity %0d%%, %s",
                  cycles, released, soft_released, aborts, act_pct, phase.name());
       end

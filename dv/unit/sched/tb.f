@@ -4,6 +4,7 @@ rtl/pkg/brc_soft_pkg.sv
 rtl/sched/brc_sched_order.sv
 rtl/sched/brc_sched_urgency.sv
 rtl/sched/brc_sched_backlog.sv
+rtl/sched/brc_sched_long.sv
 rtl/sched/brc_sched_admit.sv
 rtl/sched/brc_sched_load.sv
 rtl/sched/brc_sched_expiry.sv

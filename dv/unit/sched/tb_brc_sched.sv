@@ -180,7 +180,13 @@ module tb_brc_sched;
       .commit_done_i       ('0),
       .abort_valid_o       (),
       .abort_job_o         (),
-      .engine_busy_o       ()
+      .engine_busy_o       (),
+
+      // One DEADLINE for every word, so the backlog test stays off
+      .dl_min_i       ('1),
+      .backlog_limit_i('1),
+      .backlog_wait_i (1'b0),
+      .backlog_fits_o ()
   );
 
   // -------------------------------------------------------------------------

@@ -191,6 +191,12 @@ module tb_brc_sched_soft;
   logic                                    soft_final_valid;
   brc_job_tag_t                            soft_final_job;
 
+  // Backlog test inputs, as the register block would drive them
+  logic             [      DEADLINE_W-1:0] dl_min;
+  backlog_t                                backlog_limit;
+  logic                                    backlog_wait;
+  logic                                    backlog_fits;
+
   logic                                    take_req;
   brc_word_desc_t                          take_desc;
 
@@ -262,7 +268,11 @@ module tb_brc_sched_soft;
       .commit_done_i         (commit_done),
       .abort_valid_o         (abort_valid),
       .abort_job_o           (abort_job),
-      .engine_busy_o         (engine_busy)
+      .engine_busy_o         (engine_busy),
+      .dl_min_i              (dl_min),
+      .backlog_limit_i       (backlog_limit),
+      .backlog_wait_i        (backlog_wait),
+      .backlog_fits_o        (backlog_fits)
   );
 
   // -------------------------------------------------------------------------
@@ -3251,6 +3261,9 @@ module tb_brc_sched_soft;
     clear_models();
 
     rst_n              = 1'b0;
+    dl_min             = '1;
+    backlog_limit      = '1;
+    backlog_wait       = 1'b0;
     take_req           = 1'b0;
     take_desc          = '0;
     word_end           = 1'b0;
