@@ -82,6 +82,12 @@ module brc_top
   brc_profile_t      [        PROFILES-1:0]            profiles;
   logic                                                dec_boundary;
 
+  // Total backlog test
+  logic              [      DEADLINE_W-1:0]            dl_min;
+  backlog_t                                            backlog_limit;
+  logic                                                backlog_wait;
+  logic                                                backlog_fits;
+
   // Slot allocation
   logic                                                slot_avail;
   brc_job_tag_t                                        slot_tag;
@@ -331,7 +337,11 @@ module brc_top
       .engine_busy_o         (engine_busy),
       .record_valid_o        (record_valid),
       .record_o              (record),
-      .final_evt_o           (final_evt)
+      .final_evt_o           (final_evt),
+      .dl_min_i              (dl_min),
+      .backlog_limit_i       (backlog_limit),
+      .backlog_wait_i        (backlog_wait),
+      .backlog_fits_o        (backlog_fits)
   );
 
   brc_obuf #(
@@ -512,6 +522,10 @@ module brc_top
       .adapt_tau_i        (adapt_tau),
       .adapt_status_i     (adapt_status),
       .adapt_bound_i      (adapt_bound),
+      .dl_min_o           (dl_min),
+      .backlog_limit_o    (backlog_limit),
+      .backlog_wait_o     (backlog_wait),
+      .backlog_fits_i     (backlog_fits),
       .irq_o              (irq)
   );
 
