@@ -37,9 +37,10 @@ package brc_soft_pkg;
   // Cycles from the stream order and remaining beats to the backlog sums formed from them
   localparam int BACKLOG_LAG = 2;
 
-  // Beats of slack kept below the shortest deadline by the total backlog test, for the lags of
-  // the total, of the limit and of a word's join
-  localparam int BACKLOG_MARGIN = 32;
+  // Beats of slack kept below the shortest deadline by the total backlog test: 13 for the beats
+  // that arrive between a word's last input beat and the cycle after the test counts it, 2 each
+  // for the lags of the long flags and of the limit, and 3 spare
+  localparam int BACKLOG_MARGIN = 20;
 
   // Cycles from a soft candidate to its admission decision
   localparam int ADMIT_STAGES = 5;
