@@ -598,21 +598,25 @@ Deadline
 ~~~~~~~~
 
 A word's deadline timestamp D is the cycle in which the decoder input accepts
-the word's last beat, plus its profile's DEADLINE. The last beat is the tlast
+the word's last beat, plus the word's window. The last beat is the tlast
 beat, or the beat holding the n-th symbol when tlast comes later. Timestamps
 use the 24-bit TIME counter and are compared modulo 2^24. The block guarantees
 that the word's last output beat leaves no later than D when
 ``m_dec_tready_i`` is held high, provided that
 
-* DEADLINE is at least the hard-path latency plus EXPIRE_GUARD,
-* streams are mixed as described under `Store and slot reserve`_, and
-* no enabled profile has a DEADLINE shorter than that of another enabled
-  profile by more than ⌈n/4⌉ − out(w), the input beats less the output beats
-  of its own words (out(w) is defined under `Stream urgency`_).
+* the DEADLINE of every enabled profile is at least the hard-path latency plus
+  its EXPIRE_GUARD, and
+* streams are mixed as described under `Store and slot reserve`_.
 
-The last condition allows 12 cycles for (458, 410) in data-only mode and none
-with OUT_PARITY, and one DEADLINE for every profile always meets it. It is
-explained under `Expiry`_.
+This holds for any mix of DEADLINE values and across an APPLY, for the reasons
+given under `Expiry`_.
+
+The window of a word of an enabled profile is the profile's DEADLINE. The
+window of a word whose profile is not enabled is the larger of its DEADLINE and
+DL_min, the smallest DEADLINE of the enabled profiles of the active set (the
+largest DEADLINE of the four profiles when none is enabled). The window is part
+of the profile snapshot of the word's first beat, so an APPLY after that beat
+does not change it. ACT_DEADLINE reads the programmed DEADLINE in either case.
 
 Stream urgency
 ~~~~~~~~~~~~~~
@@ -657,6 +661,75 @@ admission candidate, from the output order and the beats of every stream. The
 expiry and admission rules below take X_s off Ug_s, and they read it a fixed
 number of cycles late, as stated with each rule.
 
+A second sum bounds the work that a shorter deadline can meet. Y is the number
+of output beats still to leave in every stream, the sum over all 32 streams of
+the beats that X_s counts per stream. The total backlog test compares Y with a
+limit formed from the active profiles:
+
+==========  =================================================================
+Term        Value
+==========  =================================================================
+DL_min      Smallest DEADLINE of the enabled profiles, or the largest
+            DEADLINE of the four when none is enabled
+out_max     Largest out(w) of the four profiles, enabled or not, because
+            words of a disabled profile also join streams
+G_max       Largest EXPIRE_GUARD of the enabled profiles, 0 when none is
+            enabled
+M           Margin of 20 beats (below)
+limit       DL_min − out_max − G_max − M, at least 0 and at most 16,383
+==========  =================================================================
+
+A word is long while it is in the block and its window is longer than the
+present DL_min. The test is on while a long word is in the block, from the
+third cycle after the input unit takes the word's store slot with its first
+beat until the slot is freed after the word's last output beat, and while an
+APPLY that lowers DL_min waits (see `APPLY and the total backlog`_). With one
+DEADLINE for every profile no word is long and no APPLY waits, so the test is
+off and the expiry and admission rules are those of release 1.3.
+
+brc_csr forms DL_min and the limit, and brc_sched forms Y, the long flags and
+the test. The scheduler's cycle counts are the following:
+
+* A word is counted in Y from the fifth cycle after it leaves the input unit,
+  and its beats leave Y in the cycle after its release starts. With the input
+  pipeline not held, a word leaves the input unit three cycles after its last
+  beat is accepted.
+* The test reads Y two cycles after it changes, so a change of Y takes effect
+  on expiry and admission four cycles later.
+* A change of ``backlog_limit`` takes effect two cycles later, a change of
+  DL_min two cycles later (the long flags are compared with it in every cycle,
+  so a lower DL_min also marks the words already in the block), and the start
+  of an APPLY wait one cycle later.
+* The scheduler reports Y ≤ limit to brc_csr (``backlog_fits``) three cycles
+  after a change of Y and one cycle after a change of ``backlog_limit``.
+
+M covers these lags. At most 13 beats arrive between a word's last input beat
+and the cycle after the test first counts it, the long flags and the limit
+each follow a change by two cycles, and 3 beats are spare.
+
+APPLY and the total backlog
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An APPLY whose new active set has a smaller DL_min than the present one stays
+pending until Y ≤ limit', the limit formed from the DL_min, out_max and G_max
+of the new set (see `Profiles and APPLY`_). While it waits, the test is on and
+compares Y with limit', so pending soft jobs expire and failed words are
+refused exactly while Y > limit'.
+
+Every pending job ends within 12 cycles of the start of the wait, and from
+then on the output sends without a gap while any word waits, so Y falls by
+the beats sent less the output beats of the words that arrive. With
+``m_dec_tready_i`` held high, the wait is therefore at most
+
+   16 + (Y − limit') / (1 − a) cycles,
+
+with Y taken at the start of the wait and a the output beats per cycle that
+the input brings (out(w) / ⌈n/4⌉ at full input rate). In data-only output of
+(458, 410) words at full input rate, a = 103/115, so Y falls by about 10% of
+the output rate, and 1,000 beats above limit' take about 9,600 cycles. With
+OUT_PARITY at full input rate a = 1, and the APPLY waits until the input
+leaves gaps.
+
 Expiry
 ~~~~~~
 
@@ -671,6 +744,8 @@ CORR), bound to engine e, expires when any of the following holds:
   defined below),
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job of any engine (oldest last input beat).
+* the total backlog test is on and Y > limit (see `Backlog ahead of a
+  stream`_), in which case every pending soft job of both engines expires.
 
 A rule fires in the cycle in which its condition holds, and TIME is that
 cycle's value. brc_sched reads Ug_s two cycles late for the first rule and
@@ -678,7 +753,9 @@ three cycles late for the second, and K_e one cycle late. It reads X_s as
 formed from the output order and the beats of the streams three cycles
 earlier for the first rule and four cycles earlier for the second. The three cycles below Ug_s
 make up for the late reading when Ug_s falls. While Ug_s and X_s hold, a job
-therefore expires in the cycle in which TIME equals Ug_s − 3 − X_s. A result
+therefore expires in the cycle in which TIME equals Ug_s − 3 − X_s. The fourth rule
+reads Y, the limit, DL_min and the APPLY wait with the lags given under
+`Backlog ahead of a stream`_. A result
 that reaches brc_sched in that cycle is not committed, and one that arrives a
 cycle earlier is.
 
@@ -722,10 +799,15 @@ only their words that had joined by then, whose beats X_s counts. With
 starts no later than the guard allows. This holds because no other word can
 go before s:
 
-* Under the condition on DEADLINE, the latest start of a word is never earlier
-  than the deadline of any word accepted before it. The urgency of a stream is
-  then the latest start of its first word, and it only grows when that word
-  leaves, so a stream behind s stays behind s.
+* While the total backlog test is off, no word in the block has a window
+  longer than DL_min, and every later word has a window of at least DL_min,
+  because a word of a disabled profile takes at least DL_min and an APPLY
+  that lowers DL_min turns the test on until its earlier words have left or
+  become long. A word takes at least as many input cycles as output beats, so
+  the latest start of a word is then never earlier than the deadline of any
+  word accepted before it. The urgency of a stream is then the latest start
+  of its first word, and it only grows when that word leaves, so a stream
+  behind s stays behind s.
 * A word that joins after X_s was formed was accepted after the first waiting
   word of s, because that word was accepted before the job of s was admitted,
   longer ago than the lag. Its latest start is therefore later than U_s. It
@@ -734,8 +816,28 @@ go before s:
 
 The lag of X_s cannot hide a stream that moves ahead of s, because a stream
 moves ahead of s only by the join of a word whose latest start is earlier
-than U_s, which the condition excludes. Beats that leave during the lag only
-make X_s larger. The same reasons hold for the second rule and for the
+than U_s, which the windows exclude. Beats that leave during the lag only
+make X_s larger.
+
+While the test is on, a word with a shorter window can put its stream ahead
+of s, and it can pull along the beats that its stream already holds, which
+X_s does not count. The fourth rule covers this case. It expires the job of s
+as soon as Y exceeds the limit, so in the cycle t in which the job of s ends
+or expires, the beats waiting in all streams, with the words accepted but not
+yet counted that M covers, are at most DL_min − out_max − G_max. Every word
+accepted after t has a window of at least DL_min, so a word accepted after t
+can go before a word w only if it was accepted by D_w − DL_min. The input
+brings no more output beats than the cycles it takes, so these words hold at
+most D_w − DL_min − t + out_max beats, out_max allowing for a word whose first
+beats came before t. At most D_w − t − G_max beats can therefore go before w
+from cycle t, and with ``m_dec_tready_i`` high w leaves by D_w, because
+EXPIRE_GUARD covers the word in progress, the end of the job and the cycles
+that the output adds. This holds for every word that waits at t, whichever
+stream it belongs to. An APPLY that lowers DL_min takes effect only once
+Y ≤ limit', so the same bound holds for the words that were released before
+it, whose windows were set against the old DL_min.
+
+The same reasons hold for the second rule and for the
 admission test, which compare with the same limit.
 
 Admission test
@@ -748,6 +850,8 @@ expired before its estimate while Ug_s and X_s hold. The admission is decided
 in the fifth cycle after the hard verdict. The estimate uses TIME of that
 cycle, Ug_s of the cycle before it, and X_s as formed from the output order
 and the beats of the streams three cycles before it.
+In a cycle in which the fourth expiry rule holds, every failed word is refused
+whatever its estimate.
 
 For each engine e the estimated finish E_e is the latest of three bounds:
 
