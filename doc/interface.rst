@@ -745,7 +745,8 @@ CORR), bound to engine e, expires when any of the following holds:
 * the free store slots have fallen to the reserve of four and j is the oldest
   pending soft job of any engine (oldest last input beat).
 * the total backlog test is on and Y > limit (see `Backlog ahead of a
-  stream`_), in which case every pending soft job of both engines expires.
+  stream`_), in which case every pending soft job of both engines expires. A
+  job in the cycle after its admission expires one cycle later.
 
 A rule fires in the cycle in which its condition holds, and TIME is that
 cycle's value. brc_sched reads Ug_s two cycles late for the first rule and

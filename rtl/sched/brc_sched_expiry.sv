@@ -129,6 +129,18 @@ module brc_sched_expiry
     end
   end
 
+  // A job is not drained in its first cycle, in which the units have only just been told of
+  // its admission, so a drain that starts then ends it a cycle later
+  mask_t fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= alloc_i;
+    end
+  end
+
   // Reserve expiry fires once while the store is at its reserve, and again only after the
   // word it expired has left or the store has recovered
   logic                      reserve_low_q;
@@ -146,7 +158,7 @@ module brc_sched_expiry
     expire_hopeless = waiting_i & settled & hopeless_q & (interp_idle | dispatch_try_i);
     expire_reserve = pending_i & oldest_i & {ENTRIES{reserve_low_q && reserve_armed_q}};
     reserve_fire = (expire_reserve != '0);
-    expire_drain = pending_i & {ENTRIES{drain_i}};
+    expire_drain = pending_i & ~fresh_q & {ENTRIES{drain_i}};
 
     reserve_job = '0;
     for (int e = 0; e < ENTRIES; e++) begin
