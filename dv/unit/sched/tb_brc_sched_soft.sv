@@ -1765,10 +1765,13 @@ module tb_brc_sched_soft;
       end
       check_completion();
       soft_models();
+      observe_fits();
       observe_release();
       observe_done();
       drive_verdicts();
       drive_output();
+    end else begin
+      clear_fits();
     end
   end
 
@@ -3167,6 +3170,281 @@ module tb_brc_sched_soft;
     output_stalled = 1'b0;
   endtask
 
+  // -------------------------------------------------------------------------
+  // Total backlog test
+  //
+  // Y, the beats of every joined word whose release has not started, is kept from the ports.
+  // A word joins five cycles after its word end, and its beats leave Y in the cycle after its
+  // release starts. Y is read two cycles after that, backlog_fits follows a cycle later, and the
+  // drain that expires and refuses soft jobs a cycle after backlog_fits.
+
+  localparam int JOIN_AFTER_END = 5;
+  localparam int TOTAL_LAG = 2;
+  localparam int DRAIN_AFTER_END = JOIN_AFTER_END + TOTAL_LAG + 2;
+  localparam int DRAIN_AFTER_WAIT = 1;
+  localparam int DRAIN_AFTER_DL_MIN = 2;
+  localparam int DRAIN_AFTER_TAKE = 3;
+  localparam int FITS_HISTORY = JOIN_AFTER_END + TOTAL_LAG + 2;
+
+  longint      joined_beats;
+  longint      left_beats;
+  longint      joined_history[$];
+  longint      left_history  [$];
+  int          limit_history [$];
+  int unsigned fits_checks;
+  int unsigned over_cycles;
+
+  // Y as the testbench sees it now
+  function automatic int model_total();
+    int beats;
+    beats = 0;
+    for (int s = 0; s < STREAMS; s++) begin
+      beats += model_remaining(s);
+    end
+    return beats;
+  endfunction
+
+  // Check backlog_fits against the joins and releases of the cycles that it reads
+  task automatic observe_fits();
+    int last;
+    int total;
+    bit expected;
+    if (word_end && (job_word(word_end_job) >= 0)) begin
+      joined_beats += words[job_word(word_end_job)].beats;
+    end
+    if (rel_valid && rel_ready) begin
+      left_beats += (int'(rel.geom.k) + 3) / 4;
+    end
+    joined_history.push_back(joined_beats);
+    left_history.push_back(left_beats);
+    limit_history.push_back(int'(backlog_limit));
+    if (joined_history.size() > FITS_HISTORY) begin
+      joined_history.delete(0);
+      left_history.delete(0);
+      limit_history.delete(0);
+    end
+    if (joined_history.size() < FITS_HISTORY) begin
+      return;
+    end
+    last = FITS_HISTORY - 1;
+    total = int'(joined_history[last-(JOIN_AFTER_END+TOTAL_LAG+1)]
+                 - left_history[last-(TOTAL_LAG+2)]);
+    expected = (total <= limit_history[last-1]);
+    fits_checks++;
+    over_cycles += int'(!expected);
+    if (backlog_fits !== expected) begin
+      fail($sformatf(
+           "backlog_fits %b with Y %0d and limit %0d", backlog_fits, total, limit_history[last-1]));
+    end
+  endtask
+
+  task automatic clear_fits();
+    joined_beats = 0;
+    left_beats   = 0;
+    joined_history.delete();
+    left_history.delete();
+    limit_history.delete();
+  endtask
+
+  // TIME of the coming cycle, in which a value set now with a nonblocking assignment holds
+  function automatic time_t next_time();
+    return time_now + 1'b1;
+  endfunction
+
+  // Hold two long soft jobs in the correctors, on streams 1 and 2
+  task automatic hold_two(brc_profile_t profile, output int first, output int second);
+    decision_checks = 1'b0;
+    sel_time        = 60;
+    reenc_time      = 100;
+    corr_hold       = '1;
+    ingest_word(1, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    ingest_word(2, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, second);
+    wait_stage(first, STAGE_CORR);
+    wait_stage(second, STAGE_CORR);
+    $display("%s: jobs of streams 1 and 2 held in the correctors, Y %0d", test_name, model_total());
+  endtask
+
+  // Add hard words behind the held jobs until Y reaches the given value
+  task automatic fill_to(brc_profile_t profile, int target);
+    int word;
+    int stream;
+    stream = 1;
+    while (model_total() + (int'(profile.k) + 3) / 4 <= target) begin
+      ingest_word(stream, profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+      stream = 3 - stream;
+    end
+  endtask
+
+  // No held job expires for a while
+  task automatic expect_kept(int first, int second, int cycles, string why);
+    repeat (cycles) @(posedge clk);
+    if (words[first].expiry_seen || words[second].expiry_seen) begin
+      fail($sformatf("%s: a held job expired %s", test_name, why));
+    end else begin
+      $display("%s: held jobs kept for %0d cycles %s, Y %0d", test_name, cycles, why,
+               model_total());
+    end
+  endtask
+
+  // Both held jobs expire at the given TIME
+  task automatic expect_drained(int first, int second, time_t target, string why);
+    while ((!words[first].expiry_seen || !words[second].expiry_seen) && (time_gap(
+        target, time_now
+    ) <= EXPIRE_END_BOUND)) begin
+      @(posedge clk);
+    end
+    for (int i = 0; i < 2; i++) begin
+      int word;
+      word = (i == 0) ? first : second;
+      if (!words[word].expiry_seen) begin
+        fail($sformatf("%s: word %0d did not expire %s", test_name, word, why));
+      end else begin
+        $display("%s: word %0d expired at TIME %0d %s, expected %0d", test_name, word,
+                 words[word].expiry_time, why, target);
+        if (words[word].expiry_time != target) begin
+          fail($sformatf("%s: word %0d expired at the wrong TIME", test_name, word));
+        end
+      end
+    end
+  endtask
+
+  // Send a lone candidate and check its admission
+  task automatic expect_candidate(brc_profile_t profile, int stream, bit admit, output int word);
+    ingest_word(stream, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, int'(admit), word);
+    while (!words[word].decided) @(posedge clk);
+    $display("%s: candidate of stream %0d with Y %0d and limit %0d admitted %0d", test_name,
+             stream, model_total(), backlog_limit, words[word].admitted);
+  endtask
+
+  // Let the held jobs and every word go
+  task automatic release_all();
+    corr_hold      = '0;
+    output_stalled = 1'b0;
+  endtask
+
+  // A long word in the block: the held jobs are kept while Y is at the limit and both expire
+  // when one more word takes Y over it. While the test is on and Y is over, a candidate is
+  // refused, and once Y is back within the limit one is admitted and corrected.
+  task automatic test_drain_long();
+    brc_profile_t profile;
+    int           first;
+    int           second;
+    int           word;
+    time_t        target;
+    profile = make_profile(64, 48, 4, 40000, 200, 0, 1'b1);
+    hold_two(profile, first, second);
+    dl_min        <= DEADLINE_W'(30000);
+    backlog_limit <= backlog_t'(model_total() + 5 * words[first].beats);
+    @(posedge clk);
+    fill_to(profile, int'(backlog_limit));
+    if (model_total() != int'(backlog_limit)) begin
+      fail("drain_long: Y did not reach the limit");
+    end
+    expect_kept(first, second, 40, "with Y at the limit");
+
+    output_stalled = 1'b1;
+    ingest_word(3, profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    target = words[word].end_stamp + time_t'(DRAIN_AFTER_END);
+    expect_drained(first, second, target, "when Y went over the limit");
+
+    expect_candidate(profile, 4, 1'b0, word);
+    release_all();
+    while (model_total() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    expect_candidate(profile, 5, 1'b1, word);
+    expect_corrected("drain_long", word);
+  endtask
+
+  // One DEADLINE for every word: nothing is long, so neither expiry nor refusal follows Y
+  task automatic test_drain_off();
+    brc_profile_t profile;
+    int           first;
+    int           second;
+    int           word;
+    profile = make_profile(64, 48, 4, 40000, 200, 0, 1'b1);
+    dl_min        <= DEADLINE_W'(40000);
+    backlog_limit <= backlog_t'(10);
+    hold_two(profile, first, second);
+    fill_to(profile, 30 * words[first].beats);
+    expect_kept(first, second, 300, "with one DEADLINE and Y far over the limit");
+    expect_candidate(profile, 3, 1'b1, word);
+    release_all();
+    expect_corrected("drain_off", first);
+    expect_corrected("drain_off", second);
+    expect_corrected("drain_off", word);
+  endtask
+
+  // An APPLY that waits turns the test on without a long word
+  task automatic test_drain_wait();
+    brc_profile_t profile;
+    int           first;
+    int           second;
+    int           word;
+    time_t        target;
+    profile = make_profile(64, 48, 4, 40000, 200, 0, 1'b1);
+    dl_min        <= DEADLINE_W'(40000);
+    backlog_limit <= backlog_t'(10);
+    hold_two(profile, first, second);
+    fill_to(profile, 6 * words[first].beats);
+    expect_kept(first, second, 40, "before the APPLY waits");
+
+    output_stalled = 1'b1;
+    backlog_wait <= 1'b1;
+    target = next_time() + time_t'(DRAIN_AFTER_WAIT);
+    expect_drained(first, second, target, "when the APPLY began to wait");
+    expect_candidate(profile, 3, 1'b0, word);
+
+    // Within the limit the waiting APPLY neither refuses nor expires
+    backlog_limit <= '1;
+    repeat (10) @(posedge clk);
+    expect_candidate(profile, 4, 1'b1, word);
+    release_all();
+    expect_corrected("drain_wait", word);
+    backlog_wait <= 1'b0;
+  endtask
+
+  // A lower dl_min marks the words already in the block
+  task automatic test_drain_lower();
+    brc_profile_t profile;
+    int           first;
+    int           second;
+    time_t        target;
+    profile = make_profile(64, 48, 4, 40000, 200, 0, 1'b1);
+    dl_min        <= DEADLINE_W'(40000);
+    backlog_limit <= backlog_t'(10);
+    hold_two(profile, first, second);
+    fill_to(profile, 6 * words[first].beats);
+    expect_kept(first, second, 40, "while dl_min equals every window");
+
+    dl_min <= DEADLINE_W'(39999);
+    target = next_time() + time_t'(DRAIN_AFTER_DL_MIN);
+    expect_drained(first, second, target, "when dl_min fell below the windows");
+    release_all();
+  endtask
+
+  // A long word counts from the cycle after its slot is taken, before it joins
+  task automatic test_drain_take();
+    brc_profile_t profile;
+    brc_profile_t long_profile;
+    int           first;
+    int           second;
+    int           word;
+    time_t        target;
+    profile      = make_profile(64, 48, 4, 40000, 200, 0, 1'b1);
+    long_profile = make_profile(64, 48, 4, 40001, 200, 0, 1'b0);
+    dl_min        <= DEADLINE_W'(40000);
+    backlog_limit <= backlog_t'(10);
+    hold_two(profile, first, second);
+    fill_to(profile, 6 * words[first].beats);
+    expect_kept(first, second, 40, "before a long word comes");
+
+    ingest_word(5, long_profile, 1'b1, REASON_NONE, 0, PLAN_CORRECT, -1, word);
+    target = words[word].end_stamp - time_t'(geom_of(long_profile).rows) +
+        time_t'(DRAIN_AFTER_TAKE);
+    expect_drained(first, second, target, "once the long word's slot was taken");
+    release_all();
+  endtask
+
   task automatic check_expiry(string test, int word, time_t reach);
     if (!words[word].expiry_seen) begin
       fail($sformatf("%s: word %0d did not expire", test, word));
@@ -3216,19 +3494,22 @@ module tb_brc_sched_soft;
     $display("tb_brc_sched_soft: test %s, seed %0d", test_name, seed);
 
     foreach (slot_word[i]) slot_word[i] = -1;
-    edge_count        = 0;
-    done_word_1       = -1;
-    done_word_2       = -1;
-    sel_time          = 245;
-    reenc_time        = 1000;
-    corr_time         = -1;
-    handover          = 20;
-    interp_extra      = 0;
-    worst_case        = 1'b0;
-    slow              = 1'b0;
-    check_deadlines   = 1'b0;
-    late_messages     = 1'b0;
-    decision_checks   = 1'b1;
+    edge_count      = 0;
+    done_word_1     = -1;
+    done_word_2     = -1;
+    sel_time        = 245;
+    reenc_time      = 1000;
+    corr_time       = -1;
+    handover        = 20;
+    interp_extra    = 0;
+    worst_case      = 1'b0;
+    slow            = 1'b0;
+    check_deadlines = 1'b0;
+    late_messages   = 1'b0;
+    decision_checks = 1'b1;
+    fits_checks     = 0;
+    over_cycles     = 0;
+    clear_fits();
     finish_check_on   = 1'b1;
     finish_margin_min = 1 << 30;
     end_lead          = 1;
@@ -3321,6 +3602,11 @@ module tb_brc_sched_soft;
       "admit_bound_n2": test_admit_bound_n2();
       "admit_bound_short": test_admit_bound_short();
       "backlog": test_backlog();
+      "drain_long": test_drain_long();
+      "drain_off": test_drain_off();
+      "drain_wait": test_drain_wait();
+      "drain_lower": test_drain_lower();
+      "drain_take": test_drain_take();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -3342,6 +3628,8 @@ module tb_brc_sched_soft;
 
     $display("tb_brc_sched_soft: %0d words, %0d admitted, %0d refused", words.size(),
              admitted_count, refused_count);
+    $display("tb_brc_sched_soft: backlog_fits checked in %0d cycles, %0d of them over the limit",
+             fits_checks, over_cycles);
     $display("tb_brc_sched_soft: %0d corrector starts with their own word's reliabilities",
              corr_start_count);
     $display(
@@ -3416,6 +3704,11 @@ module tb_brc_sched_soft;
           if (engine_admits[e] == 0) begin
             fail($sformatf("random: no job was bound to engine %0d", e));
           end
+        end
+      end
+      "drain_long", "drain_off", "drain_wait": begin
+        if (over_cycles == 0) begin
+          fail($sformatf("%s: Y never went over the limit", test_name));
         end
       end
       "reserve": begin

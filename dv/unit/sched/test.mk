@@ -240,3 +240,35 @@ sched_soft_backlog_one_TOP   := tb_brc_sched_soft
 sched_soft_backlog_one_C     := dv/model/brc_model.c
 sched_soft_backlog_one_BUILD := one
 sched_soft_backlog_one_ARGS  := +seed=27 +test=backlog
+
+# Total backlog test: Y over the limit with a long word, one DEADLINE, a waiting APPLY, a lower
+# dl_min and a long word before its join
+TESTS += sched_soft_drain_long
+sched_soft_drain_long_TB   := dv/unit/sched/tb_soft.f
+sched_soft_drain_long_TOP  := tb_brc_sched_soft
+sched_soft_drain_long_C    := dv/model/brc_model.c
+sched_soft_drain_long_ARGS := +seed=29 +test=drain_long
+
+TESTS += sched_soft_drain_off
+sched_soft_drain_off_TB   := dv/unit/sched/tb_soft.f
+sched_soft_drain_off_TOP  := tb_brc_sched_soft
+sched_soft_drain_off_C    := dv/model/brc_model.c
+sched_soft_drain_off_ARGS := +seed=30 +test=drain_off
+
+TESTS += sched_soft_drain_wait
+sched_soft_drain_wait_TB   := dv/unit/sched/tb_soft.f
+sched_soft_drain_wait_TOP  := tb_brc_sched_soft
+sched_soft_drain_wait_C    := dv/model/brc_model.c
+sched_soft_drain_wait_ARGS := +seed=31 +test=drain_wait
+
+TESTS += sched_soft_drain_lower
+sched_soft_drain_lower_TB   := dv/unit/sched/tb_soft.f
+sched_soft_drain_lower_TOP  := tb_brc_sched_soft
+sched_soft_drain_lower_C    := dv/model/brc_model.c
+sched_soft_drain_lower_ARGS := +seed=32 +test=drain_lower
+
+TESTS += sched_soft_drain_take
+sched_soft_drain_take_TB   := dv/unit/sched/tb_soft.f
+sched_soft_drain_take_TOP  := tb_brc_sched_soft
+sched_soft_drain_take_C    := dv/model/brc_model.c
+sched_soft_drain_take_ARGS := +seed=33 +test=drain_take
