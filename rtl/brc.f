@@ -4,6 +4,7 @@ rtl/pkg/brc_gf_pkg.sv
 rtl/pkg/brc_gf_rom_pkg.sv
 rtl/pkg/brc_soft_pkg.sv
 rtl/combine/brc_combine_pkg.sv
+rtl/csr/brc_csr_pkg.sv
 rtl/common/brc_rst_sync.sv
 rtl/common/brc_fifo.sv
 rtl/common/brc_ram_1rw.sv
@@ -65,6 +66,11 @@ rtl/obuf/brc_obuf.sv
 rtl/combine/brc_combine_slot.sv
 rtl/combine/brc_combine.sv
 rtl/adapt/brc_adapt.sv
+rtl/csr/brc_csr_deadline.sv
+rtl/csr/brc_csr_profiles.sv
+rtl/csr/brc_csr_records.sv
+rtl/csr/brc_csr_counters.sv
+rtl/csr/brc_csr_slots.sv
 rtl/csr/brc_csr.sv
 rtl/enc/brc_enc_gen.sv
 rtl/enc/brc_enc_step.sv

@@ -25,6 +25,11 @@ module tb_brc_csr #(
   localparam int ADAPT_ROUNDS = 12;
   localparam logic [3:0] TAU_RESET = 4'd2;
 
+  // Cycles from a pending APPLY that lowers DL_min to its effect when the backlog fits: the
+  // figures formed, the wait raised and the settle count of the backlog test
+  localparam int BACKLOG_SETTLE = 4;
+  localparam int APPLY_HOLD = BACKLOG_SETTLE + 4;
+
   // Register offsets
   localparam logic [11:0] ID = 12'h000;
   localparam logic [11:0] BUILD = 12'h004;
@@ -128,6 +133,10 @@ module tb_brc_csr #(
   brc_slot_cmd_t                            cmd_seen         [       $];
   logic                                     irq;
   time_t                                    time_now;
+  logic              [      DEADLINE_W-1:0] dl_min;
+  backlog_t                                 backlog_limit;
+  logic                                     backlog_wait;
+  logic                                     backlog_fits;
 
   // Threshold controllers as the register block sees them
   brc_adapt_cfg_t                           adapt_cfg        [PROFILES];
@@ -195,6 +204,10 @@ module tb_brc_csr #(
       .slot_cmd_o         (slot_cmd),
       .combine_mismatch_i (combine_mismatch),
       .engine_busy_i      (engine_busy),
+      .dl_min_o           (dl_min),
+      .backlog_limit_o    (backlog_limit),
+      .backlog_wait_o     (backlog_wait),
+      .backlog_fits_i     (backlog_fits),
       .adapt_cfg_o        (adapt_cfg),
       .adapt_restart_o    (adapt_restart),
       .adapt_restart_tau_o(adapt_restart_tau),
@@ -823,12 +836,13 @@ module tb_brc_csr #(
     check("IRQ after APPLY test", data, 32'h0);
   endtask
 
-  // Apply the shadows now and return
+  // Apply the shadows and return. The inputs stay between words long enough for an APPLY that
+  // lowers DL_min to pass its wait with the backlog fitting.
   task automatic apply_now();
     apb_write(CTRL, 32'h1);
     dec_boundary <= 1'b1;
     enc_boundary <= 1'b1;
-    @(negedge clk);
+    repeat (APPLY_HOLD) @(negedge clk);
     dec_boundary <= 1'b0;
     enc_boundary <= 1'b0;
     expect_reg(CTRL, 32'h0);
@@ -933,9 +947,9 @@ module tb_brc_csr #(
 
     // Saturation near the top
     @(negedge clk);
-    force u_dut.count_q[CNT_HARD_CORRECTED] = 32'hFFFF_FFFD;
+    force u_dut.u_counters.count_q[CNT_HARD_CORRECTED] = 32'hFFFF_FFFD;
     @(negedge clk);
-    release u_dut.count_q[CNT_HARD_CORRECTED];
+    release u_dut.u_counters.count_q[CNT_HARD_CORRECTED];
     for (int i = 0; i < 5; i++) begin
       send_final(OUTCOME_CORRECTED, REASON_NONE, 1'b0, 1'b0);
     end
@@ -2024,6 +2038,7 @@ module tb_brc_csr #(
     slot_status      = '0;
     combine_mismatch = 1'b0;
     engine_busy      = '0;
+    backlog_fits     = 1'b1;
     step_valid       = '{default: 0};
     step_tau         = '{default: 0};
     adapt_bound      = '{default: 0};
