@@ -730,6 +730,9 @@ the output rate, and 1,000 beats above limit' take about 9,600 cycles. With
 OUT_PARITY at full input rate a = 1, and the APPLY waits until the input
 leaves gaps.
 
+The builds without soft decoding hold no word behind a job, so they have no
+total backlog test, and ``backlog_fits`` is always high there.
+
 Expiry
 ~~~~~~
 
