@@ -38,6 +38,7 @@ module brc_sched_admit
     // Load of the jobs ahead on each engine
     input time_t                        start_base_i    [SOFT_ENGINES],
     input logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_i[SOFT_ENGINES],
+    input logic  [JOB_SPAN_W+REC_W-1:0] chain_charge_i  [SOFT_ENGINES],
     input time_t                        corr_free_i     [SOFT_ENGINES],
     input logic                         room_i,
     input logic  [         ENTRIES-1:0] free_i,
@@ -146,6 +147,7 @@ module brc_sched_admit
   time_t                     a5_finish_queue_q    [SOFT_ENGINES];
   time_t                     a5_finish_queue_own_q[SOFT_ENGINES];
   time_t                     a5_finish_corr_q     [SOFT_ENGINES];
+  time_t                     a5_finish_chain_q    [SOFT_ENGINES];
   time_t                     a5_limit_q;
 
   // Points, test-vector exponent and root counter pace
@@ -281,6 +283,7 @@ module brc_sched_admit
                                 + time_t'(a4_q.budget);
         a5_finish_queue_own_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_own);
         a5_finish_corr_q[k] <= corr_free_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_corr_q);
+        a5_finish_chain_q[k] <= start_base_i[k] + time_t'(chain_charge_i[k]) + time_t'(a4_corr_q);
       end
       a5_limit_q <= ug_i[a4_q.stream] - time_t'(REACH_LEAD) - time_t'(backlog_i);
     end
@@ -290,6 +293,7 @@ module brc_sched_admit
   logic                            a5_late_prep;
   logic         [SOFT_ENGINES-1:0] a5_late_queue;
   logic         [SOFT_ENGINES-1:0] a5_late_corr;
+  logic         [SOFT_ENGINES-1:0] a5_late_chain;
   time_t                           a5_prep;
   time_t                           a5_engine      [SOFT_ENGINES];
   soft_engine_t                    a5_bind;
@@ -318,8 +322,9 @@ module brc_sched_admit
       a5_late_queue[k] = earlier(a5_limit_q, a5_finish_queue_q[k]) ||
           earlier(a5_limit_q, a5_finish_queue_own_q[k]);
       a5_late_corr[k] = earlier(a5_limit_q, a5_finish_corr_q[k]);
-      a5_engine[k] =
-          time_max(time_max(a5_finish_queue_q[k], a5_finish_queue_own_q[k]), a5_finish_corr_q[k]);
+      a5_late_chain[k] = earlier(a5_limit_q, a5_finish_chain_q[k]);
+      a5_engine[k] = time_max(a5_finish_queue_q[k], a5_finish_queue_own_q[k]);
+      a5_engine[k] = time_max(a5_engine[k], time_max(a5_finish_corr_q[k], a5_finish_chain_q[k]));
     end
   end
 
@@ -329,21 +334,31 @@ module brc_sched_admit
   // terms, so the tests are made term against term side by side, and a maximum is earlier than
   // another when all of its terms are earlier than one term of the other.
   if (SOFT_ENGINES > 1) begin : g_bind
-    time_t terms_zero[3];
-    time_t terms_one[3];
+    time_t terms_zero[4];
+    time_t terms_one[4];
     logic one_before_zero;
     logic prep_before_zero;
 
-    assign terms_zero = '{a5_finish_queue_q[0], a5_finish_queue_own_q[0], a5_finish_corr_q[0]};
-    assign terms_one  = '{a5_finish_queue_q[1], a5_finish_queue_own_q[1], a5_finish_corr_q[1]};
+    assign terms_zero = '{
+            a5_finish_queue_q[0],
+            a5_finish_queue_own_q[0],
+            a5_finish_corr_q[0],
+            a5_finish_chain_q[0]
+        };
+    assign terms_one = '{
+            a5_finish_queue_q[1],
+            a5_finish_queue_own_q[1],
+            a5_finish_corr_q[1],
+            a5_finish_chain_q[1]
+        };
 
     always_comb begin
       one_before_zero  = 1'b0;
       prep_before_zero = 1'b0;
-      for (int x = 0; x < 3; x++) begin
+      for (int x = 0; x < 4; x++) begin
         one_before_zero = one_before_zero ||
             (earlier(terms_one[0], terms_zero[x]) && earlier(terms_one[1], terms_zero[x]) &&
-             earlier(terms_one[2], terms_zero[x]));
+             earlier(terms_one[2], terms_zero[x]) && earlier(terms_one[3], terms_zero[x]));
         prep_before_zero = prep_before_zero || (earlier(a5_finish_prep_q, terms_zero[x]) &&
                                                 earlier(a5_finish_prep_own_q, terms_zero[x]));
       end
@@ -369,7 +384,7 @@ module brc_sched_admit
   always_comb begin
     a5_fits_engine = '0;
     for (int k = 0; k < SOFT_ENGINES; k++) begin
-      a5_fits_engine[k] = !a5_late_queue[k] && !a5_late_corr[k];
+      a5_fits_engine[k] = !a5_late_queue[k] && !a5_late_corr[k] && !a5_late_chain[k];
     end
   end
 
@@ -465,14 +480,17 @@ module brc_sched_admit
   // Tests of the bound engine
   logic late_queue_bound;
   logic late_corr_bound;
+  logic late_chain_bound;
 
   always_comb begin
     late_queue_bound = a5_late_queue[0];
     late_corr_bound  = a5_late_corr[0];
+    late_chain_bound = a5_late_chain[0];
     for (int k = 1; k < SOFT_ENGINES; k++) begin
       if (a5_bind == soft_engine_t'(k)) begin
         late_queue_bound = a5_late_queue[k];
         late_corr_bound  = a5_late_corr[k];
+        late_chain_bound = a5_late_chain[k];
       end
     end
   end
@@ -482,9 +500,10 @@ module brc_sched_admit
   // range of each other, as every estimate does, so the proofs, which start from any register
   // values, leave them out.
 `ifndef FORMAL
-  `BRC_ASSERT(a_fits_bound,
-              !a5_valid_q || (a5_fits == (!a5_late_prep && !late_queue_bound && !late_corr_bound)),
-              clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_fits_bound,
+      !a5_valid_q || (a5_fits == (!a5_late_prep && !late_queue_bound && !late_corr_bound && !late_chain_bound)),
+      clk_i, rst_ni)
 `endif
 
   // brc_corr the slower stage for a job admitted behind others, and its bound deciding
@@ -492,6 +511,12 @@ module brc_sched_admit
   `BRC_COVER(
       c_refuse_corr,
       a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !late_queue_bound && late_corr_bound,
+      clk_i, rst_ni)
+
+  // A waiting job's decision bound, longer than the new job's run time allows for, deciding
+  `BRC_COVER(
+      c_refuse_chain,
+      a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && !a5_late_prep && !late_queue_bound && !late_corr_bound && late_chain_bound,
       clk_i, rst_ni)
 
   // Binding to the second engine, and a tie that the preparation bound makes

@@ -40,6 +40,7 @@ module brc_sched_load
     output logic                         interp_busy_o,
     output time_t                        start_base_o,
     output logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
+    output logic  [JOB_SPAN_W+REC_W-1:0] chain_charge_o,
     output time_t                        corr_free_o
 );
 
@@ -86,6 +87,7 @@ module brc_sched_load
   brc_job_tag_t             interp_job_q;
   time_t                    interp_end_q;
   logic         [SUM_W-1:0] waiting_charge_q;
+  logic         [SUM_W-1:0] chain_charge_q;
 
   // Add the waiting jobs' charges as a balanced tree, because a chain over every entry is too
   // slow at the clock
@@ -109,14 +111,35 @@ module brc_sched_load
     charge_sum = level[0];
   end
 
+  // Largest decision bound among the waiting jobs, a tree beside the charge sum
+  job_span_t decide_max;
+
+  always_comb begin
+    job_span_t largest[TREE];
+    for (int e = 0; e < TREE; e++) begin
+      largest[e] = '0;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      largest[e] = waiting_i[e] ? decide_i[e] : '0;
+    end
+    for (int step = 1; step < TREE; step *= 2) begin
+      for (int e = 0; e < TREE; e += 2 * step) begin
+        largest[e] = (largest[e+step] > largest[e]) ? largest[e+step] : largest[e];
+      end
+    end
+    decide_max = largest[0];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_busy_q    <= 1'b0;
       interp_job_q     <= '0;
       interp_end_q     <= '0;
       waiting_charge_q <= '0;
+      chain_charge_q   <= '0;
     end else begin
       waiting_charge_q <= charge_sum;
+      chain_charge_q   <= charge_sum + SUM_W'(decide_max);
 
       if (interp_go_i) begin
         interp_busy_q <= 1'b1;
@@ -308,6 +331,7 @@ module brc_sched_load
   assign interp_busy_o    = interp_busy_q;
   assign start_base_o     = start_base_q;
   assign waiting_charge_o = waiting_charge_q;
+  assign chain_charge_o   = chain_charge_q;
   assign corr_free_o      = corr_free_q;
 
   // -------------------------------------------------------------------------
