@@ -133,6 +133,7 @@ module tb_brc_sched_soft;
     int prep;
     int queue;
     int corr;
+    int chain;
     int finish;
   } estimate_t;
 
@@ -1240,8 +1241,8 @@ module tb_brc_sched_soft;
   // -------------------------------------------------------------------------
   // Admission estimate of each engine
   //
-  // E_e = max(E_prep, B_e + W_e + S_j, K_e + W_e + C_j) from the jobs bound to
-  // engine e, as offsets from the decision cycle.
+  // E_e = max(E_prep, B_e + W_e + S_j, K_e + W_e + C_j, B_e + W_e + Dmax_e + C_j)
+  // from the jobs bound to engine e, as offsets from the decision cycle.
 
   function automatic estimate_t engine_estimate(int e, int word, time_t now);
     estimate_t    result;
@@ -1252,18 +1253,21 @@ module tb_brc_sched_soft;
     int           charges;
     int           backlog;
     int           oldest;
-    profile = words[word].profile;
-    rho     = words[word].rho;
-    run     = spec_run(profile, rho);
-    start   = 0;
-    charges = 0;
-    oldest  = -1;
+    int           decide_max;
+    profile    = words[word].profile;
+    rho        = words[word].rho;
+    run        = spec_run(profile, rho);
+    start      = 0;
+    charges    = 0;
+    oldest     = -1;
+    decide_max = 0;
     foreach (pending_jobs[i]) begin
       int job;
       job = pending_jobs[i];
       if ((job != word) && (words[job].engine == e)
           && (words[job].stage inside {STAGE_QUEUED, STAGE_REENC, STAGE_READY})) begin
         charges += spec_charge(words[job].profile, words[job].rho);
+        decide_max = larger(decide_max, spec_decision(words[job].profile, words[job].rho));
         if ((oldest < 0) || (words[job].admit_number < words[oldest].admit_number)) begin
           oldest = job;
         end
@@ -1291,7 +1295,8 @@ module tb_brc_sched_soft;
     result.prep   = spec_prep(profile) + run;
     result.queue  = start + charges + run;
     result.corr   = backlog + charges + spec_corr(profile, rho);
-    result.finish = larger(result.prep, larger(result.queue, result.corr));
+    result.chain  = start + charges + decide_max + spec_corr(profile, rho);
+    result.finish = larger(larger(result.prep, result.queue), larger(result.corr, result.chain));
     return result;
   endfunction
 
@@ -1330,7 +1335,7 @@ module tb_brc_sched_soft;
         // Both estimates are E_prep, well clear of the other terms
         clear = 1'b1;
         for (int e = 0; e < SOFT_ENGINES; e++) begin
-          clear &= larger(estimates[e].queue, estimates[e].corr) <
+          clear &= larger(larger(estimates[e].queue, estimates[e].corr), estimates[e].chain) <
               estimates[e].prep - ESTIMATE_SLACK;
         end
       end
@@ -3170,6 +3175,86 @@ module tb_brc_sched_soft;
   endtask
 
   // -------------------------------------------------------------------------
+  // Waiting job of another code ahead of the new job
+
+  // A (458, 410) job with eta 4 waits on the last engine, and a (512, 504) job with eta 6, whose
+  // decision bound is a third of the waiting job's, is bound behind it. With two engines a long
+  // job keeps engine 0 busy. The units take the specification's bounds, so the new job enters
+  // brc_corr only once the waiting job has committed, later than B + W + S_j allows for.
+  task automatic test_chain_mixed();
+    brc_profile_t long_code;
+    brc_profile_t waiting_code;
+    brc_profile_t new_code;
+    int           engine;
+    int           long_job;
+    int           waiting;
+    int           word;
+    time_t        start;
+    time_t        queue_bound;
+    time_t        chain_bound;
+    $display("soft_chain_mixed: a (512, 504) job behind a waiting (458, 410) job with a larger D");
+    long_code    = make_profile(458, 410, 10, 40000, 300, 0, 1'b1);
+    waiting_code = make_profile(458, 410, 4, 40000, 300, 0, 1'b1);
+    new_code     = make_profile(512, 504, 6, 40000, 300, 0, 1'b1);
+    worst_case   = 1'b1;
+    sel_time     = 150;
+    reenc_time   = 1000;
+    engine       = SOFT_ENGINES - 1;
+    $display("soft_chain_mixed: waiting job D %0d, C %0d, Q %0d; new job D %0d, C %0d, S %0d",
+             spec_decision(waiting_code, 0), spec_corr(waiting_code, 0), spec_charge(waiting_code, 0
+             ), spec_decision(new_code, 0), spec_corr(new_code, 0), spec_run(new_code, 0));
+
+    // Keep engine 0 interpolating a long job
+    if (SOFT_ENGINES > 1) begin
+      ingest_word(0, long_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, long_job);
+      expect_engine("soft_chain_mixed", long_job, 0);
+      wait_stage(long_job, STAGE_INTERP);
+    end
+
+    // Send the waiting job and the new job back to back, so that the first is still queued
+    ingest_word(1, waiting_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, waiting);
+    ingest_word(2, new_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    expect_engine("soft_chain_mixed", waiting, engine);
+    expect_engine("soft_chain_mixed", word, engine);
+
+    // Compute both bounds from the waiting job's preparation end B
+    start = words[waiting].decide_time + time_t'(spec_prep(waiting_code));
+    queue_bound = start + time_t'(spec_charge(waiting_code, 0) + spec_run(new_code, 0));
+    chain_bound = start + time_t
+        '(spec_charge(waiting_code, 0) + spec_decision(waiting_code, 0) + spec_corr(new_code, 0));
+    $display("soft_chain_mixed: B at TIME %0d, B + W + S_j %0d, B + W + Dmax + C_j %0d", start,
+             queue_bound, chain_bound);
+    $display("soft_chain_mixed: admission estimate %0d", words[word].decide_estimate);
+    if (time_gap(queue_bound, chain_bound) <= ESTIMATE_SLACK) begin
+      fail("soft_chain_mixed: the waiting job's chain does not decide the estimate");
+    end
+    if (words[word].decide_estimate != chain_bound) begin
+      fail($sformatf(
+           "soft_chain_mixed: admission estimate %0d, expected B + W + Dmax + C_j = %0d",
+           words[word].decide_estimate,
+           chain_bound
+           ));
+    end
+
+    // The new job must finish past the old bound and within the new one
+    expect_corrected("soft_chain_mixed", waiting);
+    expect_corrected("soft_chain_mixed", word);
+    $display(
+        "soft_chain_mixed: new job finished %0d cycles after B + W + S_j, %0d before the estimate",
+        time_gap(queue_bound, words[word].finish_time), time_gap(words[word].finish_time,
+                                                                 chain_bound));
+    if (time_gap(queue_bound, words[word].finish_time) <= 0) begin
+      fail("soft_chain_mixed: the new job finished within B + W + S_j");
+    end
+    if (time_gap(words[word].finish_time, chain_bound) < 0) begin
+      fail("soft_chain_mixed: the new job finished after B + W + Dmax + C_j");
+    end
+    if (SOFT_ENGINES > 1) begin
+      expect_corrected("soft_chain_mixed", long_job);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Main
 
   task automatic drain();
@@ -3308,6 +3393,7 @@ module tb_brc_sched_soft;
       "admit_bound_n2": test_admit_bound_n2();
       "admit_bound_short": test_admit_bound_short();
       "backlog": test_backlog();
+      "chain_mixed": test_chain_mixed();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -240,3 +240,17 @@ sched_soft_backlog_one_TOP   := tb_brc_sched_soft
 sched_soft_backlog_one_C     := dv/model/brc_model.c
 sched_soft_backlog_one_BUILD := one
 sched_soft_backlog_one_ARGS  := +seed=27 +test=backlog
+
+# A waiting job of another code with a larger decision bound ahead of the new job
+TESTS += sched_soft_chain_mixed
+sched_soft_chain_mixed_TB   := dv/unit/sched/tb_soft.f
+sched_soft_chain_mixed_TOP  := tb_brc_sched_soft
+sched_soft_chain_mixed_C    := dv/model/brc_model.c
+sched_soft_chain_mixed_ARGS := +seed=29 +test=chain_mixed
+
+TESTS += sched_soft_chain_mixed_one
+sched_soft_chain_mixed_one_TB    := dv/unit/sched/tb_soft.f
+sched_soft_chain_mixed_one_TOP   := tb_brc_sched_soft
+sched_soft_chain_mixed_one_C     := dv/model/brc_model.c
+sched_soft_chain_mixed_one_BUILD := one
+sched_soft_chain_mixed_one_ARGS  := +seed=30 +test=chain_mixed
