@@ -749,11 +749,12 @@ in the fifth cycle after the hard verdict. The estimate uses TIME of that
 cycle, Ug_s of the cycle before it, and X_s as formed from the output order
 and the beats of the streams three cycles before it.
 
-For each engine e the estimated finish E_e is the latest of three bounds:
+For each engine e the estimated finish E_e is the latest of four bounds:
 
    E_prep = TIME + R + (n − k) + 1,024 + S_j,
    E_queue,e = B_e + W_e + S_j,
    E_corr,e = K_e + W_e + C_j,
+   E_chain,e = B_e + W_e + Dmax_e + C_j,
 
 with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. S_j = max(SOFT_BUDGET_j,
 D_j + C_j) is the run time that the job is charged from its start in
@@ -762,9 +763,9 @@ when both are equal, and admits it when that E_e ≤ Ug_s − 3 − X_s. The job
 table records the engine, and the job never moves to the other engine. With
 one engine the estimate is E_0 and the rule is the single-engine rule.
 
-B_e, W_e and K_e describe the jobs bound to engine e as they stood two cycles
-before the decision. Because decisions are at least three cycles apart, they
-include every job admitted before j, on the engine it was bound to. The terms
+B_e, W_e, Dmax_e and K_e describe the jobs bound to engine e as they stood two
+cycles before the decision. Because decisions are at least three cycles apart,
+they include every job admitted before j, on the engine it was bound to. The terms
 are the following, each for the code, ρ and η of its own job.
 
 ===========  ===================================================================
@@ -784,6 +785,8 @@ Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 at
              (458, 410) and (512, 504))
 W_e          Sum of Q over the waiting jobs (QUEUED, REENC and READY) bound
              to engine e
+Dmax_e       Largest D of the waiting jobs bound to engine e, 0 when none
+             waits
 B_e          Latest of TIME, the start of e's job in its interpolators plus its
              Q while they run it, and the end of the selection and re-encoding
              of the oldest waiting job bound to e (TIME of its decision + R +
@@ -804,8 +807,8 @@ where b is the job behind it on e, started at τ_b. K_e never rises at a
 corrector start.
 
 E_e bounds the finish on engine e because every job stays on the engine that
-its estimate assumed. B_e, W_e and K_e count only the jobs bound to e, jobs
-admitted later and bound to e start after j, and jobs of the other engine
+its estimate assumed. B_e, W_e, Dmax_e and K_e count only the jobs bound to e,
+jobs admitted later and bound to e start after j, and jobs of the other engine
 never use e's units. The single-engine argument below therefore holds for each
 engine on its own. The price of binding at admission is that a job does not
 move to the other engine when that engine frees early.
@@ -821,19 +824,20 @@ started. A waiting job holds the interpolators for at most J, brc_corr for at
 most C, and the re-encoding of the job behind it for at most 1,024 cycles
 from its own start, so charging it the largest of the three bounds the
 recursion. The new job therefore starts no later than max(E_prep, E_queue,e)
-− S_j, reaches brc_corr no later than the later of its start plus D_j and
-K_e + W_e, and finishes no later than the later of its start plus D_j + C_j
-and K_e + W_e + C_j. Because S_j ≥ D_j + C_j, the first is at most
-max(E_prep, E_queue,e) and the second is E_corr,e. With SOFT_BUDGET_j alone
-in place of S_j, a SOFT_BUDGET below D_j + C_j would give an estimate earlier
-than the finish, so a job could be admitted and then expire. When brc_interp
+− S_j. It reaches brc_corr no later than the latest of its own decision,
+K_e + W_e, and the decision of each waiting job i plus the C of every job
+from i to the one ahead of j. Job i starts no later than B_e plus the Q of the waiting jobs
+ahead of it, and C ≤ Q for every job, so each of these terms is at most
+B_e + W_e + D_i. The new job therefore finishes no later than the latest of
+its start plus D_j + C_j, K_e + W_e + C_j and E_chain,e. Because
+S_j ≥ D_j + C_j, the first is at most max(E_prep, E_queue,e). When every
+waiting job has the code, η and ρ of j, Dmax_e = D_j and E_chain,e ≤
+E_queue,e, so E_chain,e decides only for waiting jobs of another profile or
+with fewer erasures. With SOFT_BUDGET_j alone in place of S_j, a SOFT_BUDGET
+below D_j + C_j would give an estimate earlier than the finish, so a job
+could be admitted and then expire. When brc_interp
 is the slower stage, as at (458, 410), the charges are the job intervals and
 E_corr,e never decides. Jobs ahead that expire only make the others earlier.
-
-The bound holds as stated when the waiting jobs and the new job share one code
-and η. A waiting job of another profile with a larger D or a larger
-preparation time can delay the new job by at most the difference. Deadlines
-are kept in every case by the expiry rules.
 
 Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
