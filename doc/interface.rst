@@ -839,6 +839,14 @@ could be admitted and then expire. When brc_interp
 is the slower stage, as at (458, 410), the charges are the job intervals and
 E_corr,e never decides. Jobs ahead that expire only make the others earlier.
 
+E_e does not yet bound two cases, both with jobs of different codes on one
+engine. While two jobs of e are in INTERP, the oldest waiting job cannot start
+until the older of them enters brc_corr, and a job of a longer code in brc_corr
+can hold that entry past B_e. A waiting job behind the oldest one can also end
+its preparation later than B_e plus the Q of the jobs ahead of it, when its
+code has a longer preparation than those charges. In both cases the finish can
+be later than E_e. Deadlines are still kept by the expiry rules.
+
 Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
 
