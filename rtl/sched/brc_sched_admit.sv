@@ -38,7 +38,7 @@ module brc_sched_admit
     // Load of the jobs ahead on each engine
     input time_t                        start_base_i    [SOFT_ENGINES],
     input logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_i[SOFT_ENGINES],
-    input logic  [JOB_SPAN_W+REC_W-1:0] chain_charge_i  [SOFT_ENGINES],
+    input logic  [      JOB_SPAN_W-1:0] decide_max_i    [SOFT_ENGINES],
     input time_t                        corr_free_i     [SOFT_ENGINES],
     input logic                         room_i,
     input logic  [         ENTRIES-1:0] free_i,
@@ -283,7 +283,8 @@ module brc_sched_admit
                                 + time_t'(a4_q.budget);
         a5_finish_queue_own_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_own);
         a5_finish_corr_q[k] <= corr_free_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_corr_q);
-        a5_finish_chain_q[k] <= start_base_i[k] + time_t'(chain_charge_i[k]) + time_t'(a4_corr_q);
+        a5_finish_chain_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k])
+                                + time_t'(decide_max_i[k]) + time_t'(a4_corr_q);
       end
       a5_limit_q <= ug_i[a4_q.stream] - time_t'(REACH_LEAD) - time_t'(backlog_i);
     end

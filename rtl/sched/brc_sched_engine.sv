@@ -77,7 +77,7 @@ module brc_sched_engine
     output logic                         interp_busy_o,
     output time_t                        start_base_o,
     output logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
-    output logic  [JOB_SPAN_W+REC_W-1:0] chain_charge_o,
+    output logic  [      JOB_SPAN_W-1:0] decide_max_o,
     output time_t                        corr_free_o
 );
 
@@ -304,7 +304,7 @@ module brc_sched_engine
       .interp_busy_o      (interp_busy_o),
       .start_base_o       (start_base_o),
       .waiting_charge_o   (waiting_charge_o),
-      .chain_charge_o     (chain_charge_o),
+      .decide_max_o       (decide_max_o),
       .corr_free_o        (corr_free_o)
   );
 

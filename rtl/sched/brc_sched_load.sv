@@ -40,7 +40,7 @@ module brc_sched_load
     output logic                         interp_busy_o,
     output time_t                        start_base_o,
     output logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
-    output logic  [JOB_SPAN_W+REC_W-1:0] chain_charge_o,
+    output logic  [      JOB_SPAN_W-1:0] decide_max_o,
     output time_t                        corr_free_o
 );
 
@@ -87,7 +87,7 @@ module brc_sched_load
   brc_job_tag_t             interp_job_q;
   time_t                    interp_end_q;
   logic         [SUM_W-1:0] waiting_charge_q;
-  logic         [SUM_W-1:0] chain_charge_q;
+  job_span_t                decide_max_q;
 
   // Add the waiting jobs' charges as a balanced tree, because a chain over every entry is too
   // slow at the clock
@@ -111,23 +111,30 @@ module brc_sched_load
     charge_sum = level[0];
   end
 
-  // Largest decision bound among the waiting jobs, a tree beside the charge sum
+  // Find the largest decision bound among the waiting jobs. The bounds are compared pair by pair
+  // ahead of the waiting mask, which arrives late in the cycle, so the mask only picks the winner.
+  // Compares behind the mask do not meet the clock. Ties go to the lower entry.
+  mask_t     decide_at_least[ENTRIES];
+  mask_t     decide_top;
   job_span_t decide_max;
 
   always_comb begin
-    job_span_t largest[TREE];
-    for (int e = 0; e < TREE; e++) begin
-      largest[e] = '0;
-    end
     for (int e = 0; e < ENTRIES; e++) begin
-      largest[e] = waiting_i[e] ? decide_i[e] : '0;
-    end
-    for (int step = 1; step < TREE; step *= 2) begin
-      for (int e = 0; e < TREE; e += 2 * step) begin
-        largest[e] = (largest[e+step] > largest[e]) ? largest[e+step] : largest[e];
+      for (int f = 0; f < ENTRIES; f++) begin
+        decide_at_least[e][f] = (decide_i[e] >= decide_i[f]);
       end
     end
-    decide_max = largest[0];
+    for (int e = 0; e < ENTRIES; e++) begin
+      decide_top[e] = waiting_i[e];
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (f < e) begin
+          decide_top[e] = decide_top[e] && (!waiting_i[f] || !decide_at_least[f][e]);
+        end else if (f > e) begin
+          decide_top[e] = decide_top[e] && (!waiting_i[f] || decide_at_least[e][f]);
+        end
+      end
+    end
+    decide_max = pick_span(decide_top, decide_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,10 +143,10 @@ module brc_sched_load
       interp_job_q     <= '0;
       interp_end_q     <= '0;
       waiting_charge_q <= '0;
-      chain_charge_q   <= '0;
+      decide_max_q     <= '0;
     end else begin
       waiting_charge_q <= charge_sum;
-      chain_charge_q   <= charge_sum + SUM_W'(decide_max);
+      decide_max_q     <= decide_max;
 
       if (interp_go_i) begin
         interp_busy_q <= 1'b1;
@@ -331,7 +338,7 @@ module brc_sched_load
   assign interp_busy_o    = interp_busy_q;
   assign start_base_o     = start_base_q;
   assign waiting_charge_o = waiting_charge_q;
-  assign chain_charge_o   = chain_charge_q;
+  assign decide_max_o     = decide_max_q;
   assign corr_free_o      = corr_free_q;
 
   // -------------------------------------------------------------------------
@@ -361,6 +368,10 @@ module brc_sched_load
               !interp_go_i || ((next_pick == next_last_q) && (next_age_q == 2'd3)), clk_i, rst_ni)
   `BRC_ASSERT(a_go_ready, !interp_go_i || ((interp_pick_i & ~ready_i) == '0), clk_i, rst_ni)
   `BRC_ASSERT(a_head_one, ((head_pick & (head_pick - 1'b1)) == '0), clk_i, rst_ni)
+  `BRC_ASSERT(
+      a_decide_top_one,
+      ((decide_top & (decide_top - 1'b1)) == '0) && ((decide_top != '0) == (waiting_i != '0)),
+      clk_i, rst_ni)
   `BRC_ASSERT(a_go_apart, !interp_go_i || (since_go_q == 3'(SETTLE)), clk_i, rst_ni)
 
   `BRC_COVER(c_tighten_alone, tighten && (behind == '0), clk_i, rst_ni)

@@ -189,7 +189,7 @@ module brc_sched_soft
 
   time_t                               start_base    [SOFT_ENGINES];
   logic             [       SUM_W-1:0] waiting_charge[SOFT_ENGINES];
-  logic             [       SUM_W-1:0] chain_charge  [SOFT_ENGINES];
+  job_span_t                           decide_max    [SOFT_ENGINES];
   time_t                               corr_free     [SOFT_ENGINES];
   logic             [SOFT_ENGINES-1:0] interp_busy;
   logic                                admit_room;
@@ -227,7 +227,7 @@ module brc_sched_soft
       .backlog_i       (cand_backlog),
       .start_base_i    (start_base),
       .waiting_charge_i(waiting_charge),
-      .chain_charge_i  (chain_charge),
+      .decide_max_i    (decide_max),
       .corr_free_i     (corr_free),
       .room_i          (admit_room),
       .free_i          (is_free),
@@ -393,7 +393,7 @@ module brc_sched_soft
         .interp_busy_o       (interp_busy[k]),
         .start_base_o        (start_base[k]),
         .waiting_charge_o    (waiting_charge[k]),
-        .chain_charge_o      (chain_charge[k]),
+        .decide_max_o        (decide_max[k]),
         .corr_free_o         (corr_free[k])
     );
   end
