@@ -96,11 +96,6 @@ package brc_csr_pkg;
     logic [GUARD_W-1:0]    guard_max;
   } dl_figures_t;
 
-  // Profile at reset, shadow and active
-  function automatic brc_profile_t profile_reset(input int p);
-    return (p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF;
-  endfunction
-
   // Output beats of a word: ceil(k/4), or ceil(n/4) with OUT_PARITY
   function automatic logic [ROWCNT_W-1:0] out_beats(
       input logic [N_W-1:0] n, input logic [N_W-1:0] k, input logic out_parity);

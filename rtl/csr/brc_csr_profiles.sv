@@ -215,8 +215,8 @@ module brc_csr_profiles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < PROFILES; p++) begin
-        shadow_q[p] <= profile_reset(p);
-        active_q[p] <= active_store(profile_reset(p));
+        shadow_q[p] <= (p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF;
+        active_q[p] <= active_store((p == 0) ? PROFILE_RESET0 : PROFILE_RESET_OFF);
         window_q[p] <= dl_window(RESET_SET[p].enable, RESET_SET[p].deadline, RESET_FIGURES.dl_min);
       end
       mark_q          <= '0;
