@@ -29,6 +29,7 @@ module tb_brc_csr #(
   // figures formed, the wait raised and the settle count of the backlog test
   localparam int BACKLOG_SETTLE = 4;
   localparam int APPLY_HOLD = BACKLOG_SETTLE + 4;
+  localparam int DL_ROUNDS = 40;
 
   // Register offsets
   localparam logic [11:0] ID = 12'h000;
@@ -249,6 +250,19 @@ module tb_brc_csr #(
       restart_last[p] <= dut_rst_n && adapt_restart[p];
       restart_tau_last[p] <= adapt_restart_tau[p];
     end
+  end
+
+  // Cycles at which the backlog limit and DL_min last changed, seen mid-cycle
+  int unsigned        limit_change_cycle;
+  int unsigned        dl_min_change_cycle;
+  backlog_t           limit_seen;
+  logic        [19:0] dl_min_seen;
+
+  always @(negedge clk) begin
+    if (backlog_limit !== limit_seen) limit_change_cycle <= cycle;
+    if (dl_min !== dl_min_seen) dl_min_change_cycle <= cycle;
+    limit_seen  <= backlog_limit;
+    dl_min_seen <= dl_min;
   end
 
   // Clock
@@ -497,6 +511,12 @@ module tb_brc_csr #(
     time_a = 32'(time_now);
     apb_access(time_b, err);
     check("TIME equals time_o", time_b, time_a);
+
+    // Shortest deadline and backlog limit of the reset set: (458, 410), DEADLINE 12,000 and
+    // EXPIRE_GUARD 600 enabled in profile 0 only
+    check("DL_min at reset", 32'(dl_min), 32'd12000);
+    check("backlog limit at reset", 32'(backlog_limit), 32'(12000 - 103 - 600 - BACKLOG_MARGIN));
+    check("backlog wait at reset", 32'(backlog_wait), 32'h0);
 
     active0 = PROFILE_RESET0;
     active0.soft_en = SOFT_EN;
@@ -1977,6 +1997,409 @@ module tb_brc_csr #(
     apb_write(IRQ_STATUS, 32'h1FF);
   endtask
 
+
+  // Profile fields that the shortest deadline depends on, as the testbench programs them
+  typedef struct {
+    bit enable;
+    bit out_parity;
+    bit bad_code;
+    int n;
+    int k;
+    int deadline;
+    int guard;
+  } dl_profile_t;
+
+  dl_profile_t dl_shadow[PROFILES];
+  dl_profile_t dl_active[PROFILES];
+
+  function automatic int model_beats(input dl_profile_t profile);
+    int symbols;
+    symbols = profile.out_parity ? profile.n : profile.k;
+    return (symbols + 3) / 4;
+  endfunction
+
+  // DL_min: shortest enabled DEADLINE, or the longest of all when none is enabled
+  function automatic int model_dl_min(input dl_profile_t set[PROFILES]);
+    int shortest;
+    int longest;
+    bit any;
+    shortest = 0;
+    longest = 0;
+    any = 0;
+    foreach (set[p]) begin
+      if (set[p].deadline > longest) longest = set[p].deadline;
+      if (set[p].enable && (!any || set[p].deadline < shortest)) shortest = set[p].deadline;
+      if (set[p].enable) any = 1;
+    end
+    return any ? shortest : longest;
+  endfunction
+
+  function automatic int model_limit(input dl_profile_t set[PROFILES]);
+    int out_max;
+    int guard_max;
+    int limit;
+    out_max   = 0;
+    guard_max = 0;
+    foreach (set[p]) begin
+      if (model_beats(set[p]) > out_max) out_max = model_beats(set[p]);
+      if (set[p].enable && set[p].guard > guard_max) guard_max = set[p].guard;
+    end
+    limit = model_dl_min(set) - out_max - guard_max - BACKLOG_MARGIN;
+    if (limit < 0) limit = 0;
+    if (limit > 2 ** BACKLOG_W - 1) limit = 2 ** BACKLOG_W - 1;
+    return limit;
+  endfunction
+
+  // The set an APPLY copies: a refused profile keeps its active fields and loses ENABLE
+  function automatic void model_applied(output dl_profile_t set[PROFILES]);
+    foreach (set[p]) begin
+      set[p] = dl_shadow[p].bad_code ? dl_active[p] : dl_shadow[p];
+      if (dl_shadow[p].bad_code) set[p].enable = 0;
+    end
+  endfunction
+
+  // Write the fields of one shadow
+  task automatic dl_write(input int p, input dl_profile_t profile);
+    int n;
+    n = profile.bad_code ? 600 : profile.n;
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_CODE), {6'h0, 10'(profile.k), 6'h0, 10'(n)});
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_DEADLINE), 32'(profile.deadline));
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_GUARD), 32'(profile.guard));
+    apb_write(prof_addr(PROF_SHADOW, p, PREG_FLAGS), {
+              28'h0, profile.out_parity, 2'b00, profile.enable});
+    dl_shadow[p] = profile;
+  endtask
+
+  function automatic dl_profile_t dl_profile(input bit enable, input int n, input int k,
+                                             input bit out_parity, input int deadline,
+                                             input int guard);
+    return
+    '{
+        enable: enable,
+        out_parity: out_parity,
+        bad_code: 0,
+        n: n,
+        k: k,
+        deadline: deadline,
+        guard: guard
+    }
+    ;
+  endfunction
+
+  // Outputs and registers of the active set against the model
+  task automatic expect_active_set(input string what);
+    int dl_want;
+    dl_want = model_dl_min(dl_active);
+    @(negedge clk);
+    check($sformatf("%s: DL_min", what), 32'(dl_min), 32'(dl_want));
+    check($sformatf("%s: backlog limit", what), 32'(backlog_limit), 32'(model_limit(dl_active)));
+    check($sformatf("%s: backlog wait", what), 32'(backlog_wait), 32'h0);
+    for (int p = 0; p < PROFILES; p++) begin
+      int window;
+      window = dl_active[p].enable ? dl_active[p].deadline :
+          ((dl_active[p].deadline > dl_want) ? dl_active[p].deadline : dl_want);
+      check($sformatf("%s: profile %0d window out", what, p), 32'(profiles[p].deadline),
+            32'(window));
+      check($sformatf("%s: profile %0d enable out", what, p), 32'(profiles[p].enable),
+            32'(dl_active[p].enable));
+      expect_reg(prof_addr(PROF_ACTIVE, p, PREG_DEADLINE), 32'(dl_active[p].deadline));
+    end
+  endtask
+
+  // Apply the shadows with the backlog not fitting. An APPLY that lowers DL_min waits with the
+  // new limit until the backlog fits, and any other takes effect at the first boundary.
+  task automatic dl_apply(input string what);
+    dl_profile_t next    [PROFILES];
+    bit          lowers;
+    bit          refused;
+    model_applied(next);
+    lowers  = model_dl_min(next) < model_dl_min(dl_active);
+    refused = 0;
+    foreach (dl_shadow[p]) refused |= dl_shadow[p].bad_code;
+    backlog_fits <= 1'b0;
+    apb_write(CTRL, 32'h1);
+    @(negedge clk);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    if (lowers) begin
+      repeat (APPLY_HOLD + 4) @(negedge clk);
+      expect_reg(STATUS, 32'h11 | (32'(refused_q_model) << 1));
+      expect_reg(CTRL, 32'h1);
+      check($sformatf("%s: new limit in the wait", what), 32'(backlog_limit), 32'(model_limit(next
+            )));
+      check($sformatf("%s: DL_min in the wait", what), 32'(dl_min), 32'(model_dl_min(dl_active)));
+      backlog_fits <= 1'b1;
+    end
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    backlog_fits <= 1'b1;
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    refused_q_model = refused;
+    expect_reg(STATUS, 32'(refused) << 1);
+    expect_active_set(what);
+  endtask
+
+  bit refused_q_model;
+
+  // DL_min, out_max, G_max, the limit and the windows of directed and random sets
+  task automatic test_dl_figures();
+    $display("test: shortest deadline, backlog limit and windows");
+    restore_profiles();
+    refused_q_model = 0;
+    for (int p = 0; p < PROFILES; p++) begin
+      dl_shadow[p] = dl_profile(p == 0, 458, 410, 0, 12000, 600);
+      dl_active[p] = dl_shadow[p];
+    end
+    expect_active_set("reset set");
+
+    // Shortest of several enabled, with the largest guard and out(w) from different profiles
+    $display("test: DL_min of three enabled profiles, out_max with OUT_PARITY");
+    dl_write(1, dl_profile(1, 96, 48, 1, 9000, 200));
+    dl_write(2, dl_profile(1, 204, 172, 0, 15000, 900));
+    dl_write(3, dl_profile(0, 512, 464, 1, 4000, 4000));
+    dl_apply("three enabled");
+
+    // A disabled profile with the shortest DEADLINE takes DL_min as its window and adds no guard
+    $display("test: disabled profiles take DL_min as their window");
+    dl_write(0, dl_profile(0, 458, 410, 0, 12000, 600));
+    dl_write(1, dl_profile(0, 96, 48, 0, 2000, 200));
+    dl_write(2, dl_profile(1, 204, 172, 0, 15000, 900));
+    dl_apply("one enabled");
+
+    // With none enabled, DL_min is the longest DEADLINE and G_max is zero
+    $display("test: none enabled");
+    dl_write(2, dl_profile(0, 204, 172, 0, 15000, 900));
+    dl_apply("none enabled");
+
+    // Floor at zero, and a DL_min above the range of backlog_t saturates
+    $display("test: limit floored at zero and saturated");
+    dl_write(0, dl_profile(1, 458, 410, 0, 700, 600));
+    dl_apply("floor");
+    check("floored limit", 32'(backlog_limit), 32'h0);
+    dl_write(0, dl_profile(1, 458, 410, 0, 20'hFFFFF, 600));
+    dl_write(1, dl_profile(1, 96, 48, 0, 20'hFFFF0, 65535));
+    dl_write(2, dl_profile(1, 204, 172, 0, 20'hFFFFE, 0));
+    dl_write(3, dl_profile(1, 512, 464, 1, 20'hFFFFF, 100));
+    dl_apply("saturation");
+    check("saturated limit", 32'(backlog_limit), 32'(2 ** BACKLOG_W - 1));
+    dl_write(1, dl_profile(1, 96, 48, 0, 16000 + 65535 + 128 + BACKLOG_MARGIN, 65535));
+    dl_write(3, dl_profile(1, 512, 464, 1, 20'hFFFFF, 65535));
+    dl_apply("just below saturation");
+
+    // Random sets, some with a refused profile
+    $display("test: %0d random sets", DL_ROUNDS);
+    for (int round = 0; round < DL_ROUNDS; round++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        dl_profile_t profile;
+        int          parity;
+        parity = $urandom_range(10, 48);
+        profile.n = $urandom_range(2 * parity, 512);
+        profile.k = profile.n - parity;
+        profile.enable = ($urandom_range(0, 2) != 0);
+        profile.out_parity = $urandom_range(0, 1);
+        profile.bad_code = ($urandom_range(0, 5) == 0);
+        profile.deadline = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2 ** 20 - 1) :
+            $urandom_range(300, 30000);
+        profile.guard = $urandom_range(0, 2000);
+        dl_write(p, profile);
+      end
+      dl_apply($sformatf("round %0d", round));
+    end
+    restore_profiles();
+    apb_write(IRQ_STATUS, 32'h1FF);
+  endtask
+
+  // Cycles from the last change of the backlog limit to the APPLY's effect
+  function automatic int settle_seen();
+    return int'(dl_min_change_cycle) - int'(limit_change_cycle);
+  endfunction
+
+  // The APPLY wait for the output backlog
+  task automatic test_backlog_wait();
+    dl_profile_t next[PROFILES];
+    logic [31:0] data;
+    $display("test: APPLY that lowers DL_min waits for the output backlog");
+    restore_profiles();
+    refused_q_model = 0;
+    for (int p = 0; p < PROFILES; p++) begin
+      dl_shadow[p] = dl_profile(p == 0, 458, 410, 0, 12000, 600);
+      dl_active[p] = dl_shadow[p];
+    end
+    apb_write(IRQ_STATUS, 32'h1FF);
+
+    // Held while the backlog does not fit, at a boundary and with the new limit
+    backlog_fits <= 1'b0;
+    dl_write(0, dl_profile(1, 458, 410, 0, 3000, 600));
+    model_applied(next);
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    repeat (40) @(negedge clk);
+    check("wait raised", 32'(backlog_wait), 32'h1);
+    check("limit in the wait", 32'(backlog_limit), 32'(model_limit(next)));
+    check("DL_min in the wait", 32'(dl_min), 32'd12000);
+    check("window in the wait", 32'(profiles[0].deadline), 32'd12000);
+    expect_reg(STATUS, 32'h11);
+    expect_reg(CTRL, 32'h1);
+    expect_reg(IRQ_STATUS, 32'h0);
+    expect_reg(prof_addr(PROF_ACTIVE, 0, PREG_DEADLINE), 32'd12000);
+
+    // Writing 1 to CTRL while pending changes nothing
+    apb_write(CTRL, 32'h1);
+    expect_reg(STATUS, 32'h11);
+
+    // Backlog fitting between words does not apply it
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    @(negedge clk);
+    backlog_fits <= 1'b1;
+    repeat (3) @(negedge clk);
+    backlog_fits <= 1'b0;
+    @(negedge clk);
+    check("held in a word", 32'(dl_min), 32'd12000);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    repeat (3) @(negedge clk);
+    check("held with the backlog over", 32'(dl_min), 32'd12000);
+
+    // Taken in the cycle in which the backlog fits
+    backlog_fits <= 1'b1;
+    @(negedge clk);
+    check("applied when the backlog fits", 32'(dl_min), 32'd3000);
+    check("wait cleared", 32'(backlog_wait), 32'h0);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    expect_reg(STATUS, 32'h0);
+    expect_reg(IRQ_STATUS, 32'h80);
+    apb_write(IRQ_STATUS, 32'h1FF);
+    expect_active_set("after the wait");
+
+    // With the backlog fitting throughout, the APPLY waits for the settle count only
+    $display("test: settle count of the backlog test");
+    dl_write(1, dl_profile(1, 96, 48, 1, 2500, 300));
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    repeat (APPLY_HOLD + 2) @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    model_applied(next);
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    expect_active_set("settle");
+    check("cycles from the new limit to the APPLY", settle_seen() >= BACKLOG_SETTLE + 1, 1);
+    check("no longer than the settle count with the backlog fitting",
+          settle_seen() <= BACKLOG_SETTLE + 2, 1);
+
+    // A new limit in the wait restarts the count
+    $display("test: shadow written in the wait");
+    backlog_fits <= 1'b0;
+    dl_write(1, dl_profile(1, 96, 48, 1, 2000, 300));
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    repeat (20) @(negedge clk);
+    model_applied(next);
+    check("first limit in the wait", 32'(backlog_limit), 32'(model_limit(next)));
+    dl_write(1, dl_profile(1, 96, 48, 1, 2200, 300));
+    backlog_fits <= 1'b1;
+    repeat (APPLY_HOLD + 2) @(negedge clk);
+    model_applied(next);
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    expect_active_set("rewritten in the wait");
+    check("cycles from the rewritten limit to the APPLY", settle_seen() >= BACKLOG_SETTLE + 1, 1);
+
+    // A wait ends without the backlog when the shadows no longer lower DL_min
+    $display("test: wait dropped by a shadow write");
+    backlog_fits <= 1'b0;
+    dl_write(1, dl_profile(1, 96, 48, 1, 1500, 300));
+    apb_write(CTRL, 32'h1);
+    repeat (10) @(negedge clk);
+    expect_reg(STATUS, 32'h11);
+    dl_write(1, dl_profile(1, 96, 48, 1, 2600, 300));
+    repeat (4) @(negedge clk);
+    expect_reg(STATUS, 32'h01);
+    check("limit of the active set again", 32'(backlog_limit), 32'(model_limit(dl_active)));
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    model_applied(next);
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    expect_reg(STATUS, 32'h0);
+    expect_active_set("wait dropped");
+
+    // An APPLY that keeps DL_min does not wait, even with the backlog over and the limit moved
+    $display("test: no wait when DL_min does not fall");
+    dl_write(2, dl_profile(1, 204, 172, 0, 2800, 1500));
+    dl_write(3, dl_profile(0, 512, 464, 1, 100, 10));
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    check("same DL_min applied at once", 32'(backlog_wait), 32'h0);
+    model_applied(next);
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    expect_reg(STATUS, 32'h0);
+    expect_active_set("same DL_min, other limit");
+
+    // A refused profile keeps its fields and loses ENABLE, so a short DEADLINE in its shadow
+    // does not lower DL_min, and an enabled one that is refused raises it
+    $display("test: refused profile in the new set");
+    dl_shadow[1].bad_code = 1;
+    dl_shadow[1].deadline = 500;
+    dl_write(1, dl_shadow[1]);
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    model_applied(next);
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    check("refused profile does not wait", 32'(backlog_wait), 32'h0);
+    expect_reg(STATUS, 32'h2);
+    expect_active_set("refused profile");
+    check("DL_min raised by the refusal", 32'(dl_min), 32'd2800);
+
+    // A refused profile beside a lowering one: the wait uses the refused profile's old fields
+    dl_write(0, dl_profile(1, 458, 410, 0, 1800, 600));
+    model_applied(next);
+    apb_write(CTRL, 32'h1);
+    dec_boundary <= 1'b1;
+    enc_boundary <= 1'b1;
+    repeat (20) @(negedge clk);
+    expect_reg(STATUS, 32'h13);
+    check("limit with a refused profile", 32'(backlog_limit), 32'(model_limit(next)));
+    backlog_fits <= 1'b1;
+    @(negedge clk);
+    dec_boundary <= 1'b0;
+    enc_boundary <= 1'b0;
+    foreach (dl_active[p]) dl_active[p] = next[p];
+    expect_reg(STATUS, 32'h2);
+    expect_active_set("lowering with a refused profile");
+
+    // Reset in the wait
+    $display("test: reset in the wait");
+    backlog_fits <= 1'b0;
+    dl_write(0, dl_profile(1, 458, 410, 0, 1000, 600));
+    apb_write(CTRL, 32'h1);
+    repeat (10) @(negedge clk);
+    check("wait before the reset", 32'(backlog_wait), 32'h1);
+    do_reset();
+    backlog_fits <= 1'b1;
+    check_reset_values();
+    restarts_seen.delete();
+    apb_read(IRQ_STATUS, data);
+    check("IRQ after the reset in the wait", data, 32'h0);
+  endtask
+
   task automatic test_reset_mid_traffic();
     $display("test: reset in the middle of traffic");
     for (int i = 0; i < 5; i++) push_record(make_record(i));
@@ -2065,6 +2488,8 @@ module tb_brc_csr #(
     test_adapt_status();
     test_engine_status();
     test_record_engine();
+    test_dl_figures();
+    test_backlog_wait();
     test_reset_mid_traffic();
     $display("test: write and read in the first cycle after the second reset");
     first_cycle_write();
