@@ -1217,6 +1217,7 @@ STATUS           1             The last APPLY refused a profile
 STATUS           3:2           Bit 2 + e: engine e holds a job in REENC, READY,
                                INTERP, CORR or COMMIT, one cycle after the job
                                states. Bits of absent engines read 0
+STATUS           4             APPLY waits for the output backlog
 IRQ_STATUS       8:0           Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
 IRQ_ENABLE       8:0           Enable per source
 TIME             23:0          Free-running cycle count that wraps, the time base of D
@@ -1326,6 +1327,25 @@ or 1 while an APPLY is pending, has no effect. A 1 written in the very cycle in 
 pending APPLY takes effect makes a new APPLY pending, so shadows written just
 before it are copied at the next boundary.
 
+An APPLY whose new set has a smaller DL_min than the active set (DL_min and the
+backlog limit are defined under `Deadlines and expiry`_) also waits for the
+output backlog. The new set is taken as the APPLY would copy it, so a refused
+profile counts with its active fields and ENABLE clear. While such an APPLY is
+pending, STATUS bit 4 is set and the block tests the output backlog against the
+limit of the new set. The APPLY takes effect at the first cycle in which both
+inputs are between words and the backlog fits that limit, and no earlier than
+4 cycles after the limit last changed, which is the time the backlog test needs
+to settle. A shadow write during the wait can change the limit, and the count
+then starts again. If the shadows no longer lower DL_min, STATUS bit 4 clears
+and the APPLY goes on like any other. The bound on the wait is given under
+`Deadlines and expiry`_.
+
+The block forms DL_min and the limit of the new set two cycles after a shadow
+write, which is never later than an APPLY written after it can take effect.
+After an APPLY takes effect, the next one takes effect no earlier than the
+third cycle. ACT_DEADLINE reads the programmed DEADLINE, also for a profile that
+is not enabled, whose words take at least DL_min.
+
 Counters
 ~~~~~~~~
 
@@ -1420,6 +1440,9 @@ APPLY written while a word or message is open    Pending until both inputs are b
 APPLY taking effect and a first beat accepted    The word uses the old set
 APPLY written as a pending one takes effect      The pending APPLY uses the old shadows, and a new
                                                  APPLY becomes pending
+Shadow write while an APPLY waits for the         The wait uses the new shadows from the third cycle
+backlog                                          after the write, and a changed limit restarts the
+                                                 settle count
 Record push and REC_POP                          Both happen. A push into a FIFO full at the start
                                                  of the cycle is dropped even if a pop is made
 Record push and REC_POP on an empty FIFO         The push lands and the pop has no effect

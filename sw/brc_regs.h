@@ -31,6 +31,7 @@
 #define BRC_STATUS_APPLY_PENDING    (1u << 0)
 #define BRC_STATUS_APPLY_REFUSED    (1u << 1)
 #define BRC_STATUS_ENGINE_BUSY(e)   (1u << (2u + (e)))
+#define BRC_STATUS_BACKLOG_WAIT     (1u << 4)
 #define BRC_SOFT_ENGINES_MAX        2u
 
 /* Interrupts */
