@@ -321,11 +321,12 @@ package brc_tb_pkg;
     // Soft engine from the completion record, -1 until a record is read
     int rec_engine;
 
-    // Timing
+    // Timing, and the cycles from the last input beat to the deadline that was checked
     longint t_first_in;
     longint t_last_in;
     longint t_last_out;
     int latency;
+    int window;
     int stall_cycles;
     int first_stall_beat;
 
@@ -367,6 +368,7 @@ package brc_tb_pkg;
       t_last_in = -1;
       t_last_out = -1;
       latency = -1;
+      window = -1;
       stall_cycles = 0;
       first_stall_beat = -1;
       foreach (cw[i]) cw[i] = 0;
@@ -1141,6 +1143,9 @@ package brc_tb_pkg;
     bit saw_backpressure;
     int max_report;
 
+    // Active profile sets as the register writes and the APPLYs leave them
+    brc_adapt tracker;
+
     // Soft outcomes of words that failed the hard verdict with the soft path possible
     int soft_corrected;
     int soft_failed;
@@ -1155,8 +1160,16 @@ package brc_tb_pkg;
       check_deadline = 1;
       saw_backpressure = 0;
       max_report = 8;
+      tracker = null;
       foreach (tally[i]) tally[i] = 0;
       clear_soft();
+    endfunction
+
+    // Cycles from a word's last input beat to its deadline, from the active set that its first
+    // beat saw: DEADLINE for an enabled profile, max(DEADLINE, DL_min) for one that is not
+    function int window_of(brc_word w);
+      if (tracker == null) return w.prof.deadline;
+      return tracker.window_of(w);
     endfunction
 
     function void clear_soft();
@@ -1482,8 +1495,16 @@ package brc_tb_pkg;
         check_soft_distance(w, o, where);
 
       // Deadline, counted from the last input beat with tready high
-      if (check_deadline && w.latency > w.prof.deadline)
-        fail($sformatf("%s: latency %0d past deadline %0d", where, w.latency, w.prof.deadline));
+      w.window = window_of(w);
+      if (check_deadline && w.latency > w.window)
+        fail($sformatf(
+             "%s: latency %0d past deadline %0d, %0d cycles late (last input beat %0d)",
+             where,
+             w.latency,
+             w.window,
+             w.latency - w.window,
+             w.t_last_in
+             ));
 
       count_outcome(w);
       cov.sample_word(w, saw_backpressure);
@@ -1794,8 +1815,40 @@ package brc_tb_pkg;
     endtask
   endclass
 
+  // Active set that first beats from cycle from_cycle on see
+  class brc_profile_set;
+    longint from_cycle;
+    brc_tb_profile_t prof[PROFILES];
+
+    function new(longint from_cycle, brc_tb_profile_t prof[PROFILES]);
+      this.from_cycle = from_cycle;
+      this.prof = prof;
+    endfunction
+
+    // Smallest DEADLINE of the enabled profiles, or the largest of all four when none is
+    function int dl_min();
+      int lowest;
+      int highest;
+      lowest  = -1;
+      highest = 0;
+      foreach (prof[p]) begin
+        if (prof[p].deadline > highest) highest = prof[p].deadline;
+        if (prof[p].enable && (lowest < 0 || prof[p].deadline < lowest)) lowest = prof[p].deadline;
+      end
+      return (lowest < 0) ? highest : lowest;
+    endfunction
+
+    function int window(int profile);
+      int shortest;
+      if (prof[profile].enable) return prof[profile].deadline;
+      shortest = dl_min();
+      return (prof[profile].deadline > shortest) ? prof[profile].deadline : shortest;
+    endfunction
+  endclass
+
   // Threshold controllers of the profiles, followed from the ports and the register writes.
-  // Profile p runs on model controller ADAPT_CTL_BASE + p.
+  // Profile p runs on model controller ADAPT_CTL_BASE + p. The same view keeps the history of
+  // the active sets, from which the scoreboard takes each word's deadline.
   class brc_adapt;
     brc_stim stim;
     brc_cov cov;
@@ -1821,6 +1874,21 @@ package brc_tb_pkg;
     // Last APPLY: its cycle and the profiles it refused
     longint apply_cycle;
     bit refused[PROFILES];
+
+    // An APPLY that lowers DL_min may wait for the output backlog, so its cycle is taken from
+    // irq_o (IRQ_APPLIED alone enabled) or, later and less exactly, from a read of CTRL
+    bit apply_waits;
+    longint wait_since;
+    longint last_wait_start;
+    longint last_wait_end;
+    bit last_wait_exact;
+    int irq_enable;
+    bit applied_flag;
+    bit irq_level;
+    bit in_reset_q;
+    brc_profile_set sets[$];
+    longint unsure_first[$];
+    longint unsure_last[$];
 
     // IRQ_STATUS bit 8 as the controllers set it and W1C clears it
     bit bound_irq;
@@ -1851,6 +1919,8 @@ package brc_tb_pkg;
       foreach (profile_verdicts[p]) profile_verdicts[p] = 0;
       foreach (profile_failures[p]) profile_failures[p] = 0;
       reset();
+      note_set(-1);
+      sb.tracker = this;
     endfunction
 
     // A reset restarts every controller with the reset profiles, ADAPT_EN clear
@@ -1870,6 +1940,15 @@ package brc_tb_pkg;
       end
       apply_pending = 0;
       apply_cycle = -1;
+      apply_waits = 0;
+      wait_since = -1;
+      last_wait_start = -1;
+      last_wait_end = -1;
+      last_wait_exact = 1;
+      irq_enable = 0;
+      applied_flag = 0;
+      irq_level = 0;
+      in_reset_q = 0;
       dec_between = 1;
       enc_between = 1;
       verdict_at.delete();
@@ -1929,21 +2008,33 @@ package brc_tb_pkg;
                            bit dec_last, bit enc_beat, bit enc_last);
       if (in_reset) begin
         reset();
+        if (!in_reset_q) note_set(t + 1);
+        in_reset_q = 1;
         return;
       end
+      in_reset_q = 0;
       advance(t);
-      if (apply_pending && dec_between && enc_between) apply(t);
-      if (write) write_reg(addr, data);
+      if (apply_pending && dec_between && enc_between) begin
+        if (!lowers_dl_min()) begin
+          apply(t);
+        end else if (!apply_waits) begin
+          apply_waits = 1;
+          wait_since  = t;
+        end
+      end
+      if (write) write_reg(addr, data, t);
       if (dec_beat) dec_between = dec_last;
       if (enc_beat) enc_between = enc_last;
     endfunction
 
-    function void write_reg(int addr, int data);
+    function void write_reg(int addr, int data, longint t);
       int p;
       int offset;
       addr = addr & ~3;
       if (addr == REG_CTRL && data[0]) apply_pending = 1;
       if (addr == REG_IRQ_STATUS && data[IRQ_ADAPT_BOUND]) bound_irq = 0;
+      if (addr == REG_IRQ_STATUS && data[IRQ_APPLIED] && apply_cycle != t) applied_flag = 0;
+      if (addr == REG_IRQ_ENABLE) irq_enable = data & 'h1FF;
       if (addr < REG_SHADOW || addr >= REG_SHADOW + PROFILES * REG_PROFILE_STRIDE) return;
       p = (addr - REG_SHADOW) / REG_PROFILE_STRIDE;
       offset = (addr - REG_SHADOW) % REG_PROFILE_STRIDE;
@@ -1956,6 +2047,15 @@ package brc_tb_pkg;
           shadow[p].eta = data & 'hF;
           shadow[p].thresh = (data >> 8) & 'hF;
           marked[p] = 1;
+        end
+        PROF_DEADLINE: shadow[p].deadline = data & 'hF_FFFF;
+        PROF_GUARD: shadow[p].guard = data & 'hFFFF;
+        PROF_BUDGET: shadow[p].budget = data & 'hFFFF;
+        PROF_FLAGS: begin
+          shadow[p].enable = data[0];
+          shadow[p].soft_en = data[1];
+          shadow[p].retain = data[2];
+          shadow[p].out_parity = data[3];
         end
         PROF_ADAPT: begin
           shadow[p].adapt_en = data[0];
@@ -2009,6 +2109,90 @@ package brc_tb_pkg;
         end
       end
       apply_pending = 0;
+      applied_flag = 1;
+      if (apply_waits) begin
+        last_wait_start = wait_since;
+        last_wait_end = t;
+        apply_waits = 0;
+      end else begin
+        last_wait_start = t;
+        last_wait_end = t;
+        last_wait_exact = 1;
+      end
+      note_set(t + 1);
+    endfunction
+
+    // Record the active set that first beats from cycle from on see
+    function void note_set(longint from);
+      brc_profile_set set;
+      set = new(from, active);
+      while (sets.size() > 0 && sets[$].from_cycle >= from) void'(sets.pop_back());
+      sets.push_back(set);
+    endfunction
+
+    // Active set that the pending APPLY would give: a refused profile keeps its fields and
+    // loses ENABLE
+    function brc_profile_set pending_set();
+      brc_profile_set set;
+      brc_tb_profile_t next[PROFILES];
+      foreach (next[p]) begin
+        next[p] = shadow[p];
+        if (!tb_profile_legal(next[p])) begin
+          next[p] = active[p];
+          next[p].enable = 0;
+        end
+      end
+      set = new(-1, next);
+      return set;
+    endfunction
+
+    function bit lowers_dl_min();
+      brc_profile_set now;
+      now = new(-1, active);
+      return pending_set().dl_min() < now.dl_min();
+    endfunction
+
+    // irq_o sampled at the rising edge that ends cycle t - 1. With IRQ_APPLIED the only source
+    // enabled, a rise while an APPLY waits dates its effect two cycles before the edge.
+    function void on_irq(longint t, bit level);
+      if (level && !irq_level && apply_waits && apply_pending && !applied_flag &&
+          irq_enable == (1 << IRQ_APPLIED)) begin
+        last_wait_exact = 1;
+        apply(t - 2);
+      end
+      irq_level = level;
+    endfunction
+
+    // CTRL read as 0 in the access that ended in cycle t: a waiting APPLY took effect by then.
+    // First beats since the wait began may have seen either set.
+    function void apply_seen_by(longint t);
+      if (!(apply_waits && apply_pending)) return;
+      unsure_first.push_back(wait_since + 1);
+      unsure_last.push_back(t);
+      last_wait_exact = 0;
+      apply(t);
+    endfunction
+
+    function brc_profile_set set_at(longint t);
+      for (int i = sets.size() - 1; i > 0; i--) if (sets[i].from_cycle <= t) return sets[i];
+      return sets[0];
+    endfunction
+
+    // Deadline window of a word from the set its first beat saw. A first beat inside a wait
+    // that only a CTRL read ended could have seen either set, and the check cannot be made.
+    function int window_of(brc_word w);
+      brc_profile_set earlier;
+      int span;
+      span = set_at(w.t_first_in).window(w.profile);
+      foreach (unsure_first[i]) begin
+        if (w.t_first_in < unsure_first[i] || w.t_first_in > unsure_last[i]) continue;
+        earlier = set_at(unsure_first[i] - 1);
+        if (earlier.window(w.profile) != span)
+          sb.fail($sformatf(
+                  "%s: testbench: first beat at %0d while an APPLY waited, whose cycle only a CTRL read bounds",
+                  w.describe(), w.t_first_in));
+      end
+      return span;
     endfunction
 
     function bit same_adapt(brc_tb_profile_t a, brc_tb_profile_t b);

@@ -135,6 +135,18 @@ module tb_brc_top;
     end
   end
 
+  // Date an APPLY that waits for the output backlog from irq_o, or bound it by a read of CTRL
+  // or STATUS that shows it no longer pending
+  always @(posedge clk) begin
+    if (adapt != null && rst_n === 1'b1) begin
+      adapt.on_irq(tb_cycle, irq === 1'b1);
+      if (apb_if.psel === 1'b1 && apb_if.penable === 1'b1 && apb_if.pready === 1'b1 &&
+          apb_if.pwrite === 1'b0 && (int'(apb_if.paddr) & ~3) inside {REG_CTRL, REG_STATUS} &&
+          apb_if.prdata[0] === 1'b0)
+        adapt.apply_seen_by(tb_cycle);
+    end
+  end
+
   // Check outputs low in reset
   a_pready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_if.pready)
@@ -208,6 +220,7 @@ module tb_brc_top;
   `include "brc_tb_admit_tests.svh"
   `include "brc_tb_budget_tests.svh"
   `include "brc_tb_deadline_tests.svh"
+  `include "brc_tb_dlmix_tests.svh"
   `include "brc_tb_enc_tests.svh"
   `include "brc_tb_combine_tests.svh"
   `include "brc_tb_reg_tests.svh"
