@@ -226,6 +226,7 @@ typedef struct {
   int short_also[$];
   dlmix_apply_e apply_mode;
   bit apply_at_release;
+  int apply_after;
 } dlmix_case_t;
 
 function automatic dlmix_case_t dlmix_case(string name, int long_deadline, dlmix_short_e short_mode);
@@ -240,6 +241,7 @@ function automatic dlmix_case_t dlmix_case(string name, int long_deadline, dlmix
   c.short_also = '{};
   c.apply_mode = DLMIX_APPLY_NONE;
   c.apply_at_release = 0;
+  c.apply_after = -1;
   return c;
 endfunction
 
@@ -322,22 +324,21 @@ task automatic dlmix_held_case(dlmix_case_t c);
     for (int i = 0; i < c.short_words; i++)
       words.push_back(dlmix_easy(rotation[i%rotation.size()], short_profile));
     send_all(words);
-  end else begin
+  end else if (c.apply_at_release) begin
+    // APPLY once stream 1 is released
     send_all(words);
-
-    // APPLY once the jobs' streams are released, or at once
-    if (c.apply_at_release) begin
-      while (jobs[0].out == null && tb_cycle - jobs[0].t_last_in < 20000) @(posedge clk);
-      $display("[%0d] %s: stream 1 released, %0d output beats unsent", tb_cycle, c.name,
-               dlmix_unsent(words, tb_cycle));
-    end
+    while (jobs[0].out == null && tb_cycle - jobs[0].t_last_in < 20000) @(posedge clk);
+    $display("[%0d] %s: stream 1 released, %0d output beats unsent", tb_cycle, c.name,
+             dlmix_unsent(words, tb_cycle));
+    dlmix_write_apply_after(words[words.size()-1]);
+    dlmix_send_after_apply(c, short_profile, next, words);
+  end else begin
+    // APPLY while the jobs are pending, after the given word
     fork
-      dlmix_write_apply_after(words[words.size()-1]);
-      begin
-        wait (dlmix_apply_write >= 0);
-        dlmix_send_after_apply(c, short_profile, next, words);
-      end
+      send_all(words);
+      dlmix_write_apply_after(words[c.apply_after]);
     join
+    dlmix_send_after_apply(c, short_profile, next, words);
   end
   drain(60000);
   dlmix_report(c.name, words);
@@ -378,6 +379,7 @@ task automatic test_dlmix_dr41_pending();
   dlmix_case_t c;
   c = dlmix_case("dlmix_dr41_pending", DLMIX_LONG, DLMIX_SHORT_UNUSED);
   c.apply_mode = DLMIX_APPLY_ENABLE;
+  c.apply_after = 32;
   dlmix_held_case(c);
 endtask
 
@@ -420,9 +422,10 @@ task automatic test_dlmix_run32();
       int kind;
       profile = rng.chance(50) ? 1 : 0;
       kind = rng.range(0, 99);
-      if (kind < 3) w = channel_failure(s, profile, MODEL_CHANNEL_AWGN);
-      else if (kind < 6) w = channel_failure(s, profile, MODEL_CHANNEL_BURST);
-      else w = passing_word(s, profile);
+      if (kind >= 6) w = passing_word(s, profile);
+      else if (profile == 1) w = failing_word(s, profile);
+      else if (kind < 3) w = channel_failure(s, profile, MODEL_CHANNEL_AWGN);
+      else w = channel_failure(s, profile, MODEL_CHANNEL_BURST);
       if (w.exp_outcome == OUTCOME_UNCORRECTABLE) failed++;
       round.push_back(w);
     end
