@@ -40,10 +40,10 @@ function automatic brc_word held_first_read(int stream, int errors);
   return w;
 endfunction
 
-// Re-read of the block on the first read's stream and tag. Where the first read is wrong the
-// re-read sends the right bits at full scale, and so do a few other symbols, so that many sums
-// saturate. With mend clear the first read's errors keep ordinary magnitudes and the sum
-// fails again.
+// Re-read of the block on the first read's stream and tag. A quarter of its symbols carry the
+// right bits at full scale, so that many sums clip. Where the first read is wrong the re-read
+// sends the right bits at full scale when mend is set, so that the sum decodes, and faintly
+// otherwise, so that the sum fails again.
 function automatic brc_word held_reread(brc_word first, int errors, bit mend);
   brc_word w;
   int positions[$];
@@ -57,12 +57,15 @@ function automatic brc_word held_reread(brc_word first, int errors, bit mend);
   foreach (boost[i]) boost[i] = 0;
   stim.pick_positions(first.n, first.n / 4, positions);
   foreach (positions[j]) boost[positions[j]] = 1;
-  if (mend) for (int i = 0; i < first.n; i++) if (first.rx_hard[i] != first.cw[i]) boost[i] = 1;
+  for (int i = 0; i < first.n; i++) if (first.rx_hard[i] != first.cw[i]) boost[i] = mend;
 
   // Keep the re-read's own errors as they are
   for (int i = 0; i < first.n; i++) begin
-    if (!boost[i] || w.rx_hard[i] != w.cw[i]) continue;
-    for (int b = 0; b < 10; b++) w.llr[10*i+b] = held_extreme((w.cw[i] >> b) & 1);
+    if (w.rx_hard[i] != w.cw[i]) continue;
+    if (boost[i])
+      for (int b = 0; b < 10; b++) w.llr[10*i+b] = held_extreme((w.cw[i] >> b) & 1);
+    else if (first.rx_hard[i] != first.cw[i])
+      for (int b = 0; b < 10; b++) w.llr[10*i+b] = stim.llr_for((w.cw[i] >> b) & 1, rng.range(2, 4));
   end
   stim.predict(w);
   return w;
@@ -143,9 +146,11 @@ task automatic held_round(int round, int first_errors, int reread_errors, bit me
   int clipped;
   int attempt;
   string name;
+  string goal;
 
   variant = round % HELD_VARIANTS;
   name = $sformatf("combine_held_reread round %0d", round);
+  goal = mend ? "decodes" : "fails again";
 
   // Retain the first read
   first = held_first_read(1 + round % 8, first_errors);
@@ -161,8 +166,7 @@ task automatic held_round(int round, int first_errors, int reread_errors, bit me
   end while (attempt < HELD_ATTEMPTS &&
              ((probe.exp_outcome == OUTCOME_UNCORRECTABLE) == mend || held_clipped(first, reread) == 0));
   if ((probe.exp_outcome == OUTCOME_UNCORRECTABLE) == mend)
-    sb.fail($sformatf("testbench: %s: no re-read found whose sum %s", name,
-                      mend ? "decodes" : "fails"));
+    sb.fail($sformatf("testbench: %s: no re-read found whose sum %s", name, goal));
   clipped = held_clipped(first, reread);
   held_saturated += clipped;
   held_ahead_words(variant, 12 + round % 8, ahead);
