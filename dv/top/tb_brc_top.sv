@@ -217,6 +217,7 @@ module tb_brc_top;
   `include "brc_tb_engine_tests.svh"
   `include "brc_tb_offer_tests.svh"
   `include "brc_tb_held_tests.svh"
+  `include "brc_tb_finish_tests.svh"
 
   `BRC_TB_TEST("hard_b2b", test_hard_b2b(0))
   `BRC_TB_TEST("hard_parity", test_hard_b2b(1))
