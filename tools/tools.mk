@@ -75,16 +75,24 @@ sim-alt:
 	if ! grep -qE '^PASS\b' $$log; then echo "sim-alt: $(TEST) FAIL no PASS line (log in $$log)"; exit 1; fi; \
 	echo "sim-alt: $(TEST) PASS"
 
-# Every simulation test in the second simulator, JOBS at a time. Each test keeps
-# its own compile cache, so parallel runs never write one cache together.
+# Every simulation test in the second simulator, JOBS at a time. The tests of one
+# testbench build share its compile cache and run one after another, so that the
+# build is compiled once and parallel runs never write one cache together.
 SIM_ALT_TESTS = $(filter-out $(PYTESTS),$(TESTS))
 SIM_ALT_RESULT_DIR = $(SIM_ALT_DIR)/results
 
 $(SIM_ALT_RESULT_DIR)/%: FORCE
 	@mkdir -p $(SIM_ALT_RESULT_DIR)
-	@if $(MAKE) --no-print-directory sim-alt TEST=$* SIM_ALT_CACHE=$(SIM_ALT_DIR)/cache/$* \
+	@if $(MAKE) --no-print-directory sim-alt TEST=$* SIM_ALT_CACHE=$(SIM_ALT_DIR)/cache/$(call test_key,$*) \
 	     > /dev/null 2>&1; then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "sim-alt: $* $$(cat $@)"
+
+# Order the tests of each build
+sim_alt_tests_of = $(foreach t,$(SIM_ALT_TESTS),$(if $(filter $(1),$(call test_key,$(t))),$(t)))
+sim_alt_pairs = $(join $(wordlist 2,$(words $(1)),x $(1)),$(addprefix |,$(wordlist 2,$(words $(1)),$(1))))
+$(foreach k,$(sort $(foreach t,$(SIM_ALT_TESTS),$(call test_key,$(t)))), \
+  $(foreach p,$(call sim_alt_pairs,$(call sim_alt_tests_of,$(k))), \
+    $(eval $(SIM_ALT_RESULT_DIR)/$(word 2,$(subst |, ,$(p))): | $(SIM_ALT_RESULT_DIR)/$(word 1,$(subst |, ,$(p))))))
 
 sim-alt-run: $(addprefix $(SIM_ALT_RESULT_DIR)/,$(SIM_ALT_TESTS))
 
@@ -106,9 +114,10 @@ sim-alt-all:
 # feature, for the check of every landing
 SIM_ALT_CI_EXTRA = top_soft_latency top_enc_loop top_combine_two_reads top_reg_reset_first \
                    top_mixed_apply
-SIM_ALT_CI_TESTS = $(sort $(foreach k,$(sort $(foreach t,$(SIM_ALT_TESTS),$(call test_key,$(t)))), \
-  $(firstword $(foreach t,$(SIM_ALT_TESTS),$(if $(filter $(k),$(call test_key,$(t))),$(t))))) \
-  $(filter $(SIM_ALT_CI_EXTRA),$(SIM_ALT_TESTS)))
+SIM_ALT_CI_POOL = $(filter-out $(RELEASE_TESTS),$(SIM_ALT_TESTS))
+SIM_ALT_CI_TESTS = $(sort $(foreach k,$(sort $(foreach t,$(SIM_ALT_CI_POOL),$(call test_key,$(t)))), \
+  $(firstword $(foreach t,$(SIM_ALT_CI_POOL),$(if $(filter $(k),$(call test_key,$(t))),$(t))))) \
+  $(filter $(SIM_ALT_CI_EXTRA),$(SIM_ALT_CI_POOL)))
 
 sim-alt-ci:
 	@$(MAKE) --no-print-directory sim-alt-all SIM_ALT_TESTS="$(SIM_ALT_CI_TESTS)"
