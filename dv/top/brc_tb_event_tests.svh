@@ -69,13 +69,19 @@ task automatic deadline_run(string name, int count, bit check_deadline, brc_read
 endtask
 
 task automatic test_deadline5();
+  int count;
+  count = 2000;
+  void'($value$plusargs("words=%d", count));
   max_cycles = 2000000;
-  deadline_run("deadline5", 2000, 1, READY_ALWAYS, 100);
+  deadline_run("deadline5", count, 1, READY_ALWAYS, 100);
 endtask
 
 task automatic test_deadline5_ready70();
+  int count;
+  count = 2000;
+  void'($value$plusargs("words=%d", count));
   max_cycles = 2000000;
-  deadline_run("deadline5_ready70", 2000, 0, READY_RANDOM, 70);
+  deadline_run("deadline5_ready70", count, 0, READY_RANDOM, 70);
 endtask
 
 // Completion records: fill, drop, pop, then pops that meet pushes

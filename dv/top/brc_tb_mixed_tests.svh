@@ -1223,7 +1223,8 @@ task automatic test_mixed_random();
   comb_slot_view_t view;
 
   words_total = 700;
-  messages_total = 220;
+  void'($value$plusargs("words=%d", words_total));
+  messages_total = words_total * 220 / 700;
   max_cycles = 1500000;
   comb_slots_clear();
   comb_profile(0, 458, 410, 1);
