@@ -34,13 +34,15 @@ reduced_PARAMS := $(full_PARAMS) $(PNR_PARAMS)
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: help lint test test-run coverage-report list-tests sim-alt elab synth pnr coverage formal \
-        mutants mutants-ci format clean tool-versions sim-alt-all FORCE
+.PHONY: help lint test test-run coverage-report list-tests list-release-tests sim-alt elab synth pnr \
+        coverage formal mutants mutants-ci release release-test format clean tool-versions sim-alt-all FORCE
 
 help:
 	@echo "Targets:"
 	@echo "  lint         Verilator -Wall and slang on every build"
-	@echo "  test         all tests (TESTS_ONLY=name runs one)"
+	@echo "  test         the CI tests (TESTS_ONLY=name runs one, of either set)"
+	@echo "  release-test the long figure runs that make test leaves out"
+	@echo "  release      release-test and every step outside CI, before each release"
 	@echo "  sim-alt      one test in the second simulator (TEST=name)"
 	@echo "  sim-alt-all  every simulation test in the second simulator"
 	@echo "  sim-alt-ci   one test of each testbench and build in the second simulator"
@@ -107,15 +109,38 @@ TEST_TIMEOUT ?= 900
 
 TESTS :=
 PYTESTS :=
+RELEASE_TESTS :=
+
+# Move the registered test $(1) to the release set, and run it in CI as $(1)_short with the
+# arguments $(2) in place of its own of the same names
+define SHORT_RUN
+RELEASE_TESTS += $(1)
+TESTS += $(1)_short
+$(1)_short_TB := $$($(1)_TB)
+$(1)_short_TOP := $$($(1)_TOP)
+$(1)_short_C := $$($(1)_C)
+$(1)_short_BUILD := $$($(1)_BUILD)
+$(1)_short_ARGS := $$(filter-out $(foreach a,$(2),$(firstword $(subst =, ,$(a)))=%),$$($(1)_ARGS)) $(2)
+endef
+
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
 # Python checks run as tests of their own, by <name>_CMD
 TESTS += $(PYTESTS)
 
+# Tests named in RELEASE_TESTS are the long figure runs. make test leaves them out, and
+# make release-test runs them alone. TESTS_ONLY may name any test.
+SUITE ?= ci
+ifeq ($(SUITE),release)
+SUITE_TESTS := $(filter $(RELEASE_TESTS),$(TESTS))
+else
+SUITE_TESTS := $(filter-out $(RELEASE_TESTS),$(TESTS))
+endif
+
 ifneq ($(TESTS_ONLY),)
 RUN_TESTS := $(filter $(TESTS_ONLY),$(TESTS))
 else
-RUN_TESTS := $(TESTS)
+RUN_TESTS := $(SUITE_TESTS)
 endif
 
 # Testbench tasks are not copied into every caller ahead of need, which cuts the
@@ -262,6 +287,10 @@ test:
 list-tests:
 	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\t%s\n' '$(t)' '$($(t)_TB)' '$($(t)_TOP)' '$(call test_build,$(t))' '$($(t)_C)' '$($(t)_ARGS)';)
 
+# The long figure runs, which make test leaves out
+list-release-tests:
+	@$(foreach t,$(filter $(RELEASE_TESTS),$(TESTS)),echo '$(t)';)
+
 # ---------------------------------------------------------------------------
 # Mutants
 
@@ -270,6 +299,31 @@ mutants:
 
 mutants-ci:
 	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt
+
+# ---------------------------------------------------------------------------
+# Release
+#
+# Everything that CI leaves out, run before each release: the long figure runs, every mutant
+# row, every test in the second simulator, Chase agreement at scale, the adaptation figure,
+# full-size synthesis and the layout. A failed step does not stop the steps after it.
+
+RELEASE_STEPS := release-test mutants sim-alt-all chase adapt-figure synth pnr
+
+release-test:
+	@$(MAKE) --no-print-directory test SUITE=release
+
+release:
+	@failed=""; \
+	for step in $(RELEASE_STEPS); do \
+	  echo "release: make $$step"; start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$step; then \
+	    echo "release: make $$step passed in $$(($$(date +%s) - start)) s"; \
+	  else \
+	    echo "release: make $$step FAILED after $$(($$(date +%s) - start)) s"; failed="$$failed $$step"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "release: failed:$$failed"; exit 1; fi; \
+	echo "release: every step passed"
 
 # ---------------------------------------------------------------------------
 # Coverage

@@ -73,3 +73,16 @@ include dv/top/chase.mk
 
 # Encoder, combining and register scenarios
 include $(sort $(wildcard dv/top/*_tests.mk))
+
+# Long figure runs, in make release only, and their short runs in CI
+$(eval $(call SHORT_RUN,top_deadline5,+words=400))
+$(eval $(call SHORT_RUN,top_deadline5_ready70,+words=400))
+$(eval $(call SHORT_RUN,top_deadline5_soft,+words=300))
+$(eval $(call SHORT_RUN,top_deadline5_soft_one,+words=300))
+$(eval $(call SHORT_RUN,top_deadline4_soft,+words=200))
+$(eval $(call SHORT_RUN,top_deadline4_soft_one,+words=200))
+$(eval $(call SHORT_RUN,top_soft_single_stream,+words=500))
+$(eval $(call SHORT_RUN,top_mixed_random,+words=200))
+$(eval $(call SHORT_RUN,top_mixed_random_s2,+words=200))
+$(eval $(call SHORT_RUN,top_mixed_random_hard,+words=200))
+$(eval $(call SHORT_RUN,top_mixed_random_hardnc,+words=200))
