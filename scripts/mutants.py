@@ -12,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -43,6 +44,10 @@ TYPED_DECLARATION = re.compile(
 )
 GENERATE_HEADER = re.compile(r"^(end\s+else\s+)?if\s*\(.*\)\s*begin\s*:\s*g_\w+$")
 CONSTANT_LIST = re.compile(r"^['{}\d,_\s]+$")
+
+# Lines of a test log that report a failed check or a failed assertion, and its pass line
+FAILED_CHECK = re.compile(r"^(\[\d+\]\s*)?(ERROR|FAIL)\b|^%(Error|Fatal)\b")
+PASS_LINE = re.compile(r"^PASS\b")
 
 
 # ---------------------------------------------------------------------------
@@ -189,7 +194,7 @@ def list_tests():
         fields = text.split("\t")
         if len(fields) != 6:
             sys.exit(f"mutants: cannot parse test line: {text}")
-        tests[fields[0]] = {"tb": fields[1], "top": fields[2]}
+        tests[fields[0]] = {"tb": fields[1], "top": fields[2], "build": fields[3], "args": fields[5]}
     return tests
 
 
@@ -425,30 +430,107 @@ def prepare_tree(work):
             (work / name).symlink_to(ROOT / name)
 
 
-def run_test(tree, test, timeout, jobs):
+def test_key(test):
+    return f"{test['top']}.{test['build']}"
+
+
+def test_seed(test):
+    match = re.search(r"(?:^|\s)\+seed=(\d+)", test["args"])
+    return match.group(1) if match else "1"
+
+
+def build_bench(tree, name, test, jobs):
+    # Build only the testbench of the test, at -O0 and without coverage, because a copy
+    # runs once and its build costs more than its run
     started = time.monotonic()
+    status_file = tree / "build" / "sim" / test_key(test) / "build.status"
     result = subprocess.run(
         [
             "make",
             "--no-print-directory",
-            "test",
             "BUILD_DIR=build",
-            f"TESTS_ONLY={test}",
-            f"TEST_TIMEOUT={timeout}",
+            f"TESTS_ONLY={name}",
+            "COVERAGE=0",
+            "SIM_O1_BUILDS=",
             f"JOBS={jobs}",
+            str(status_file.relative_to(tree)),
         ],
         cwd=tree,
         capture_output=True,
         text=True,
         check=False,
     )
-    elapsed = time.monotonic() - started
-    result_file = tree / "build" / "sim" / "results" / test
-    outcome = result_file.read_text().strip() if result_file.exists() else "FAIL no result"
     (tree / "build").mkdir(exist_ok=True)
     (tree / "build" / "make.log").write_text(result.stdout + result.stderr)
+    status = status_file.read_text().strip() if status_file.exists() else "build failed, no build status"
+    return status, time.monotonic() - started
+
+
+def run_bench(tree, name, test, timeout, stop_early):
+    # Run the binary and, when stop_early is set, end it at the first failed check
+    command = [
+        str(tree / "build" / "sim" / test_key(test) / "sim"),
+        *test["args"].split(),
+        f"+verilator+seed+{test_seed(test)}",
+        "+verilator+rand+reset+2",
+    ]
+    log_path = tree / "build" / f"{name}.log"
+    started = time.monotonic()
+    stdbuf = shutil.which("stdbuf")
+    if stdbuf:
+        command = [stdbuf, "-oL", "-eL"] + command
+    process = subprocess.Popen(
+        command,
+        cwd=tree,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        errors="replace",
+        start_new_session=True,
+    )
+    failed_line = None
+    passed = False
+    timed_out = threading.Event()
+
+    def stop():
+        timed_out.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    with log_path.open("w") as log:
+        for line in process.stdout:
+            log.write(line)
+            if FAILED_CHECK.match(line):
+                failed_line = failed_line or line.strip()
+                if stop_early:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    break
+            elif PASS_LINE.match(line):
+                passed = True
+        process.stdout.close()
+    rc = process.wait()
+    timer.cancel()
+    elapsed = time.monotonic() - started
+    if failed_line and stop_early:
+        return f"FAIL stopped at: {failed_line[:120]}", elapsed, failed_line
+    if timed_out.is_set():
+        return f"FAIL timeout after {timeout} s", elapsed, failed_line
+    if rc != 0:
+        return f"FAIL exit code {rc}", elapsed, failed_line
+    if not passed:
+        return "FAIL no PASS line", elapsed, failed_line
+    return "PASS", elapsed, failed_line
+
+
+def run_test(tree, name, test, timeout, jobs, stop_early):
+    build, build_time = build_bench(tree, name, test, jobs)
+    if build != "ok":
+        remove_builds(tree)
+        return f"FAIL {build}", build_time
+    outcome, run_time, _ = run_bench(tree, name, test, timeout, stop_early)
     remove_builds(tree)
-    return outcome, elapsed
+    return outcome, build_time + run_time
 
 
 def remove_builds(tree):
@@ -521,7 +603,7 @@ def is_equivalent(row):
     return row["status"].split()[:1] == ["equivalent"]
 
 
-def run_row(row, work_root, timeout, jobs):
+def run_row(row, work_root, tests, quiet_tests, timeout, jobs):
     tree = work_root / row["id"]
     prepare_tree(tree)
     target = tree / row["file"]
@@ -543,7 +625,8 @@ def run_row(row, work_root, timeout, jobs):
     if is_equivalent(row):
         state, detail, elapsed = run_proof(tree, row, timeout, jobs)
         return state, f"{detail} ({elapsed:.0f} s)"
-    outcome, elapsed = run_test(tree, row["test"], timeout, jobs)
+    test = row["test"]
+    outcome, elapsed = run_test(tree, test, tests[test], timeout, jobs, test in quiet_tests)
     return classify(outcome), f"{outcome} ({elapsed:.0f} s)"
 
 
@@ -575,28 +658,42 @@ def run(args):
     work_root.mkdir(parents=True, exist_ok=True)
     tests = list_tests()
 
-    # Check that each test passes on the unchanged design
+    # Check that each test passes on the unchanged design, with one build of each testbench.
+    # A test whose passing log has no failure line may be stopped at its first one.
     baseline = {}
-    known_tests = []
+    quiet_tests = set()
+    by_key = {}
     for test in sorted({row["test"] for row in rows if not is_equivalent(row)}):
         if test not in tests:
             baseline[test] = "unknown test"
             print(f"mutants: baseline {test}: unknown test")
         else:
-            known_tests.append(test)
+            by_key.setdefault(test_key(tests[test]), []).append(test)
 
-    def run_baseline(test):
-        tree = work_root / f"baseline_{test}"
+    def run_baseline(key):
+        names = by_key[key]
+        tree = work_root / f"baseline_{key}"
         prepare_tree(tree)
-        return run_test(tree, test, args.timeout, args.jobs)
+        build, elapsed = build_bench(tree, names[0], tests[names[0]], args.jobs)
+        outcomes = {}
+        for name in names:
+            if build != "ok":
+                outcomes[name] = (f"FAIL {build}", False, 0.0)
+                continue
+            outcome, run_time, failed_line = run_bench(tree, name, tests[name], args.timeout, False)
+            outcomes[name] = (outcome, failed_line is None, run_time)
+        remove_builds(tree)
+        return key, elapsed, outcomes
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        futures = {pool.submit(run_baseline, test): test for test in known_tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            outcome, elapsed = future.result()
-            baseline[test] = outcome
-            print(f"mutants: baseline {test}: {outcome} ({elapsed:.0f} s)")
+        for key, elapsed, outcomes in pool.map(run_baseline, sorted(by_key)):
+            print(f"mutants: baseline build {key} ({elapsed:.0f} s)")
+            for name, (outcome, quiet, run_time) in outcomes.items():
+                baseline[name] = outcome
+                if quiet:
+                    quiet_tests.add(name)
+                note = "" if quiet else ", prints failure lines when it passes, so runs to its end"
+                print(f"mutants: baseline {name}: {outcome} ({run_time:.0f} s{note})")
 
     results = {}
     runnable = [row for row in rows if is_equivalent(row) or baseline.get(row["test"]) == "PASS"]
@@ -606,7 +703,8 @@ def run(args):
     workers = max(1, args.parallel)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {
-            pool.submit(run_row, row, work_root, args.timeout, args.jobs): row for row in runnable
+            pool.submit(run_row, row, work_root, tests, quiet_tests, args.timeout, args.jobs): row
+            for row in runnable
         }
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -646,7 +744,7 @@ def main():
     parser.add_argument("--waivers", default=str(WAIVERS_DEFAULT))
     parser.add_argument("--work", default=str(WORK_DEFAULT))
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test run or proof in s")
-    parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--parallel", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--jobs", type=int, default=2, help="build jobs of each run")
     args = parser.parse_args()
 
