@@ -149,6 +149,14 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
                        -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include
 
+# The simulator joins its C++ into as many files as it has build jobs unless
+# SIM_GROUPS is set. The mutant runner sets it, so that a copy recompiles only the
+# few files that hold the changed module and takes the rest from the compiler cache.
+SIM_GROUPS ?=
+ifneq ($(SIM_GROUPS),)
+VERILATOR_SIM_FLAGS += --output-groups $(SIM_GROUPS)
+endif
+
 # C++ optimization of each testbench build. Compile time dominates the short
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
 # The builds with long runs compile their evaluation code at -O1. Set-up code,

@@ -23,6 +23,10 @@ WORK_DEFAULT = ROOT / "build" / "mutants"
 EQUIV_DIR = ROOT / "dv" / "mutants_equiv"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 
+# C++ files of a copy's build, more than its build jobs, so that a change to one module
+# leaves most of them to the compiler cache
+SIM_GROUPS = 16
+
 # Lines a mutant's text may move by edits above it and still be found
 MOVE_WINDOW = 40
 MAX_WAIVERS = 2
@@ -452,6 +456,7 @@ def build_bench(tree, name, test, jobs):
             f"TESTS_ONLY={name}",
             "COVERAGE=0",
             "SIM_O1_BUILDS=",
+            f"SIM_GROUPS={SIM_GROUPS}",
             f"JOBS={jobs}",
             str(status_file.relative_to(tree)),
         ],
@@ -692,7 +697,7 @@ def run(args):
                 baseline[name] = outcome
                 if quiet:
                     quiet_tests.add(name)
-                note = "" if quiet else ", prints failure lines when it passes, so runs to its end"
+                note = "" if quiet or outcome != "PASS" else ", prints failure lines when it passes"
                 print(f"mutants: baseline {name}: {outcome} ({run_time:.0f} s{note})")
 
     results = {}

@@ -26,10 +26,12 @@ $(eval $(call TOP_TEST_AS,top_verdict_hole_s2,verdict_hole,2,full))
 $(eval $(call TOP_TEST_AS,top_hard_b2b_hard,hard_b2b,1,hard))
 $(eval $(call TOP_TEST_AS,top_hard_b2b_hardnc,hard_b2b,1,hardnc))
 
-# Reduced build of the layout, with a shorter deadline run
+# Reduced build of the layout, with a shorter deadline run. Both run in make release only,
+# beside the layout, and their scenarios run in CI in the shipped builds.
 $(eval $(call TOP_TEST_AS,top_hard_b2b_reduced,hard_b2b,1,reduced))
 $(eval $(call TOP_TEST_AS,top_deadline5_soft_reduced,deadline5_soft,1,reduced))
 top_deadline5_soft_reduced_ARGS += +words=320
+RELEASE_TESTS += top_hard_b2b_reduced top_deadline5_soft_reduced
 
 # Deadlines, records, interrupts and counters
 TOP_EVENT_TESTS := deadline5 deadline5_ready70 records irq counters mixed_deadline \

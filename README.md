@@ -110,18 +110,20 @@ the simulation builds. `.ci/run` installs the Python packages into a virtual
 environment under `build/` and runs the CI steps: `make lint`, `make test`,
 `make coverage-report`, `make elab`, `make formal`, `make sim-alt-ci` and
 `make mutants-ci`. On a machine with six or more cores the proofs run beside
-the tests. A run needs about 3 GB of disk under `build/`, because each
-testbench build deletes its precompiled headers once it links and each mutant
-copy deletes its builds once its test ends.
+the tests, and on a smaller one after them. A run needs about 3 GB of disk
+under `build/`, because each testbench build deletes its precompiled headers
+once it links and each mutant copy deletes its builds once its test ends.
 
 | Command | What it does |
 | --- | --- |
-| `make test` | every unit and top-level test and the Python checks, each writing coverage data. It closes with "N passed, M failed" |
-| `make test TESTS_ONLY=top_hard_b2b` | one test |
+| `make test` | the CI set: every unit and top-level test and the Python checks, with the short run of each long scenario, each writing coverage data. It closes with "N passed, M failed" |
+| `make test TESTS_ONLY=top_hard_b2b` | one test, of the CI or the release set |
+| `make release-test` | the long figure runs that `make test` leaves out (table below) |
+| `make release` | everything outside CI, run before each release: `make release-test`, `make mutants`, `make sim-alt-all`, `make chase`, `make adapt-figure`, `make synth` and `make pnr`. A failed step does not stop the steps after it, and the target fails at the end |
 | `make lint` | Verilator `-Wall` and slang on the four builds |
 | `make elab` | synthesis design-rule check of the four builds (latches, loops, undriven and multiply driven nets) |
 | `make formal` | scheduler and selector proofs |
-| `make formal-sched-cover` | reachability of the scheduler's soft-job states, outside CI |
+| `make formal-sched-cover` | reachability of the scheduler's soft-job states, on request only, because it does not finish |
 | `make chase` | Chase agreement of the soft path at scale, outside CI |
 | `make adapt-figure` | threshold adaptation at working probe periods on the reference model, outside CI |
 | `make coverage-report` | line, branch and cover-point coverage from the data of the last `make test` |
@@ -136,6 +138,56 @@ copy deletes its builds once its test ends.
 
 Set `PYTHON` to an interpreter that has galois when you run `make test`
 outside CI.
+
+### Release-only tests
+
+The tests below run only in `make release`, which must pass before each
+release. CI runs every one of their scenarios on every landing, as a short run
+with the same seed and checks and fewer words (`+words`). The figures that the
+long runs measure name `make release` in the results table.
+
+| Release-only test | Build | Words | CI run | Words in CI |
+| --- | --- | --- | --- | --- |
+| top_deadline5 | two engines | 2,000 | top_deadline5_short | 400 |
+| top_deadline5_ready70 | two engines | 2,000 | top_deadline5_ready70_short | 400 |
+| top_deadline5_soft | two engines | 1,500 | top_deadline5_soft_short | 300 |
+| top_deadline5_soft_one | one engine | 1,500 | top_deadline5_soft_one_short | 300 |
+| top_deadline4_soft | two engines | 640 | top_deadline4_soft_short | 200 |
+| top_deadline4_soft_one | one engine | 640 | top_deadline4_soft_one_short | 200 |
+| top_soft_single_stream | two engines | 1,500 | top_soft_single_stream_short | 500 |
+| top_mixed_random | two engines | 700 | top_mixed_random_short | 200 |
+| top_mixed_random_s2 | two engines, seed 2 | 700 | top_mixed_random_s2_short | 200 |
+| top_mixed_random_hard | hard only | 700 | top_mixed_random_hard_short | 200 |
+| top_mixed_random_hardnc | hard only, no combining | 700 | top_mixed_random_hardnc_short | 200 |
+| top_hard_b2b_reduced | laid-out size | whole scenario | top_hard_b2b in the shipped builds | whole scenario |
+| top_deadline5_soft_reduced | laid-out size | 320 | top_deadline5_soft_short | 300 |
+
+The two tests of the laid-out size (P = 2, OBUF_SLOTS = 8) need a testbench
+build of their own, so they run beside `make pnr` in the release, and their
+scenarios run in CI in the shipped builds.
+
+`make list-release-tests` prints the set. You move a test to it with one line
+in its `test.mk`, `$(eval $(call SHORT_RUN,name,+words=N))`, which also
+registers `name_short` for CI.
+
+### Simulation builds
+
+Each testbench is built once for each build that its tests name, and every
+test of that build runs on the one binary. The C++ of the builds whose tests
+run long is compiled at -O1 (`SIM_O1_BUILDS` in the Makefile), and the rest at
+-O0. The top-level testbench with two engines took about 250 s of processor
+time to build at -O0 and more than 700 s at -O1. Every CI build counts line,
+branch and cover-point coverage, because `make coverage-report` needs the data
+of every test in the CI set. The compiler cache lives in `build/ccache`, so a
+clean clone starts it empty and it serves the builds and mutant copies of one
+run.
+
+The mutant runner builds the testbench of each test that its rows name once
+for the baseline, then builds each mutant copy with that testbench only, at
+-O0, without coverage and with its C++ in 16 files, so that the cache supplies
+every file that the planted fault leaves unchanged. A copy stops at the first
+failed check or assertion in its log, which kills the mutant. A test whose
+passing log already holds such a line runs to its end instead.
 
 ## Measured results
 
@@ -157,7 +209,7 @@ where a row says otherwise. Targets are the specification's.
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
 | Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
-| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 78, corrected 58, refused 12, expired 0; one engine 47, 32, 43, 0. One in 25: two engines 27, 18, 1, 0; one engine 18, 13, 10, 0 | `make test` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one) |
+| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 78, corrected 58, refused 12, expired 0; one engine 47, 32, 43, 0. One in 25: two engines 27, 18, 1, 0; one engine 18, 13, 10, 0 | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | two engines: (512, 504) 37 admitted, 37 corrected, 18 refused, 0 expired; (498, 482) 27, 27, 28, 0. One engine: (512, 504) 20, 20, 35, 0 | `make test` (top_soft_dr20, top_soft_dr20_b, top_soft_dr20_one) |
 | Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 63 corrected, 23 soft failed and 25 refused in the sweep, 52 corrected and 8 soft failed with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
 | Expiry of every pending job in one cycle at 64 slots (ten with two engines, seven with one), from the expiry test to the end of the job | ≤ 11 cycles with two engines (word final ≤ 12), ≤ 8 with one (≤ 9) | the last ends 11 cycles after the expiry with two engines and 8 with one; at the top level ten pending jobs (seven with one engine) expired together with no deadline missed | `make test` (sched_soft_expire_ten, sched_soft_expire_seven, top_engine_expire_ten, top_engine_expire_ten_one) |
@@ -168,9 +220,9 @@ where a row says otherwise. Targets are the specification's.
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
-| Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make test` (top_hard_b2b_reduced) |
-| Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make test` (top_deadline5_soft_reduced) |
-| Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make test` (top_deadline5) |
+| Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make release` (top_hard_b2b_reduced) |
+| Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make release` (top_deadline5_soft_reduced) |
+| Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make release` (top_deadline5; a 400-word run in `make test`) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
 | Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; measured on the release 1.0 tree in 1,321 s and 3,966 s of processor time with 4 processes, and not rerun on this tree, whose soft decoding differs only in the reliabilities that the commit writes; top_chase and top_chase_check rerun in `make test`) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
