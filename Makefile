@@ -207,8 +207,22 @@ tb_params = $(foreach p,$($(2)_PARAMS),$(if $(call declares_param,$(1),$(word 1,
 # that the other tests still run. The precompiled headers are deleted once
 # the simulator links, because they take nine tenths of a build folder's
 # disk space, and the compiler cache gives them back when the build is redone.
+# The reference model is compiled once, at -O2, and linked into every build that
+# calls it, because the soft tests spend much of their time in it and the -O0
+# builds would otherwise run it unoptimized. It stays C++, as the simulator's own
+# compile of it was.
+MODEL_SRC := dv/model/brc_model.c
+MODEL_OBJ := $(SIM_DIR)/model/brc_model.o
+SIM_CXX ?= c++
+
+$(MODEL_OBJ): $(MODEL_SRC) dv/model/brc_model.h
+	@mkdir -p $(@D)
+	@$(OBJCACHE) $(SIM_CXX) -x c++ -O2 -c -o $@ $<
+
+sim_sources = $(foreach c,$(1),$(if $(filter $(MODEL_SRC),$(c)),$(CURDIR)/$(MODEL_OBJ),$(c)))
+
 define SIM_BUILD_RULE
-$(SIM_DIR)/$(1)/build.status: FORCE
+$(SIM_DIR)/$(1)/build.status: FORCE $(if $(filter $(MODEL_SRC),$(3)),$(MODEL_OBJ))
 	@mkdir -p $(SIM_DIR)/$(1) $(SIM_LOG_DIR)
 	@echo "build: $(1)"
 	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(TEST_BUILDS))" ]; then \
@@ -217,7 +231,7 @@ $(SIM_DIR)/$(1)/build.status: FORCE
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
 	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
-	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) $(COV_C) \
+	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(call sim_sources,$(3)) $(COV_C) \
 	     $(foreach c,$(3),-CFLAGS -I$(CURDIR)/$(dir $(c))) \
 	     > $(SIM_LOG_DIR)/build_$(1).log 2>&1; then \
 	  echo ok > $$@; \
@@ -306,7 +320,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py --run
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt
+	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt --baseline-from $(SIM_DIR)
 
 # ---------------------------------------------------------------------------
 # Release

@@ -675,6 +675,30 @@ def run(args):
         else:
             by_key.setdefault(test_key(tests[test]), []).append(test)
 
+    # Take the baseline of a test from the last make test of this tree where that run is newer
+    # than every source, which saves a build of each testbench in CI
+    if args.baseline_from:
+        sim = Path(args.baseline_from)
+        newest = max(path.stat().st_mtime for folder in ("rtl", "dv") for path in (ROOT / folder).rglob("*")
+                     if path.is_file())
+        for key in list(by_key):
+            for name in list(by_key[key]):
+                result_file = sim / "results" / name
+                log_file = sim / "logs" / f"{name}.log"
+                if not (result_file.is_file() and log_file.is_file()):
+                    continue
+                if result_file.read_text().strip() != "PASS" or result_file.stat().st_mtime < newest:
+                    continue
+                baseline[name] = "PASS"
+                log_text = log_file.read_text(errors="replace").splitlines()
+                quiet = not any(FAILED_CHECK.match(line) for line in log_text)
+                if quiet:
+                    quiet_tests.add(name)
+                by_key[key].remove(name)
+                print(f"mutants: baseline {name}: PASS in the last make test")
+            if not by_key[key]:
+                del by_key[key]
+
     def run_baseline(key):
         names = by_key[key]
         tree = work_root / f"baseline_{key}"
@@ -744,6 +768,7 @@ def main():
     parser.add_argument("--files", help="draw only from these files (paths from the top), comma separated")
     parser.add_argument("--run", action="store_true", help="apply and run the rows")
     parser.add_argument("--units-file", help="run only rows of the units listed in this file")
+    parser.add_argument("--baseline-from", help="simulation folder of the last make test, whose passing tests need no baseline run")
     parser.add_argument("--ids", help="run only these row ids, comma separated")
     parser.add_argument("--table", default=str(TABLE_DEFAULT))
     parser.add_argument("--waivers", default=str(WAIVERS_DEFAULT))
