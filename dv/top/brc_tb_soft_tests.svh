@@ -1058,7 +1058,6 @@ task automatic test_soft_single_stream();
 
   max_cycles = 1000000;
   count = 1500;
-  void'($value$plusargs("words=%d", count));
   failed = 0;
   for (int i = 0; i < count; i++) begin
     if (rng.chance(5)) begin

@@ -154,7 +154,6 @@ long runs measure name `make release` in the results table.
 | top_deadline5_soft_one | one engine | 1,500 | top_deadline5_soft_one_short | 300 |
 | top_deadline4_soft | two engines | 640 | top_deadline4_soft_short | 200 |
 | top_deadline4_soft_one | one engine | 640 | top_deadline4_soft_one_short | 200 |
-| top_soft_single_stream | two engines | 1,500 | top_soft_single_stream_short | 500 |
 | top_mixed_random | two engines | 700 | top_mixed_random_short | 200 |
 | top_mixed_random_s2 | two engines, seed 2 | 700 | top_mixed_random_s2_short | 200 |
 | top_mixed_random_hard | hard only | 700 | top_mixed_random_hard_short | 200 |
