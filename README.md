@@ -177,16 +177,18 @@ run long is compiled at -O1 (`SIM_O1_BUILDS` in the Makefile), and the rest at
 -O0. The top-level testbench with two engines took about 250 s of processor
 time to build at -O0 and more than 700 s at -O1. Every CI build counts line,
 branch and cover-point coverage, because `make coverage-report` needs the data
-of every test in the CI set. The compiler cache lives in `build/ccache`, so a
-clean clone starts it empty and it serves the builds and mutant copies of one
-run.
+of every test in the CI set. The reference model is compiled once at -O2 and linked
+into every build that calls it, because the soft tests spend much of their time
+in it. The compiler cache lives in `build/ccache`, so a clean clone starts it
+empty and it serves the builds and mutant copies of one run.
 
-The mutant runner builds the testbench of each test that its rows name once
-for the baseline, then builds each mutant copy with that testbench only, at
--O0, without coverage and with its C++ in 16 files, so that the cache supplies
-every file that the planted fault leaves unchanged. A copy stops at the first
-failed check or assertion in its log, which kills the mutant. A test whose
-passing log already holds such a line runs to its end instead.
+`make mutants-ci` takes the baseline of each test from the `make test` that CI
+ran just before, and `make mutants` builds the testbench of each test that its
+rows name once for the baseline. Each mutant copy then builds that testbench
+only, at -O0, without coverage and with its C++ in 16 files, so that the cache
+supplies every file that the planted fault leaves unchanged. A copy stops at
+the first failed check or assertion in its log, which kills the mutant. A test
+whose passing log already holds such a line runs to its end instead.
 
 ## Measured results
 
