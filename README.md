@@ -302,14 +302,16 @@ where a row says otherwise. Targets are the specification's.
   because every ASAP7 flip-flop stores the complement of its input, and the
   synthesized against the routed netlist with the rule on (tools/README.rst
   gives the reason).
-* CI time was measured on a clean clone of this tree (its last commit before
-  the README's layout figures). On an 8-core machine `.ci/run` passed in
+* CI time was measured on a clean clone of an earlier tree, before the long
+  figure runs moved to `make release`. On an 8-core machine `.ci/run` passed in
   1,615 s with 11,033 s of processor time (lint 78 s, test 1,111 s with 298
   tests, the proofs beside them 253 s, sim-alt-ci 57 s, mutants-ci 331 s with
-  44 rows). It was not timed on 2 cores. From the processor time it needs
-  about 95 minutes there, inside the 120-minute limit but with little to
-  spare; the one-engine figure tests and the new top-level scenarios added
-  most of the growth.
+  44 rows). The CI set of this tree has not been timed as a whole. From the
+  runs that were cut it is estimated at about 10,000 s of processor time, which
+  is still about 85 minutes on 2 cores, above the 60 minutes aimed at. The
+  testbench builds (about 4,500 s) and the top-level scenarios that have no
+  length setting (soft_expire_sweep, soft_saturate, soft_budget_sweep,
+  soft_mixed_profiles, chase, soft_single_stream) are the largest parts left.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
