@@ -34,13 +34,15 @@ reduced_PARAMS := $(full_PARAMS) $(PNR_PARAMS)
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: help lint test test-run coverage-report list-tests sim-alt elab synth pnr coverage formal \
-        mutants mutants-ci format clean tool-versions sim-alt-all FORCE
+.PHONY: help lint test test-run coverage-report list-tests list-release-tests sim-alt elab synth pnr \
+        coverage formal mutants mutants-ci release release-test format clean tool-versions sim-alt-all FORCE
 
 help:
 	@echo "Targets:"
 	@echo "  lint         Verilator -Wall and slang on every build"
-	@echo "  test         all tests (TESTS_ONLY=name runs one)"
+	@echo "  test         the CI tests (TESTS_ONLY=name runs one, of either set)"
+	@echo "  release-test the long figure runs that make test leaves out"
+	@echo "  release      release-test and every step outside CI, before each release"
 	@echo "  sim-alt      one test in the second simulator (TEST=name)"
 	@echo "  sim-alt-all  every simulation test in the second simulator"
 	@echo "  sim-alt-ci   one test of each testbench and build in the second simulator"
@@ -107,15 +109,38 @@ TEST_TIMEOUT ?= 900
 
 TESTS :=
 PYTESTS :=
+RELEASE_TESTS :=
+
+# Move the registered test $(1) to the release set, and run it in CI as $(1)_short with the
+# arguments $(2) in place of its own of the same names
+define SHORT_RUN
+RELEASE_TESTS += $(1)
+TESTS += $(1)_short
+$(1)_short_TB := $$($(1)_TB)
+$(1)_short_TOP := $$($(1)_TOP)
+$(1)_short_C := $$($(1)_C)
+$(1)_short_BUILD := $$($(1)_BUILD)
+$(1)_short_ARGS := $$(filter-out $(foreach a,$(2),$(firstword $(subst =, ,$(a)))=%),$$($(1)_ARGS)) $(2)
+endef
+
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk))
 
 # Python checks run as tests of their own, by <name>_CMD
 TESTS += $(PYTESTS)
 
+# Tests named in RELEASE_TESTS are the long figure runs. make test leaves them out, and
+# make release-test runs them alone. TESTS_ONLY may name any test.
+SUITE ?= ci
+ifeq ($(SUITE),release)
+SUITE_TESTS := $(filter $(RELEASE_TESTS),$(TESTS))
+else
+SUITE_TESTS := $(filter-out $(RELEASE_TESTS),$(TESTS))
+endif
+
 ifneq ($(TESTS_ONLY),)
 RUN_TESTS := $(filter $(TESTS_ONLY),$(TESTS))
 else
-RUN_TESTS := $(TESTS)
+RUN_TESTS := $(SUITE_TESTS)
 endif
 
 # Testbench tasks are not copied into every caller ahead of need, which cuts the
@@ -123,6 +148,14 @@ endif
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
                        -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include
+
+# The simulator joins its C++ into as many files as it has build jobs unless
+# SIM_GROUPS is set. The mutant runner sets it, so that a copy recompiles only the
+# few files that hold the changed module and takes the rest from the compiler cache.
+SIM_GROUPS ?=
+ifneq ($(SIM_GROUPS),)
+VERILATOR_SIM_FLAGS += --output-groups $(SIM_GROUPS)
+endif
 
 # C++ optimization of each testbench build. Compile time dominates the short
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
@@ -174,8 +207,22 @@ tb_params = $(foreach p,$($(2)_PARAMS),$(if $(call declares_param,$(1),$(word 1,
 # that the other tests still run. The precompiled headers are deleted once
 # the simulator links, because they take nine tenths of a build folder's
 # disk space, and the compiler cache gives them back when the build is redone.
+# The reference model is compiled once, at -O2, and linked into every build that
+# calls it, because the soft tests spend much of their time in it and the -O0
+# builds would otherwise run it unoptimized. It stays C++, as the simulator's own
+# compile of it was.
+MODEL_SRC := dv/model/brc_model.c
+MODEL_OBJ := $(SIM_DIR)/model/brc_model.o
+SIM_CXX ?= c++
+
+$(MODEL_OBJ): $(MODEL_SRC) dv/model/brc_model.h
+	@mkdir -p $(@D)
+	@$(OBJCACHE) $(SIM_CXX) -x c++ -O2 -c -o $@ $<
+
+sim_sources = $(foreach c,$(1),$(if $(filter $(MODEL_SRC),$(c)),$(CURDIR)/$(MODEL_OBJ),$(c)))
+
 define SIM_BUILD_RULE
-$(SIM_DIR)/$(1)/build.status: FORCE
+$(SIM_DIR)/$(1)/build.status: FORCE $(if $(filter $(MODEL_SRC),$(3)),$(MODEL_OBJ))
 	@mkdir -p $(SIM_DIR)/$(1) $(SIM_LOG_DIR)
 	@echo "build: $(1)"
 	@if [ -z "$(filter $(patsubst .%,%,$(suffix $(1))),$(TEST_BUILDS))" ]; then \
@@ -184,7 +231,7 @@ $(SIM_DIR)/$(1)/build.status: FORCE
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
 	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
-	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(3) $(COV_C) \
+	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(call sim_sources,$(3)) $(COV_C) \
 	     $(foreach c,$(3),-CFLAGS -I$(CURDIR)/$(dir $(c))) \
 	     > $(SIM_LOG_DIR)/build_$(1).log 2>&1; then \
 	  echo ok > $$@; \
@@ -262,6 +309,10 @@ test:
 list-tests:
 	@$(foreach t,$(TESTS),printf '%s\t%s\t%s\t%s\t%s\t%s\n' '$(t)' '$($(t)_TB)' '$($(t)_TOP)' '$(call test_build,$(t))' '$($(t)_C)' '$($(t)_ARGS)';)
 
+# The long figure runs, which make test leaves out
+list-release-tests:
+	@$(foreach t,$(filter $(RELEASE_TESTS),$(TESTS)),echo '$(t)';)
+
 # ---------------------------------------------------------------------------
 # Mutants
 
@@ -269,7 +320,32 @@ mutants:
 	$(PYTHON) scripts/mutants.py --run
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt
+	$(PYTHON) scripts/mutants.py --run --units-file dv/mutants_units.txt --baseline-from $(SIM_DIR)
+
+# ---------------------------------------------------------------------------
+# Release
+#
+# Everything that CI leaves out, run before each release: the long figure runs, every mutant
+# row, every test in the second simulator, Chase agreement at scale, the adaptation figure,
+# full-size synthesis and the layout. A failed step does not stop the steps after it.
+
+RELEASE_STEPS := release-test mutants sim-alt-all chase adapt-figure synth pnr
+
+release-test:
+	@$(MAKE) --no-print-directory test SUITE=release
+
+release:
+	@failed=""; \
+	for step in $(RELEASE_STEPS); do \
+	  echo "release: make $$step"; start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$step; then \
+	    echo "release: make $$step passed in $$(($$(date +%s) - start)) s"; \
+	  else \
+	    echo "release: make $$step FAILED after $$(($$(date +%s) - start)) s"; failed="$$failed $$step"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "release: failed:$$failed"; exit 1; fi; \
+	echo "release: every step passed"
 
 # ---------------------------------------------------------------------------
 # Coverage
