@@ -212,7 +212,9 @@ An APPLY that takes effect in that cycle or later does not change it, even
 while the beat still waits inside the block for a store slot or for the hard
 decoder.
 
-``s_dec_tready_o`` can be low between words and inside a word. It is low while
+``s_dec_tready_o`` can be low between words and inside a word. The stall that
+spaces a word can come before its first beat or after some of its beats. It is
+low while
 the block waits for a free store slot, while it spaces a word behind a longer
 one so that the stages of the hard decoder do not overlap, and while the output is
 stalled and the store is full. With ``m_dec_tready_i`` held high and enough
@@ -396,6 +398,7 @@ soft path, when ρ > n − k − 2, when four jobs are already waiting (whatever
 their engines), or when the admission test under `Deadlines and expiry`_
 fails. A word with reason length
 or profile is not decoded at all, and its output symbols are the hard decisions.
+A word of a disabled profile has reason profile, also when its length is wrong.
 
 Hard path
 ---------
@@ -417,9 +420,11 @@ roots and values match the syndromes, and a wrong word would be marked
 corrected. A passing word leaves as clean or corrected. A failing word leaves
 with its received symbols unless the soft path corrects it.
 
-For a given profile the hard-path latency, from the cycle of a word's last input
-beat to the cycle of its last output beat, is constant whatever the number of
-errors. It holds with ``m_dec_tready_i`` high and no released words of any
+For a given profile and words of 17 symbols or more the hard-path latency, from
+the cycle of a word's last input beat to the cycle of its last output beat, is
+constant whatever the number of errors. A word of 16 symbols or fewer can be
+accepted whole while it waits for the hard decoder, and its latency grows by
+that wait. The latency holds with ``m_dec_tready_i`` high and no released words of any
 stream waiting for the output ahead of the word, which is the case for
 back-to-back hard-path traffic. At (458, 410) it is at most 256 cycles, in both
 output modes. Note that a word leaving the soft path, corrected or expired, is
@@ -443,9 +448,9 @@ Verdict                     +L, with L = P + C + 6
 Pass 2                      Writes store row r at +L+1+r, the last at +L+R
 ==========================  ===================================================
 
-A word's first beat waits at the input only where one of its stages, its rows
+A word's first beat waits inside the block only where one of its stages, its rows
 in the 512-row word buffer or its pass 2 would overlap those of the word before
-it. Back-to-back words of one code therefore start every max(⌈n/4⌉, n − k, 4)
+it. Back-to-back words of one code therefore end every max(⌈n/4⌉, n − k, 4)
 cycles and flow without a stall when ⌈n/4⌉ ≥ n − k and n > 12. A shorter
 code that follows a longer one waits until its pass 2 can start after the
 longer word's pass 2 ends.
@@ -634,21 +639,25 @@ Deadline
 ~~~~~~~~
 
 A word's deadline timestamp D is the cycle in which the decoder input accepts
-the word's last beat, plus its profile's DEADLINE. The last beat is the tlast
+the word's last beat, plus the word's window. The last beat is the tlast
 beat, or the beat holding the n-th symbol when tlast comes later. Timestamps
 use the 24-bit TIME counter and are compared modulo 2^24. The block guarantees
 that the word's last output beat leaves no later than D when
 ``m_dec_tready_i`` is held high, provided that
 
-* DEADLINE is at least the hard-path latency plus EXPIRE_GUARD,
-* streams are mixed as described under `Store and slot reserve`_, and
-* no enabled profile has a DEADLINE shorter than that of another enabled
-  profile by more than ⌈n/4⌉ − out(w), the input beats less the output beats
-  of its own words (out(w) is defined under `Stream urgency`_).
+* the DEADLINE of every enabled profile is at least the hard-path latency plus
+  its EXPIRE_GUARD, and
+* streams are mixed as described under `Store and slot reserve`_.
 
-The last condition allows 12 cycles for (458, 410) in data-only mode and none
-with OUT_PARITY, and one DEADLINE for every profile always meets it. It is
-explained under `Expiry`_.
+This holds for any mix of DEADLINE values and across an APPLY, for the reasons
+given under `Expiry`_.
+
+The window of a word of an enabled profile is the profile's DEADLINE. The
+window of a word whose profile is not enabled is the larger of its DEADLINE and
+DL_min, the smallest DEADLINE of the enabled profiles of the active set (the
+largest DEADLINE of the four profiles when none is enabled). The window is part
+of the profile snapshot of the word's first beat, so an APPLY after that beat
+does not change it. ACT_DEADLINE reads the programmed DEADLINE in either case.
 
 Stream urgency
 ~~~~~~~~~~~~~~
@@ -693,6 +702,78 @@ admission candidate, from the output order and the beats of every stream. The
 expiry and admission rules below take X_s off Ug_s, and they read it a fixed
 number of cycles late, as stated with each rule.
 
+A second sum bounds the work that a shorter deadline can meet. Y is the number
+of output beats still to leave in every stream, the sum over all 32 streams of
+the beats that X_s counts per stream. The total backlog test compares Y with a
+limit formed from the active profiles:
+
+==========  =================================================================
+Term        Value
+==========  =================================================================
+DL_min      Smallest DEADLINE of the enabled profiles, or the largest
+            DEADLINE of the four when none is enabled
+out_max     Largest out(w) of the four profiles, enabled or not, because
+            words of a disabled profile also join streams
+G_max       Largest EXPIRE_GUARD of the enabled profiles, 0 when none is
+            enabled
+M           Margin of 20 beats (below)
+limit       DL_min − out_max − G_max − M, at least 0 and at most 16,383
+==========  =================================================================
+
+A word is long while it is in the block and its window is longer than the
+present DL_min. The test is on while a long word is in the block, from the
+third cycle after the input unit takes the word's store slot with its first
+beat until the slot is freed after the word's last output beat, and while an
+APPLY that lowers DL_min waits (see `APPLY and the total backlog`_). With one
+DEADLINE for every profile no word is long and no APPLY waits, so the test is
+off and the expiry and admission rules are those of release 1.3.
+
+brc_csr forms DL_min and the limit, and brc_sched forms Y, the long flags and
+the test. The scheduler's cycle counts are the following:
+
+* A word is counted in Y from the fifth cycle after it leaves the input unit,
+  and its beats leave Y in the cycle after its release starts. With the input
+  pipeline not held, a word leaves the input unit three cycles after its last
+  beat is accepted.
+* The test reads Y two cycles after it changes, so a change of Y takes effect
+  on expiry and admission four cycles later.
+* A change of ``backlog_limit`` takes effect two cycles later, a change of
+  DL_min two cycles later (the long flags are compared with it in every cycle,
+  so a lower DL_min also marks the words already in the block), and the start
+  of an APPLY wait one cycle later.
+* The scheduler reports Y ≤ limit to brc_csr (``backlog_fits``) three cycles
+  after a change of Y and one cycle after a change of ``backlog_limit``.
+
+M covers these lags. At most 13 beats arrive between a word's last input beat
+and the cycle after the test first counts it, the long flags and the limit
+each follow a change by two cycles, and 3 beats are spare.
+
+APPLY and the total backlog
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An APPLY whose new active set has a smaller DL_min than the present one stays
+pending until Y ≤ limit', the limit formed from the DL_min, out_max and G_max
+of the new set (see `Profiles and APPLY`_). While it waits, the test is on and
+compares Y with limit', so pending soft jobs expire and failed words are
+refused exactly while Y > limit'.
+
+Every pending job ends within 12 cycles of the start of the wait, and from
+then on the output sends without a gap while any word waits, so Y falls by
+the beats sent less the output beats of the words that arrive. With
+``m_dec_tready_i`` held high, the wait is therefore at most
+
+   16 + (Y − limit') / (1 − a) cycles,
+
+with Y taken at the start of the wait and a the output beats per cycle that
+the input brings (out(w) / ⌈n/4⌉ at full input rate). In data-only output of
+(458, 410) words at full input rate, a = 103/115, so Y falls by about 10% of
+the output rate, and 1,000 beats above limit' take about 9,600 cycles. With
+OUT_PARITY at full input rate a = 1, and the APPLY waits until the input
+leaves gaps.
+
+The builds without soft decoding hold no word behind a job, so they have no
+total backlog test, and ``backlog_fits`` is always high there.
+
 Expiry
 ~~~~~~
 
@@ -705,8 +786,13 @@ CORR), bound to engine e, expires when any of the following holds:
   and TIME + S_j > Ug_s − 3 − X_s or K_e + C_j > Ug_s − 3 − X_s, so the job
   could not finish before the first rule expires it (S_j, K_e and C_j as
   defined below),
-* the free store slots have fallen to the reserve of four and j is the oldest
-  pending soft job of any engine (oldest last input beat).
+* the free store slots fall to the reserve of four and j is the oldest
+  pending soft job of any engine (oldest last input beat). The rule fires
+  again only after the word that it expired has left or more than four slots
+  are free.
+* the total backlog test is on and Y > limit (see `Backlog ahead of a
+  stream`_), in which case every pending soft job of both engines expires. A
+  job in the cycle after its admission expires one cycle later.
 
 A rule fires in the cycle in which its condition holds, and TIME is that
 cycle's value. brc_sched reads Ug_s two cycles late for the first rule and
@@ -714,7 +800,9 @@ three cycles late for the second, and K_e one cycle late. It reads X_s as
 formed from the output order and the beats of the streams three cycles
 earlier for the first rule and four cycles earlier for the second. The three cycles below Ug_s
 make up for the late reading when Ug_s falls. While Ug_s and X_s hold, a job
-therefore expires in the cycle in which TIME equals Ug_s − 3 − X_s. A result
+therefore expires in the cycle in which TIME equals Ug_s − 3 − X_s. The fourth rule
+reads Y, the limit, DL_min and the APPLY wait with the lags given under
+`Backlog ahead of a stream`_. A result
 that reaches brc_sched in that cycle is not committed, and one that arrives a
 cycle earlier is.
 
@@ -758,10 +846,15 @@ only their words that had joined by then, whose beats X_s counts. With
 starts no later than the guard allows. This holds because no other word can
 go before s:
 
-* Under the condition on DEADLINE, the latest start of a word is never earlier
-  than the deadline of any word accepted before it. The urgency of a stream is
-  then the latest start of its first word, and it only grows when that word
-  leaves, so a stream behind s stays behind s.
+* While the total backlog test is off, no word in the block has a window
+  longer than DL_min, and every later word has a window of at least DL_min,
+  because a word of a disabled profile takes at least DL_min and an APPLY
+  that lowers DL_min turns the test on until its earlier words have left or
+  become long. A word takes at least as many input cycles as output beats, so
+  the latest start of a word is then never earlier than the deadline of any
+  word accepted before it. The urgency of a stream is then the latest start
+  of its first word, and it only grows when that word leaves, so a stream
+  behind s stays behind s.
 * A word that joins after X_s was formed was accepted after the first waiting
   word of s, because that word was accepted before the job of s was admitted,
   longer ago than the lag. Its latest start is therefore later than U_s. It
@@ -770,8 +863,28 @@ go before s:
 
 The lag of X_s cannot hide a stream that moves ahead of s, because a stream
 moves ahead of s only by the join of a word whose latest start is earlier
-than U_s, which the condition excludes. Beats that leave during the lag only
-make X_s larger. The same reasons hold for the second rule and for the
+than U_s, which the windows exclude. Beats that leave during the lag only
+make X_s larger.
+
+While the test is on, a word with a shorter window can put its stream ahead
+of s, and it can pull along the beats that its stream already holds, which
+X_s does not count. The fourth rule covers this case. It expires the job of s
+as soon as Y exceeds the limit, so in the cycle t in which the job of s ends
+or expires, the beats waiting in all streams, with the words accepted but not
+yet counted that M covers, are at most DL_min − out_max − G_max. Every word
+accepted after t has a window of at least DL_min, so a word accepted after t
+can go before a word w only if it was accepted by D_w − DL_min. The input
+brings no more output beats than the cycles it takes, so these words hold at
+most D_w − DL_min − t + out_max beats, out_max allowing for a word whose first
+beats came before t. At most D_w − t − G_max beats can therefore go before w
+from cycle t, and with ``m_dec_tready_i`` high w leaves by D_w, because
+EXPIRE_GUARD covers the word in progress, the end of the job and the cycles
+that the output adds. This holds for every word that waits at t, whichever
+stream it belongs to. An APPLY that lowers DL_min takes effect only once
+Y ≤ limit', so the same bound holds for the words that were released before
+it, whose windows were set against the old DL_min.
+
+The same reasons hold for the second rule and for the
 admission test, which compare with the same limit.
 
 Admission test
@@ -784,12 +897,15 @@ expired before its estimate while Ug_s and X_s hold. The admission is decided
 in the fifth cycle after the hard verdict. The estimate uses TIME of that
 cycle, Ug_s of the cycle before it, and X_s as formed from the output order
 and the beats of the streams three cycles before it.
+In a cycle in which the fourth expiry rule holds, every failed word is refused
+whatever its estimate.
 
-For each engine e the estimated finish E_e is the latest of three bounds:
+For each engine e the estimated finish E_e is the latest of four bounds:
 
    E_prep = TIME + R + (n − k) + 1,024 + S_j,
    E_queue,e = B_e + W_e + S_j,
    E_corr,e = K_e + W_e + C_j,
+   E_chain,e = B_e + W_e + Dmax_e + C_j,
 
 with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. S_j = max(SOFT_BUDGET_j,
 D_j + C_j) is the run time that the job is charged from its start in
@@ -798,9 +914,9 @@ when both are equal, and admits it when that E_e ≤ Ug_s − 3 − X_s. The job
 table records the engine, and the job never moves to the other engine. With
 one engine the estimate is E_0 and the rule is the single-engine rule.
 
-B_e, W_e and K_e describe the jobs bound to engine e as they stood two cycles
-before the decision. Because decisions are at least three cycles apart, they
-include every job admitted before j, on the engine it was bound to. The terms
+B_e, W_e, Dmax_e and K_e describe the jobs bound to engine e as they stood two
+cycles before the decision. Because decisions are at least three cycles apart,
+they include every job admitted before j, on the engine it was bound to. The terms
 are the following, each for the code, ρ and η of its own job.
 
 ===========  ===================================================================
@@ -820,6 +936,8 @@ Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 at
              (458, 410) and (512, 504))
 W_e          Sum of Q over the waiting jobs (QUEUED, REENC and READY) bound
              to engine e
+Dmax_e       Largest D of the waiting jobs bound to engine e, 0 when none
+             waits
 B_e          Latest of TIME, the start of e's job in its interpolators plus its
              Q while they run it, and the end of the selection and re-encoding
              of the oldest waiting job bound to e (TIME of its decision + R +
@@ -840,8 +958,8 @@ where b is the job behind it on e, started at τ_b. K_e never rises at a
 corrector start.
 
 E_e bounds the finish on engine e because every job stays on the engine that
-its estimate assumed. B_e, W_e and K_e count only the jobs bound to e, jobs
-admitted later and bound to e start after j, and jobs of the other engine
+its estimate assumed. B_e, W_e, Dmax_e and K_e count only the jobs bound to e,
+jobs admitted later and bound to e start after j, and jobs of the other engine
 never use e's units. The single-engine argument below therefore holds for each
 engine on its own. The price of binding at admission is that a job does not
 move to the other engine when that engine frees early.
@@ -857,19 +975,28 @@ started. A waiting job holds the interpolators for at most J, brc_corr for at
 most C, and the re-encoding of the job behind it for at most 1,024 cycles
 from its own start, so charging it the largest of the three bounds the
 recursion. The new job therefore starts no later than max(E_prep, E_queue,e)
-− S_j, reaches brc_corr no later than the later of its start plus D_j and
-K_e + W_e, and finishes no later than the later of its start plus D_j + C_j
-and K_e + W_e + C_j. Because S_j ≥ D_j + C_j, the first is at most
-max(E_prep, E_queue,e) and the second is E_corr,e. With SOFT_BUDGET_j alone
-in place of S_j, a SOFT_BUDGET below D_j + C_j would give an estimate earlier
-than the finish, so a job could be admitted and then expire. When brc_interp
+− S_j. It reaches brc_corr no later than the latest of its own decision,
+K_e + W_e, and the decision of each waiting job i plus the C of every job
+from i to the one ahead of j. Job i starts no later than B_e plus the Q of the waiting jobs
+ahead of it, and C ≤ Q for every job, so each of these terms is at most
+B_e + W_e + D_i. The new job therefore finishes no later than the latest of
+its start plus D_j + C_j, K_e + W_e + C_j and E_chain,e. Because
+S_j ≥ D_j + C_j, the first is at most max(E_prep, E_queue,e). When every
+waiting job has the code, η and ρ of j, Dmax_e = D_j and E_chain,e ≤
+E_queue,e, so E_chain,e decides only for waiting jobs of another profile or
+with fewer erasures. With SOFT_BUDGET_j alone in place of S_j, a SOFT_BUDGET
+below D_j + C_j would give an estimate earlier than the finish, so a job
+could be admitted and then expire. When brc_interp
 is the slower stage, as at (458, 410), the charges are the job intervals and
 E_corr,e never decides. Jobs ahead that expire only make the others earlier.
 
-The bound holds as stated when the waiting jobs and the new job share one code
-and η. A waiting job of another profile with a larger D or a larger
-preparation time can delay the new job by at most the difference. Deadlines
-are kept in every case by the expiry rules.
+E_e does not yet bound two cases, both with jobs of different codes on one
+engine. While two jobs of e are in INTERP, the oldest waiting job cannot start
+until the older of them enters brc_corr, and a job of a longer code in brc_corr
+can hold that entry past B_e. A waiting job behind the oldest one can also end
+its preparation later than B_e plus the Q of the jobs ahead of it, when its
+code has a longer preparation than those charges. In both cases the finish can
+be later than E_e. Deadlines are still kept by the expiry rules.
 
 Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
@@ -966,7 +1093,8 @@ Bits        Field          Meaning
 26          path.soft_dec  Admitted to the soft path
 27          path.combined  Combined with a retained slot
 34:28       err_count      Symbols changed
-44:35       erasures       ρ, including missing symbols of a short word
+44:35       erasures       ρ, including missing symbols of a short word,
+                           and n for reason profile
 54:45       tv_index       Chosen test-vector index, zero unless soft corrected
 56:55       retain_slot    Retained slot, valid when retained is set
 57          retained       The LLRs of the word stay in a slot. Clear when
@@ -1002,8 +1130,8 @@ ARMED      3      Holds LLRs and waits for the re-read named by firmware
 =========  =====  ==============================================================
 
 A word that fails the hard verdict, whose profile sets RETAIN and whose reason
-is not length or profile, takes the lowest free slot while its pass-2 stream
-is written. No slot is taken if none is free, and a slot freed in the same
+is not length or profile, takes the lowest free slot in the cycle of its hard
+verdict. No slot is taken if none is free, and a slot freed in the same
 cycle is not taken. The slot is PENDING from the verdict until its last pass-2
 row is written and the admission decision is known. It then stays PENDING if
 the word is admitted to the soft path and becomes BUSY otherwise. A soft
@@ -1161,7 +1289,8 @@ Parity follows the last message symbol in the same beat when k mod 4 is not
 zero. Codewords leave in message order, and with ``m_enc_tready_i`` high the
 encoder sustains one codeword every ⌈n/4⌉ cycles.
 
-A message that ends early is padded with zero symbols. One that reaches k
+A message that ends early is padded with zero symbols. Every beat of such a
+message counts as four symbols. One that reaches k
 symbols without tlast ends there, and its further beats up to tlast are
 dropped.
 A message for a profile with ENABLE clear is accepted and dropped, and nothing
@@ -1253,6 +1382,7 @@ STATUS           1             The last APPLY refused a profile
 STATUS           3:2           Bit 2 + e: engine e holds a job in REENC, READY,
                                INTERP, CORR or COMMIT, one cycle after the job
                                states. Bits of absent engines read 0
+STATUS           4             APPLY waits for the output backlog
 IRQ_STATUS       8:0           Sources, bit positions ``IRQ_*`` of ``brc_pkg`` (table below)
 IRQ_ENABLE       8:0           Enable per source
 TIME             23:0          Free-running cycle count that wraps, the time base of D
@@ -1362,6 +1492,25 @@ or 1 while an APPLY is pending, has no effect. A 1 written in the very cycle in 
 pending APPLY takes effect makes a new APPLY pending, so shadows written just
 before it are copied at the next boundary.
 
+An APPLY whose new set has a smaller DL_min than the active set (DL_min and the
+backlog limit are defined under `Deadlines and expiry`_) also waits for the
+output backlog. The new set is taken as the APPLY would copy it, so a refused
+profile counts with its active fields and ENABLE clear. While such an APPLY is
+pending, STATUS bit 4 is set and the block tests the output backlog against the
+limit of the new set. The APPLY takes effect at the first cycle in which both
+inputs are between words and the backlog fits that limit, and no earlier than
+4 cycles after the limit last changed, which is the time the backlog test needs
+to settle. A shadow write during the wait can change the limit, and the count
+then starts again. If the shadows no longer lower DL_min, STATUS bit 4 clears
+and the APPLY goes on like any other. The bound on the wait is given under
+`Deadlines and expiry`_.
+
+The block forms DL_min and the limit of the new set two cycles after a shadow
+write, which is never later than an APPLY written after it can take effect.
+After an APPLY takes effect, the next one takes effect no earlier than the
+third cycle. ACT_DEADLINE reads the programmed DEADLINE, also for a profile that
+is not enabled, whose words take at least DL_min.
+
 Counters
 ~~~~~~~~
 
@@ -1456,6 +1605,9 @@ APPLY written while a word or message is open    Pending until both inputs are b
 APPLY taking effect and a first beat accepted    The word uses the old set
 APPLY written as a pending one takes effect      The pending APPLY uses the old shadows, and a new
                                                  APPLY becomes pending
+Shadow write while an APPLY waits for the         The wait uses the new shadows from the third cycle
+backlog                                          after the write, and a changed limit restarts the
+                                                 settle count
 Record push and REC_POP                          Both happen. A push into a FIFO full at the start
                                                  of the cycle is dropped even if a pop is made
 Record push and REC_POP on an empty FIFO         The push lands and the pop has no effect
