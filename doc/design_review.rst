@@ -606,6 +606,130 @@ the record's engine bit, the busy bits, and the one-engine build.
        (whose model predicts the offer in every cycle), a_rel_head and
        a_rel_give_way in every simulation
 
+Review of release 1.3: deadlines that differ and three faults
+-------------------------------------------------------------
+
+A code review of release 1.3 found that deadlines are missed when profiles
+have different DEADLINEs. The fix was reviewed before it was built, by working
+cases through it, and three faults of its first form were found (DR-40, DR-41,
+DR-44). Three further faults were found in the landed block, one each in the
+combining datapath, the admission estimate and the layout's port constraints.
+Cycle figures use (458, 410), data-only output (103 beats a word) and
+EXPIRE_GUARD 600 unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-39
+     - Profiles with DEADLINE 8,754 (soft) and 2,000 enabled. Two failing words
+       of the first profile hold streams 1 and 2 with 31 words behind them
+       until their jobs end. The words of the second profile that arrive
+       meanwhile have earlier latest starts than the held words, so the output
+       serves them first, and the backlog released behind the jobs then delays
+       every later word. A word of the second profile left 46 cycles late, and
+       with DEADLINE 12,000 against 2,000 held words missed by up to 1,900
+       cycles. The guarantee needed every enabled DEADLINE within
+       ⌈n/4⌉ − out(w) of the others.
+     - high
+     - A word is long while its window exceeds DL_min, the shortest DEADLINE
+       of the enabled profiles. While a long word is in the block, every
+       pending soft job expires and every failed word is refused whenever Y,
+       the output beats still to leave in every stream, exceeds
+       DL_min − out_max − G_max − M. The specification drops the condition on
+       DEADLINE differences and gives the argument under Expiry.
+     - top_dlmix_report_soft, top_dlmix_report_hard, top_dlmix_dr39,
+       top_dlmix_run32 and their ``_one`` versions (all but the last fail on
+       release 1.3), sched_soft_drain_long, sched_soft_drain_off
+   * - DR-40
+     - The first form of the fix compared X_s, the backlog of the streams
+       served first, with DL_min. DEADLINEs 12,000 and 2,000, X_9 = 1,030,
+       stream 3 holds five released words of the long profile behind streams
+       1 and 2. At the expiry of stream 9's job a short word joins stream 3,
+       whose urgency then falls below stream 9's, so all 618 beats of stream 3
+       go first and the held word of stream 9 ends about 126 cycles late.
+     - high
+     - The test uses Y, the beats of every stream, plus one word of the largest
+       out(w), in place of X_s.
+     - top_dlmix_dr40 and top_dlmix_dr40_one (fail on release 1.3)
+   * - DR-41
+     - Only profile 0 (12,000) enabled, 30 released words wait on the output.
+       An APPLY enables profile 1 (2,000). Words of profile 1 at line rate go
+       ahead of the last profile-0 word, which ends about 290 cycles late. An
+       APPLY that shortens a profile's own DEADLINE does the same, and so does
+       an APPLY that takes effect while soft jobs of the old DEADLINE are
+       pending.
+     - high
+     - An APPLY that lowers DL_min stays pending until Y fits the limit of the
+       new set. While it waits the test is on against that limit, so pending
+       jobs expire and failed words are refused. STATUS bit 4 shows the wait,
+       and the specification bounds it. The long flags are compared with the
+       present DL_min in every cycle, so words of the old DEADLINE turn the
+       test on once the APPLY has taken effect.
+     - top_dlmix_report_apply, top_dlmix_dr41_released, top_dlmix_dr41_pending,
+       top_dlmix_dr41_own and their ``_one`` versions (fail on release 1.3),
+       top_engine_expire_ten (ten pending jobs expired by a waiting APPLY),
+       sched_soft_drain_wait, sched_soft_drain_lower, csr_basic
+   * - DR-44
+     - Profile 1 (2,000) is disabled, so DL_min = 12,000, but a stream still
+       tags words as profile 1. They leave uncorrectable with deadline
+       a + 2,000 and pass a held word, which ends about 1,050 cycles late.
+     - medium
+     - The window of a word whose profile is not enabled is the larger of its
+       DEADLINE and DL_min, taken with the profile snapshot of its first beat.
+     - top_dlmix_dr44, top_dlmix_report_off and their ``_one`` versions (fail
+       on release 1.3), csr_basic
+   * - DR-45
+     - Profile (96, 48) with RETAIN. A failed word is retained and its slot
+       armed. Its re-read follows another word with no idle cycle, so its first
+       row waits for the hard decoder while the second row is staged. In those
+       cycles the slot RAM is not read, and brc_ingest added the RAM output of
+       every held cycle to the staged row. The PDK's macro models give unknown
+       data in a cycle without a read, so the combined word was decoded from
+       wrong sums (err_count 20 where the sums give 19).
+     - high
+     - brc_ingest forms the sum only in the cycle after the slot read and keeps
+       it in the staged row, and brc_combine drives the slot data only in the
+       cycle after a read. Every other reader of RAM data was checked to use it
+       only in the cycle after its read. The macro models of the testbench now
+       lose their read data in every cycle without a read, as the PDK's do.
+     - top_combine_held_reread (two seeds, full and hard-only builds),
+       ingest_basic and combine_basic with the macro models (both fail on
+       release 1.3), common_ram_rand
+   * - DR-46
+     - Four soft profiles of different codes. A (512, 504) η = 6 job is
+       admitted behind a waiting (458, 410) η = 4 job whose decision bound D is
+       983 cycles longer. The new job enters brc_corr only after the waiting
+       job's correction, 183 cycles after its estimate, and a_finish_bound
+       fires. The specification allowed the difference but the assertion did
+       not.
+     - low
+     - A fourth term B_e + W_e + Dmax_e + C_j, with Dmax_e the largest D of
+       the jobs waiting on engine e, makes the estimate bound this case. With
+       one code and erasure count it never decides, so runs of one profile keep
+       their counts. Two cases of mixed codes that the estimate still does not
+       bound are stated in the specification and listed in the README.
+     - sched_soft_chain_mixed and sched_soft_chain_mixed_one (fail on release
+       1.3), top_soft_finish_mixed_s4, top_soft_finish_sharp_s37
+   * - DR-47
+     - The port constraints took the outside registers' clock as a virtual
+       clock with 200 ps of source latency at both corners, while the block's
+       own tree delay is about 330 ps at the fast corner and 560 ps at the slow
+       one. The fast-corner hold figure was measured against an outside edge
+       earlier than the stated assumption.
+     - medium
+     - The port delays are given relative to the clock at the block's own
+       registers at each corner, so both corners time the ports against the
+       insertion delay of the routed tree. The interface specification states
+       the budgets and that assumption.
+     - ``make pnr``: port setup and hold slack and the insertion delay of each
+       corner in the sign-off figures
+
 Register block
 --------------
 
