@@ -684,10 +684,10 @@ endtask
 
 // As many pending jobs as the block holds, all on one stream, expiring together. Long
 // (512, 504) jobs hold each corrector while two short (32, 24) jobs fill each engine's
-// interpolators, four more wait, and then a word with a short deadline joins the stream.
+// interpolators, four more wait, and then an APPLY lowers the shortest DEADLINE below the
+// backlog that the jobs hold, which expires every pending job in one cycle.
 task automatic test_engine_expire_ten();
   brc_word jobs[$];
-  brc_word follower;
   int capacity;
   int guard;
   int follower_deadline;
@@ -704,16 +704,14 @@ task automatic test_engine_expire_ten();
   engine_profile(0, 512, 504, 1, 20000, guard, 0);
   engine_profile(1, 32, 24, 1, 20000, guard, 0);
   joined_beats = SOFT_ENGINES * ceil_div(504, 4) + (2 * SOFT_ENGINES + 5) * ceil_div(24, 4);
-  // Put Ug - 3 at the follower's own last beat, so that the first expiry rule takes every
-  // pending job in the cycle the new Ug is read. A later Ug lets the dispatch test expire a
-  // waiting job alone as soon as its engine's interpolators are idle.
+  // The lowered DEADLINE leaves a backlog limit well below the beats that the held words of
+  // the stream bring, so the APPLY waits and the total backlog test takes every pending job
   follower_deadline = 3 + joined_beats + guard;
-  engine_profile(2, 32, 24, 1, follower_deadline, guard, 0, 0);
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
   sb.check_deadline = 1;
   apb.write(REG_IRQ_STATUS, 32'h1FF);
-  $display("[%0d] engine_expire_ten: up to %0d pending jobs, follower DEADLINE %0d", tb_cycle,
+  $display("[%0d] engine_expire_ten: up to %0d pending jobs, lowered DEADLINE %0d", tb_cycle,
            capacity, follower_deadline);
 
   fill_from = 380;
@@ -728,11 +726,11 @@ task automatic test_engine_expire_ten();
       int expired;
       int corrected;
 
+      engine_profile(2, 32, 24, 1, 20000, guard, 0, 0);
       jobs.delete();
       for (int i = 0; i < SOFT_ENGINES; i++) jobs.push_back(engine_soft_word(3, 0, 1, 0, SOFT_ANY));
       for (int i = 0; i < 2 * SOFT_ENGINES + 4; i++)
       jobs.push_back(engine_soft_word(3, 1, 1, 0, SOFT_ANY));
-      follower = make_word(3, 2, 1, 0);
       engine_watch_clear();
       engine_watch = 1;
       wait_input_ready();
@@ -745,7 +743,8 @@ task automatic test_engine_expire_ten();
       send_all(jobs[SOFT_ENGINES+1:3*SOFT_ENGINES-1]);
       send_at(jobs[3*SOFT_ENGINES], first_last + wait_from[w]);
       send_all(jobs[3*SOFT_ENGINES+1:$]);
-      engine_send_last_at(follower, first_last + wait_from[w] + follower_at[l]);
+      while (tb_cycle < first_last + wait_from[w] + follower_at[l]) @(posedge clk);
+      engine_profile(2, 32, 24, 1, follower_deadline, guard, 0, 0);
       drain_quiet(30000);
       engine_watch = 0;
       engine_pop_records("engine_expire_ten");
@@ -760,9 +759,9 @@ task automatic test_engine_expire_ten();
       end
       if (expired > best) best = expired;
       $display(
-          "engine_expire_ten: trial %0d, waiting jobs from +%0d, follower and expiry at +%0d: %0d admitted, %0d expired, %0d corrected; follower latency %0d of %0d; %s",
-          trial, wait_from[w], wait_from[w] + follower_at[l], admitted, expired, corrected,
-          follower.latency, follower_deadline, engine_watch_line());
+          "engine_expire_ten: trial %0d, waiting jobs from +%0d, APPLY of DEADLINE %0d at +%0d: %0d admitted, %0d expired, %0d corrected; %s",
+          trial, wait_from[w], follower_deadline, wait_from[w] + follower_at[l], admitted,
+          expired, corrected, engine_watch_line());
       foreach (jobs[i]) $display("engine_expire_ten:   %s", engine_line(jobs[i]));
       trial++;
     end
