@@ -250,14 +250,17 @@ where a row says otherwise. Targets are the specification's.
 
 ## Known issues
 
-* The deadline guarantee with soft jobs holds when no enabled profile's
-  DEADLINE is shorter than another's by more than ⌈n/4⌉ − out(w) (12 cycles at
-  (458, 410) in data-only output), as the interface specification states
-  under Deadline. A word with a much shorter deadline that arrives after a job
-  of another stream reached its limit can otherwise go first. Several
-  scenarios (soft_expire_iter, soft_saturate, the four-profile budget runs and
-  others) use shorter-deadline followers on purpose and still meet every
-  deadline, but they test outside the guarantee.
+* While a word whose window is longer than the shortest enabled DEADLINE is
+  in the block, the total backlog test expires every pending soft job and
+  refuses every failed word once the unsent output beats of all streams
+  exceed DL_min − out_max − G_max − 20. With DEADLINE 12,000 and 2,000 at
+  (458, 410) that leaves room for about twelve unsent words, so the soft path
+  corrects fewer words than with one DEADLINE. An APPLY that lowers the
+  shortest DEADLINE waits until the backlog fits, which at full input rate in
+  data-only output takes about ten cycles for every beat above the new limit.
+  The argument in the interface specification (Expiry) is a written
+  argument, not a proof, and it assumes that EXPIRE_GUARD covers the word in
+  progress on the output.
 * X_s counts every stream that the output serves first, normal traffic
   included, so admission and expiry are somewhat earlier than they need be.
   Admission reads X_s at the decision, so a stream that later moves ahead of
@@ -272,12 +275,6 @@ where a row says otherwise. Targets are the specification's.
   but not both engines' events in one cycle, which the simulation tests
   sched_soft_props_two, sched_soft_same_cycle and top_engine_same_cycle
   reach.
-* The scheduler's release register used to hold its choice of the next word
-  until the output took it, so a word of a less urgent stream could go before
-  a stream that had reached its limit meanwhile (DR-38, found by the review of
-  the landed second engine). The choice is now made again in every cycle
-  until the word starts. The one-engine build had the same fault.
-
 * Full-size synthesis spends spare time on area, so its setup margin moves by
   tens to a hundred picoseconds from run to run and its worst path moves
   between units. On this tree, with two soft engines, it gave +20.1 ps, on a
@@ -327,11 +324,14 @@ where a row says otherwise. Targets are the specification's.
   proof covers n ≤ 8 and n − k ≤ 4 only. The assertions a_array_free and
   a_push_fits check both bounds in every simulation, and sel_starve drives the
   case in which a word finds the array busy.
-* The admission estimate is exact when the waiting jobs share the new job's
-  code and η. A waiting job of another profile with a larger decision bound or
-  preparation time can delay the new job by at most the difference.
-  top_soft_mixed_profiles queues jobs of different codes behind each other and
-  saw no admitted job expire.
+* The admission estimate bounds the finish for any mix of codes except two
+  cases that the interface specification states under Admission test: a
+  waiting job held by the two-job limit of brc_psel behind short jobs while
+  a longer job is in brc_corr (about 900 cycles late in a worked case), and a
+  waiting job that is not the oldest and prepares more slowly than the
+  charges of the jobs ahead cover (about 157 cycles). a_finish_bound can
+  therefore fire on such traffic. No test reaches either case, and the
+  expiry rules keep every deadline.
 * The admission's start estimate B and waiting charge W describe the jobs as
   they were two cycles before the decision. A job that starts or leaves in
   those two cycles is still charged, so the estimate is conservative there.
