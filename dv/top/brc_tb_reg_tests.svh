@@ -1389,7 +1389,7 @@ task automatic test_reg_reset_first();
 endtask
 
 // s_enc_tready over an APPLY: count the cycles it is low from the edge after the write
-task automatic reg_dr12_apply(string what, bit rebuild, int first_edge = 2);
+task automatic reg_dr12_apply(string what, bit rebuild);
   longint write_edge;
   int low_first;
   int high_again;
@@ -1412,13 +1412,11 @@ task automatic reg_dr12_apply(string what, bit rebuild, int first_edge = 2);
   $display("[%0d] dr12: %s: s_enc_tready low from edge +%0d to +%0d, %0d cycles", tb_cycle, what,
            low_first, high_again, low_cycles);
   if (rebuild) begin
-    // The first beat that would use the new set is sampled two edges after the write, or
-    // later when the APPLY lowers the shortest DEADLINE and waits for the backlog test
-    if (low_first < 0 || low_first > first_edge)
+    // The first beat that would use the new set is sampled two edges after the write
+    if (low_first < 0 || low_first > 2)
       sb.fail($sformatf(
-              "dr12: %s: s_enc_tready still high at edge +%0d after the APPLY (low from %0d)",
+              "dr12: %s: s_enc_tready still high at edge +2 after the APPLY (low from %0d)",
               what,
-              first_edge,
               low_first
               ));
     if (high_again < 0 || high_again - low_first > REG_GENERATOR_BUILD_MAX || low_cycles > REG_GENERATOR_BUILD_MAX)
@@ -1482,9 +1480,7 @@ task automatic test_reg_dr12();
   prof = tb_profile_of(PROFILE_RESET0);
   reg_write_profile(0, prof);
   reg_write_profile(1, tb_profile_of(PROFILE_RESET_OFF));
-  // This APPLY lowers the shortest DEADLINE from 20,000 to 12,000 with an empty store, so it
-  // takes effect once the backlog test has settled on the new limit
-  reg_dr12_apply("profile 0 back to (458,410)", 1, 7);
+  reg_dr12_apply("profile 0 back to (458,410)", 1);
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
   for (int i = 0; i < 3; i++) words.push_back(passing_word(i, 0));
