@@ -442,11 +442,13 @@ task automatic test_adapt_apply_own();
   adapt_program(0, adapt_profile(0), cfg);
   adapt_move_away(0, 0, "adapt_apply_own");
 
-  // DEADLINE alone does not mark the profile
+  // DEADLINE alone does not mark the profile. The DEADLINE goes up, because an APPLY that
+  // lowers the shortest DEADLINE waits for the backlog test and would not take effect in the
+  // cycle after its write.
   adapt_run_profile(0, ADAPT_BEST, 7, 7, "adapt_apply_own mid-window");
   earlier = adapt_state(0);
-  adapt_shadow[0].deadline = 11000;
-  apb.write(REG_SHADOW + PROF_DEADLINE, 11000);
+  adapt_shadow[0].deadline = 13000;
+  apb.write(REG_SHADOW + PROF_DEADLINE, 13000);
   adapt_apply();
   if (!adapt_same(adapt_state(0), earlier)) sb.fail("adapt_apply_own: the model restarted an unmarked profile");
   adapt_check_status(0, "adapt_apply_own after DEADLINE");

@@ -1467,17 +1467,19 @@ task automatic test_reg_dr12();
   prof.budget = 4000;
   prof.out_parity = 1;
   reg_write_profile(0, prof);
-  reg_write_profile(1, reg_make_profile(458, 410, 8, 1, 10000, 500, 6000, 'hD));
+  reg_write_profile(1, reg_make_profile(458, 410, 8, 1, 12000, 500, 6000, 'hD));
   reg_dr12_apply("eta, thresholds, timing and flags only", 0);
   reg_dr12_apply("nothing changed", 0);
 
   // A refused profile loses its ENABLE, which rebuilds
-  reg_write_profile(1, reg_make_profile(458, 400, 8, 1, 10000, 500, 6000, 'hD));
+  reg_write_profile(1, reg_make_profile(458, 400, 8, 1, 12000, 500, 6000, 'hD));
   reg_dr12_apply("profile 1 refused", 1);
   reg_check_all("dr12 after the APPLYs");
 
-  // Back to the reset code, then decoder words on it
+  // Back to the reset code, then decoder words on it. The DEADLINE stays at 20,000, so that no
+  // APPLY of this test lowers the shortest DEADLINE and waits for the backlog test.
   prof = tb_profile_of(PROFILE_RESET0);
+  prof.deadline = 20000;
   reg_write_profile(0, prof);
   reg_write_profile(1, tb_profile_of(PROFILE_RESET_OFF));
   reg_dr12_apply("profile 0 back to (458,410)", 1);
