@@ -1004,24 +1004,23 @@ task automatic test_engine_reset_mid();
   engine_expect(words[1], 1, "engine 0 holds the first job");
 endtask
 
-// A long job on engine 0 expires while engine 1 commits a short job. A word with a short
-// deadline joins the long job's stream so that its expiry lands inside the commit.
+// A long job on engine 0 expires while engine 1 commits a short job. An APPLY that lowers the
+// shortest DEADLINE below the held backlog lands inside the commit and expires the long job.
 task automatic test_engine_abort_commit();
   brc_word long_job;
   brc_word short_job;
-  brc_word follower;
   int guard;
   int latency_short;
-  int follower_deadline;
+  int lowered_deadline;
   int offsets[$];
   int beside;
 
   max_cycles = 300000;
   guard = engine_guard(458);
-  follower_deadline = HARD_LATENCY_MAX + 64 + guard;
+  // The lowered DEADLINE leaves a backlog limit of 50 beats, below the held word of the long job
+  lowered_deadline = ceil_div(410, 4) + guard + 20 + 50;
   engine_profile(0, 458, 410, 10, 20000, guard, 0);
   engine_profile(1, 458, 410, 2, 20000, guard, 0);
-  engine_profile(2, 458, 410, 2, follower_deadline, guard, 0, 0);
   det.gap_percent = 0;
   out.set_mode(READY_ALWAYS);
   sb.check_deadline = 1;
@@ -1031,16 +1030,16 @@ task automatic test_engine_abort_commit();
   short_job = engine_soft_word(1, 1, 3, 0, SOFT_RESULT);
   send_one_by_one('{short_job});
   latency_short = short_job.latency;
-  $display("[%0d] engine_abort_commit: eta 2 job alone %0d cycles, follower DEADLINE %0d",
-           tb_cycle, latency_short, follower_deadline);
+  $display("[%0d] engine_abort_commit: eta 2 job alone %0d cycles, lowered DEADLINE %0d",
+           tb_cycle, latency_short, lowered_deadline);
 
   offsets = '{-30, 0, 30};
   beside  = 0;
   foreach (offsets[i]) begin
     longint target;
+    engine_profile(2, 458, 410, 2, 20000, guard, 0, 0);
     long_job  = engine_soft_word(2, 0, 1000 + rng.range(0, 23), 0, SOFT_EXPIRE);
     short_job = engine_soft_word(1, 1, 3, 0, SOFT_RESULT);
-    follower  = make_word(2, 2, 1, 0);
     engine_watch_clear();
     engine_watch = 1;
     wait_input_ready();
@@ -1049,8 +1048,8 @@ task automatic test_engine_abort_commit();
     // Middle of the short job's commit, ahead of its output
     target = short_job.t_last_in + latency_short - brc_model_out_latency(458, 410, 0) -
         (ceil4(458) + 6) / 2 + offsets[i];
-    engine_send_last_at(follower, target + 3 + engine_out_beats(long_job) + engine_out_beats(
-                        follower) + guard - follower_deadline);
+    while (tb_cycle < target - 2) @(posedge clk);
+    engine_profile(2, 458, 410, 2, lowered_deadline, guard, 0, 0);
     drain(30000);
     engine_watch = 0;
     engine_pop_records("engine_abort_commit");
@@ -1062,7 +1061,6 @@ task automatic test_engine_abort_commit();
         offsets[i], engine_abort_beside_commit, engine_watch_line());
     $display("engine_abort_commit: %s", engine_line(long_job));
     $display("engine_abort_commit: %s", engine_line(short_job));
-    $display("engine_abort_commit: %s", soft_line(follower));
   end
   $display("engine_abort_commit: abort beside the other engine's commit in %0d of %0d runs",
            beside, offsets.size());
