@@ -111,8 +111,8 @@ latest arrival over all registers and macros, in the reduced build that
 ===================  ==============  =============  ===========
 Corner               Reference (ps)  Earliest (ps)  Latest (ps)
 ===================  ==============  =============  ===========
-Slow (SS RVT cells)  562             505            573
-Fast (FF RVT cells)  329             296            345
+Slow (SS RVT cells)  560             518            593
+Fast (FF RVT cells)  334             298            353
 ===================  ==============  =============  ===========
 
 Code format

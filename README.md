@@ -241,9 +241,9 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (48: the 30 drawn over every unit, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
-| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +132.3 ps, 115,251.0 µm² | `make pnr` |
-| Reduced-build layout | every net routed, no router or final rule violation | 1,001,370 cells, 186 macros, die 584.7 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build | no negative setup or hold slack at either corner | slow: setup +680.6 ps, hold +99.7 ps. Fast: setup +1,484.7 ps, hold +25.0 ps | `make pnr` |
+| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −289.5 ps (see Known issues), 116,622.1 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 1,000,011 cells, 186 macros, die 588.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +426.3 ps, hold +82.8 ps (inputs: setup +925.5, hold +82.8; outputs: setup +1,031.2, hold +98.1). Fast: setup +1,634.1 ps, hold +25.5 ps (inputs: setup +1,634.1, hold +40.3; outputs: setup +1,711.9, hold +27.0). Clock insertion delay 518 to 593 ps slow, 298 to 353 ps fast | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` (synthesis 191 s, layout 1,284 s, sign-off 51 s, equivalence 484 s; the gate-level step first failed to build, because a new scenario file named units inside the block, and it and the reset step passed with `make pnr-gls` and `make pnr-reset` once the testbench guarded those names) |
 | Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` |
@@ -289,6 +289,10 @@ where a row says otherwise. Targets are the specification's.
   into the bank being read, groups of eight streams in the first stage of the
   backlog sums with registered queries, and compares made ahead of the late
   selects. The design has not been laid out at full size.
+* Reduced-build synthesis misses setup by 289.5 ps on a path of the register
+  block (profile shadow register to `u_csr.u_profiles.u_next.figures_q`).
+  Timing repair in the layout meets it, and the routed build has +426.3 ps
+  at the slow corner, but the path must be fixed in the RTL.
 * `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
   OBUF_SLOTS = 8). The port delays are measured from the clock at the reset
   synchronizer's output flop, so they assume that the registers outside the
