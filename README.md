@@ -244,8 +244,8 @@ where a row says otherwise. Targets are the specification's.
 | Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −289.5 ps (see Known issues), 116,622.1 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,000,011 cells, 186 macros, die 588.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +426.3 ps, hold +82.8 ps (inputs: setup +925.5, hold +82.8; outputs: setup +1,031.2, hold +98.1). Fast: setup +1,634.1 ps, hold +25.5 ps (inputs: setup +1,634.1, hold +40.3; outputs: setup +1,711.9, hold +27.0). Clock insertion delay 518 to 593 ps slow, 298 to 353 ps fast | `make pnr` |
-| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues) | `make pnr` |
-| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles | `make pnr` (synthesis 191 s, layout 1,284 s, sign-off 51 s, equivalence 484 s; the gate-level step first failed to build, because a new scenario file named units inside the block, and it and the reset step passed with `make pnr-gls` and `make pnr-reset` once the testbench guarded those names) |
+| Equivalence of the routed netlist with the RTL | proved | not finished on this tree (the RTL job was still searching after 1,026 s); proved in two jobs on the tree before the last RTL changes (see Known issues) | `make pnr` |
+| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | not run on this tree; passed (51 words) with every control output known in all 256 cycles on the tree before the last RTL changes | `make pnr` (synthesis 87 s, layout 1,411 s, sign-off 54 s on this tree) |
 | Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` |
 
 ## Known issues
