@@ -210,7 +210,7 @@ where a row says otherwise. Targets are the specification's.
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
 | Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
-| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 78, corrected 58, refused 12, expired 0; one engine 47, 32, 43, 0. One in 25: two engines 27, 18, 1, 0; one engine 18, 13, 10, 0 | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
+| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 60, corrected 45, refused 1, expired 0; one engine 43, 30, 18, 0. One in 25: two engines 20, 15, 0, 0; one engine 16, 13, 4, 0. These differ from the release 1.3 figures (78, 58, 12, 0 and 27, 18, 1, 0 with two engines) mainly in the number of failed words, which points to the testbench's stimulus, but whether the RTL also changed a count was not isolated | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | two engines: (512, 504) 37 admitted, 37 corrected, 18 refused, 0 expired; (498, 482) 27, 27, 28, 0. One engine: (512, 504) 20, 20, 35, 0 | `make test` (top_soft_dr20, top_soft_dr20_b, top_soft_dr20_one) |
 | Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 63 corrected, 23 soft failed and 25 refused in the sweep, 52 corrected and 8 soft failed with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
 | Expiry of every pending job in one cycle at 64 slots (ten with two engines, seven with one), from the expiry test to the end of the job | ≤ 11 cycles with two engines (word final ≤ 12), ≤ 8 with one (≤ 9) | the last ends 11 cycles after the expiry with two engines and 8 with one; at the top level ten pending jobs (seven with one engine) expired together with no deadline missed | `make test` (sched_soft_expire_ten, sched_soft_expire_seven, top_engine_expire_ten, top_engine_expire_ten_one) |
@@ -218,6 +218,10 @@ where a row says otherwise. Targets are the specification's.
 | Admission of short jobs (DR-36), (512, 464) with ρ = 46 and (16, 8) with ρ = 4 | admitted exactly when the estimate with J = max(N·s, F) + (G − 1)·s + 25 fits | admitted and refused to the cycle that the formulas give; every finish within its estimate | `make test` (sched_soft_admit_bound_n2, sched_soft_admit_bound_short, top_soft_dr36, top_soft_dr36_one) |
 | Two streams at their limits in one cycle, and a stream's backlog draining when another reaches its limit (DR-37), one and two engines | no deadline missed | none missed; the pair case missed a deadline by 19 cycles on the release 1.2 scheduler | `make test` (top_deadline_dr37_pair, top_deadline_dr37_pair_one, top_deadline_dr37_drain, top_deadline_dr37_drain_one, sched_soft_backlog) |
 | A soft job whose commit ends near its limit while a less urgent stream's released backlog drains (DR-38), nine pairs of offsets and chosen vectors, one and two engines | no deadline missed | smallest slack +65 cycles with two engines and +161 with one; the job went out right after the word in progress inside the other stream's backlog in 8 of 9 runs. The same test on the old release rule missed the deadline in 6 of the 9 pairs, by up to 31 cycles | `make test` (top_offer_give_way, top_offer_give_way_one) |
+| Profiles whose DEADLINEs differ (DR-39 to DR-41, DR-44): the reported case with profiles of DEADLINE 8,754 and 2,000 (short profile with and without soft decoding, disabled, and an APPLY that lowers the DEADLINE), 12,000 against 2,000 with a held backlog, a short word joining a stream of unsent long words, APPLYs that enable or shorten a DEADLINE over a released backlog or pending jobs, and words of a disabled short profile, one and two engines | no deadline missed, an APPLY that lowers the shortest DEADLINE takes effect only once the backlog fits | none missed in any of the 20 runs; every one of them except the 32-stream run failed on the release 1.3 scheduler (the reported word 46 cycles late, held words up to 1,912 cycles late, APPLYs taking effect with 3,502 to 4,738 beats unsent against a limit of 1,265) | `make test` (top_dlmix_*) |
+| Deadline run with two DEADLINEs, 32 streams at (458, 410), 320 words, 6% failing, DEADLINE 12,000 with soft decoding and 2,000 | no deadline missed, no reorder | none missed, none reordered; two engines admitted 11, corrected 9, refused 0, expired 2; one engine 10, 6, 1, 4 | `make test` (top_dlmix_run32, top_dlmix_run32_one) |
+| Combined re-read whose first row waits for the hard decoder, with macro models that lose their read data in a cycle without a read (DR-45) | every combined word as the model decodes the saturated sums | exact in 24 rounds over two seeds in the full and hard-only builds; 43 to 51 mismatches a run on the release 1.3 RTL | `make test` (top_combine_held_reread, top_combine_held_reread_s2, top_combine_held_reread_hard, top_combine_held_reread_hard_s2) |
+| Soft traffic of four profiles of different codes, 150 words on eight streams (DR-46) | a_finish_bound never fires, every word as the model gives | never fired; it fired on the release 1.3 admission in the two seeds kept, and in none of 80 seeds of the present one | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, sched_soft_chain_mixed, sched_soft_chain_mixed_one) |
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
@@ -246,7 +250,7 @@ where a row says otherwise. Targets are the specification's.
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +426.3 ps, hold +82.8 ps (inputs: setup +925.5, hold +82.8; outputs: setup +1,031.2, hold +98.1). Fast: setup +1,634.1 ps, hold +25.5 ps (inputs: setup +1,634.1, hold +40.3; outputs: setup +1,711.9, hold +27.0). Clock insertion delay 518 to 593 ps slow, 298 to 353 ps fast | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | not finished on this tree (the RTL job was still searching after 1,026 s); proved in two jobs on the tree before the last RTL changes (see Known issues) | `make pnr` |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | not run on this tree; passed (51 words) with every control output known in all 256 cycles on the tree before the last RTL changes | `make pnr` (synthesis 87 s, layout 1,411 s, sign-off 54 s on this tree) |
-| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` |
+| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` (release 1.3 tree, not rerun on this tree) |
 
 ## Known issues
 
