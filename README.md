@@ -318,16 +318,19 @@ where a row says otherwise. Targets are the specification's.
   clock-and-reset control rule off, because every ASAP7 flip-flop stores the
   complement of its input, and the synthesized against the routed netlist
   with the rule on (tools/README.rst gives the reason).
-* CI time was measured on a clean clone of an earlier tree, before the long
-  figure runs moved to `make release`. On an 8-core machine `.ci/run` passed in
-  1,615 s with 11,033 s of processor time (lint 78 s, test 1,111 s with 298
-  tests, the proofs beside them 253 s, sim-alt-ci 57 s, mutants-ci 331 s with
-  44 rows). The CI set of this tree has not been timed as a whole. From the
-  runs that were cut it is estimated at about 10,000 s of processor time, which
-  is still about 85 minutes on 2 cores, above the 60 minutes aimed at. The
-  testbench builds (about 4,500 s) and the top-level scenarios that have no
-  length setting (soft_expire_sweep, soft_saturate, soft_budget_sweep,
-  soft_mixed_profiles, chase, soft_single_stream) are the largest parts left.
+* CI time is above the 60 minutes on 2 cores aimed at. A clean clone of this
+  tree, before its last six test fixes, ran `.ci/run` unpinned on an 8-core
+  machine that was also laying out the block: lint 67 s, test about 38
+  minutes wall (331 tests, stopped by the six failures that the next commits
+  fix). Its later steps were then run by hand in the same clone: coverage
+  report 7 s (98.4% of lines, 98.9% of branches, 196 of 197 cover
+  properties), elab 12 s, formal 272 s, sim-alt-ci 83 s and mutants-ci 229 s
+  (44 rows). `.ci/run` was not timed pinned to 2 cores. From the runs that
+  were cut, the CI set is estimated at about 10,000 s of processor time,
+  about 85 minutes on 2 cores. The testbench builds (about 4,500 s) and the
+  top-level scenarios that have no length setting (soft_expire_sweep,
+  soft_saturate, soft_budget_sweep, soft_mixed_profiles, chase,
+  soft_single_stream) are the largest parts left.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
