@@ -248,8 +248,8 @@ where a row says otherwise. Targets are the specification's.
 | Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −289.5 ps (see Known issues), 116,622.1 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,000,011 cells, 186 macros, die 588.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +426.3 ps, hold +82.8 ps (inputs: setup +925.5, hold +82.8; outputs: setup +1,031.2, hold +98.1). Fast: setup +1,634.1 ps, hold +25.5 ps (inputs: setup +1,634.1, hold +40.3; outputs: setup +1,711.9, hold +27.0). Clock insertion delay 518 to 593 ps slow, 298 to 353 ps fast | `make pnr` |
-| Equivalence of the routed netlist with the RTL | proved | not finished on this tree (the job of the RTL against the synthesized netlist was still searching after 1,326 s when it was stopped; a second try was started at the end of the work and its result is not recorded here); proved in two jobs on the tree before the last RTL changes (see Known issues) | `make pnr` |
-| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (synthesis 87 s, layout 1,411 s, sign-off 54 s; the gate-level and reset steps were run as `make pnr-gls` and `make pnr-reset` on the same layout after the equivalence step was stopped) |
+| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the RTL against the synthesized netlist in about 450 s, the synthesized against the routed netlist in about 20 s | `make pnr` (run as `make pnr-eqcheck` on the same layout after a first try was stopped at 1,326 s) |
+| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (synthesis 87 s, layout 1,411 s, sign-off 54 s; the gate-level and reset steps were run as `make pnr-gls` and `make pnr-reset` on the same layout) |
 | Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` (release 1.3 tree, not rerun on this tree) |
 
 ## Known issues
@@ -309,10 +309,6 @@ where a row says otherwise. Targets are the specification's.
   block (profile shadow register to `u_csr.u_profiles.u_next.figures_q`).
   Timing repair in the layout meets it, and the routed build has +426.3 ps
   at the slow corner, but the path must be fixed in the RTL.
-* The equivalence of this tree's routed netlist is not proved: the job of
-  the RTL against the synthesized netlist had not answered after 1,326 s when
-  it was stopped. The tree before the last RTL changes was proved in both
-  jobs.
 * `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
   OBUF_SLOTS = 8). The port delays are measured from the clock at the reset
   synchronizer's output flop, so they assume that the registers outside the
