@@ -1481,7 +1481,8 @@ the old set. A word or message that is open when APPLY is written keeps its
 profile, and the APPLY waits for its last beat. Because an input is between
 words in each cycle that accepts a first beat, back-to-back traffic delays an
 APPLY by at most one word. The earliest cycle an APPLY can take effect is the cycle
-after its write.
+after its write, or the second cycle after it when the transfer just before
+wrote a shadow register (see below).
 
 A shadow profile that breaks the profile limits (``profile_legal`` of
 ``brc_pkg``) is refused, whether its ENABLE is set or not. Its active copy keeps
@@ -1505,10 +1506,12 @@ then starts again. If the shadows no longer lower DL_min, STATUS bit 4 clears
 and the APPLY goes on like any other. The bound on the wait is given under
 `Deadlines and expiry`_.
 
-The block forms DL_min and the limit of the new set two cycles after a shadow
-write, which is never later than an APPLY written after it can take effect.
+The block forms DL_min and the limit of the new set three cycles after a
+shadow write, and an APPLY waits for them. An APPLY written in the APB
+transfer right after a shadow write, with no idle cycle between the two, is
+therefore held one cycle longer than the boundaries alone would hold it.
 After an APPLY takes effect, the next one takes effect no earlier than the
-third cycle. ACT_DEADLINE reads the programmed DEADLINE, also for a profile that
+fourth cycle. ACT_DEADLINE reads the programmed DEADLINE, also for a profile that
 is not enabled, whose words take at least DL_min.
 
 Counters
@@ -1605,7 +1608,7 @@ APPLY written while a word or message is open    Pending until both inputs are b
 APPLY taking effect and a first beat accepted    The word uses the old set
 APPLY written as a pending one takes effect      The pending APPLY uses the old shadows, and a new
                                                  APPLY becomes pending
-Shadow write while an APPLY waits for the         The wait uses the new shadows from the third cycle
+Shadow write while an APPLY waits for the         The wait uses the new shadows from the fourth cycle
 backlog                                          after the write, and a changed limit restarts the
                                                  settle count
 Record push and REC_POP                          Both happen. A push into a FIFO full at the start

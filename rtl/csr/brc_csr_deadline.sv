@@ -15,33 +15,44 @@ module brc_csr_deadline
     output logic     [  PROFILES-1:0][DEADLINE_W-1:0] window_o
 );
 
-  localparam int STAGES = 2;
+  localparam int STAGES = 3;
   localparam dl_set_t RESET_SET = dl_reset_set();
   localparam dl_figures_t RESET_FIGURES = dl_figures(RESET_SET);
 
   dl_set_t                                      set_q;
+  dl_set_t                                      figures_set_q;
   dl_figures_t                                  figures_q;
   logic        [DEADLINE_W-1:0]                 dl_min_q;
   backlog_t                                     limit_q;
   logic        [  PROFILES-1:0][DEADLINE_W-1:0] window_q;
 
+  // Register the set, because its legality and out(w) take most of the cycle upstream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_q <= RESET_SET;
+    end else begin
+      set_q <= set_i;
+    end
+  end
+
   // Form the minimum and maxima, then the limit and the windows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      set_q     <= RESET_SET;
-      figures_q <= RESET_FIGURES;
-      dl_min_q  <= RESET_FIGURES.dl_min;
-      limit_q   <= dl_limit(RESET_FIGURES);
+      figures_set_q <= RESET_SET;
+      figures_q     <= RESET_FIGURES;
+      dl_min_q      <= RESET_FIGURES.dl_min;
+      limit_q       <= dl_limit(RESET_FIGURES);
       for (int p = 0; p < PROFILES; p++) begin
         window_q[p] <= dl_window(RESET_SET[p].enable, RESET_SET[p].deadline, RESET_FIGURES.dl_min);
       end
     end else begin
-      set_q     <= set_i;
-      figures_q <= dl_figures(set_i);
-      dl_min_q  <= figures_q.dl_min;
-      limit_q   <= dl_limit(figures_q);
+      figures_set_q <= set_q;
+      figures_q     <= dl_figures(set_q);
+      dl_min_q      <= figures_q.dl_min;
+      limit_q       <= dl_limit(figures_q);
       for (int p = 0; p < PROFILES; p++) begin
-        window_q[p] <= dl_window(set_q[p].enable, set_q[p].deadline, figures_q.dl_min);
+        window_q[p] <=
+            dl_window(figures_set_q[p].enable, figures_set_q[p].deadline, figures_q.dl_min);
       end
     end
   end
