@@ -22,6 +22,10 @@ $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 $(eval $(call TOP_TEST_AS,top_streams32_s2,streams32,2,full))
 $(eval $(call TOP_TEST_AS,top_verdict_hole_s2,verdict_hole,2,full))
 
+# Random initial values that start the selector store's read port out of range before reset
+$(eval $(call TOP_TEST_AS,top_hard_b2b_s5,hard_b2b,5,full))
+$(eval $(call TOP_TEST_AS,top_hard_b2b_one_s3,hard_b2b,3,one))
+
 # Hard-only builds
 $(eval $(call TOP_TEST_AS,top_hard_b2b_hard,hard_b2b,1,hard))
 $(eval $(call TOP_TEST_AS,top_hard_b2b_hardnc,hard_b2b,1,hardnc))

@@ -263,6 +263,7 @@ module brc_combine
         .WIDTH(ROW_BITS)
     ) u_rows (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (ram_en),
         .we_i   (ram_we[s]),
         .addr_i (ram_addr),

@@ -8,6 +8,7 @@ module brc_ram_1r1w #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              wr_en_i,
     input  logic [ADDR_W-1:0] wr_addr_i,
     input  logic [ WIDTH-1:0] wr_data_i,
@@ -55,12 +56,14 @@ module brc_ram_1r1w #(
   // edge without a read, so a reader that needs it longer must register it.
   localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
 
-  // Write port checks
-  `BRC_ASSERT(a_wr_addr_range, wr_en_i |-> int'(wr_addr_i) < DEPTH, clk_i, 1'b1)
-  `BRC_ASSERT(a_rd_addr_range, rd_en_i |-> int'(rd_addr_i) < DEPTH, clk_i, 1'b1)
+  // Port checks. rst_ni drives no logic and only disables them in reset, because a caller's
+  // enables and addresses can hold random values until its registers are reset.
+  `BRC_ASSERT(a_wr_addr_range, wr_en_i |-> int'(wr_addr_i) < DEPTH, clk_i, rst_ni)
+  `BRC_ASSERT(a_rd_addr_range, rd_en_i |-> int'(rd_addr_i) < DEPTH, clk_i, rst_ni)
 
   // A read of the word written in the same cycle returns undefined data from the macros
-  `BRC_ASSERT(a_no_rd_wr_collision, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)), clk_i, 1'b1)
+  `BRC_ASSERT(a_no_rd_wr_collision, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)), clk_i,
+              rst_ni)
 
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_q     [DEPTH];

@@ -8,6 +8,7 @@ module brc_ram_1rw #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              en_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -70,8 +71,9 @@ module brc_ram_1rw #(
   // edge without a read, so a reader that needs it longer must register it.
   localparam bit USE_FLOPS = (DEPTH * WIDTH) <= FLOP_MAX_BITS;
 
-  // Port checks
-  `BRC_ASSERT(a_addr_range, en_i |-> int'(addr_i) < DEPTH, clk_i, 1'b1)
+  // Port check. rst_ni drives no logic and only disables it in reset, because the caller's
+  // enable and address can hold random values until its registers are reset.
+  `BRC_ASSERT(a_addr_range, en_i |-> int'(addr_i) < DEPTH, clk_i, rst_ni)
 
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];

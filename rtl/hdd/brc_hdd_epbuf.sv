@@ -48,6 +48,7 @@ module brc_hdd_epbuf
       .WIDTH(EP_W)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (ep_valid_i),
       .wr_addr_i(wr_addr),
       .wr_data_i(ep_sym_i),

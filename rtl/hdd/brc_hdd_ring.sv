@@ -71,6 +71,7 @@ module brc_hdd_ring
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_valid_i),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(wr_data_i),

@@ -69,6 +69,7 @@ module brc_obuf_store
         .WIDTH(STORE_ROW_W)
     ) u_bank (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (bank_wr_en),
         .wr_addr_i(bank_wr_row),
         .wr_data_i(bank_wr_data),

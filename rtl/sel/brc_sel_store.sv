@@ -153,6 +153,7 @@ module brc_sel_store
           .WIDTH(REC_ROW_BITS)
       ) u_ram (
           .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
           .wr_en_i  (wr_valid_i[bank]),
           .wr_addr_i(wr_addr),
           .wr_data_i(wr_data_i[bank]),

@@ -7,6 +7,7 @@ module brc_ram_1r1w #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              wr_en_i,
     input  logic [ADDR_W-1:0] wr_addr_i,
     input  logic [ WIDTH-1:0] wr_data_i,
@@ -36,9 +37,11 @@ module brc_ram_1r1w #(
 
   // Port checks
   always @(posedge clk_i) begin
-    a_wr_addr_range : assert (!wr_en_i || (int'(wr_addr_i) < DEPTH));
-    a_rd_addr_range : assert (!rd_en_i || (int'(rd_addr_i) < DEPTH));
-    a_no_rd_wr_collision : assert (!(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)));
+    if (rst_ni) begin
+      a_wr_addr_range : assert (!wr_en_i || (int'(wr_addr_i) < DEPTH));
+      a_rd_addr_range : assert (!rd_en_i || (int'(rd_addr_i) < DEPTH));
+      a_no_rd_wr_collision : assert (!(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)));
+    end
   end
 
 endmodule : brc_ram_1r1w

@@ -12,6 +12,7 @@ module tb_brc_ram;
   localparam int WATCHDOG_CYCLES = 1000000;
 
   logic        clk;
+  logic        rst_n;
   logic        start;
   int unsigned seed;
   int unsigned cycles;
@@ -32,6 +33,7 @@ module tb_brc_ram;
         .WIDTH(DP_WIDTHS[shape])
     ) u_agent (
         .clk   (clk),
+        .rst_n (rst_n),
         .start (start),
         .cycles(cycles),
         .done  (dp_done[shape]),
@@ -46,6 +48,7 @@ module tb_brc_ram;
         .WIDTH(SP_WIDTHS[shape])
     ) u_agent (
         .clk   (clk),
+        .rst_n (rst_n),
         .start (start),
         .cycles(cycles),
         .done  (sp_done[shape]),
@@ -86,8 +89,10 @@ module tb_brc_ram;
     void'($urandom(seed));
     $display("tb_brc_ram: seed %0d, %0d cycles a phase", seed, cycles);
     cycle = 0;
+    rst_n = 1'b0;
     start = 1'b0;
     repeat (2) @(posedge clk);
+    rst_n = 1'b1;
     start = 1'b1;
 
     while (!all_done()) @(posedge clk);

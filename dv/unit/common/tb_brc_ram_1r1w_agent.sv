@@ -5,6 +5,7 @@ module tb_brc_ram_1r1w_agent #(
     parameter int WIDTH = 32
 ) (
     input  logic        clk,
+    input  logic        rst_n,
     input  logic        start,
     input  int unsigned cycles,
     output logic        done,
@@ -32,6 +33,7 @@ module tb_brc_ram_1r1w_agent #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk_i    (clk),
+      .rst_ni   (rst_n),
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_addr),
       .wr_data_i(wr_data),

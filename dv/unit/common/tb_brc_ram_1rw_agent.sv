@@ -5,6 +5,7 @@ module tb_brc_ram_1rw_agent #(
     parameter int WIDTH = 32
 ) (
     input  logic        clk,
+    input  logic        rst_n,
     input  logic        start,
     input  int unsigned cycles,
     output logic        done,
@@ -31,6 +32,7 @@ module tb_brc_ram_1rw_agent #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk_i  (clk),
+      .rst_ni (rst_n),
       .en_i   (en),
       .we_i   (we),
       .addr_i (addr),
