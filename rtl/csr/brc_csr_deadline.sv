@@ -15,7 +15,7 @@ module brc_csr_deadline
     output logic     [  PROFILES-1:0][DEADLINE_W-1:0] window_o
 );
 
-  localparam int STAGES = 3;
+  localparam int STAGES = DL_STAGES;
   localparam dl_set_t RESET_SET = dl_reset_set();
   localparam dl_figures_t RESET_FIGURES = dl_figures(RESET_SET);
 

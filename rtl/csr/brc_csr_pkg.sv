@@ -96,6 +96,9 @@ package brc_csr_pkg;
     logic [GUARD_W-1:0]    guard_max;
   } dl_figures_t;
 
+  // Cycles from a stable set to its figures at the outputs of brc_csr_deadline
+  localparam int DL_STAGES = 3;
+
   // Output beats of a word: ceil(k/4), or ceil(n/4) with OUT_PARITY
   function automatic logic [ROWCNT_W-1:0] out_beats(
       input logic [N_W-1:0] n, input logic [N_W-1:0] k, input logic out_parity);

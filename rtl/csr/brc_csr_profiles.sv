@@ -36,7 +36,7 @@ module brc_csr_profiles
     input  logic           [ LLR_MAG_W-1:0] adapt_tau_i        [PROFILES]
 );
 
-  localparam int FIGURE_STAGES = 3;
+  localparam int FIGURE_STAGES = DL_STAGES;
   localparam int AGE_W = $clog2(FIGURE_STAGES + 1);
   localparam int SETTLE_W = $clog2(BACKLOG_SETTLE + 1);
   localparam dl_set_t RESET_SET = dl_reset_set();
