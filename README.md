@@ -245,12 +245,12 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (51: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m052, m053 and m054 killed (by sched_soft_drain_off and csr_basic); a fourth drawn row, an inverted asynchronous reset in brc_sched_long, does not build in synthesis and left the table. m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
-| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −289.5 ps (see Known issues), 116,622.1 µm² | `make pnr` |
+| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +41.1 ps worst setup slack (the soft scheduler's job state into an interpolator core's pipeline), 116,286.9 µm². The layout rows below are of the tree before the register stage that mended the register block path | `make pnr-synth` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,000,011 cells, 186 macros, die 588.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +426.3 ps, hold +82.8 ps (inputs: setup +925.5, hold +82.8; outputs: setup +1,031.2, hold +98.1). Fast: setup +1,634.1 ps, hold +25.5 ps (inputs: setup +1,634.1, hold +40.3; outputs: setup +1,711.9, hold +27.0). Clock insertion delay 518 to 593 ps slow, 298 to 353 ps fast | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the RTL against the synthesized netlist in about 450 s, the synthesized against the routed netlist in about 20 s | `make pnr` (run as `make pnr-eqcheck` on the same layout after a first try was stopped at 1,326 s) |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (synthesis 87 s, layout 1,411 s, sign-off 54 s; the gate-level and reset steps were run as `make pnr-gls` and `make pnr-reset` on the same layout) |
-| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +20.1 ps worst setup slack (a re-encoder's erasure core, unchanged since release 1.0), 1,160,021 cells, 197,738.6 µm² | `make synth` (release 1.3 tree, not rerun on this tree) |
+| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +107.3 ps worst setup slack (the scheduler's stream order sweep into Ug), 1,170,601 cells, 199,028.5 µm² | `make synth` |
 
 ## Known issues
 
@@ -275,11 +275,6 @@ where a row says otherwise. Targets are the specification's.
   and adaptation models expect every APPLY in the cycle after its write. When
   reg_dr12 let an APPLY wait, its model and the block disagreed on a
   profile's adaptation threshold. That was not traced to the model or the RTL.
-* The selector store's assertion a_rd_addr_range fires at the first clock
-  edge, before reset, for some simulator seeds (full build seeds 5, 12, 20,
-  31, 32, 36 and 40, one-engine build seeds 3 and 32, seen in scenario seed
-  searches). No registered test uses those seeds, and the cause was not
-  looked into.
 * X_s counts every stream that the output serves first, normal traffic
   included, so admission and expiry are somewhat earlier than they need be.
   Admission reads X_s at the decision, so a stream that later moves ahead of
@@ -296,19 +291,16 @@ where a row says otherwise. Targets are the specification's.
   reach.
 * Full-size synthesis spends spare time on area, so its setup margin moves by
   tens to a hundred picoseconds from run to run and its worst path moves
-  between units. On this tree, with two soft engines, it gave +20.1 ps, on a
-  re-encoder's erasure core. Three earlier synthesis runs of the two-engine
-  design missed the clock by 1,670, 114 and 26 ps (the record store's read
+  between units. With two soft engines it gave +20.1 ps on a re-encoder's
+  erasure core, and after the register stage of the register block +107.3 ps
+  on the scheduler's stream order sweep. Three earlier synthesis runs of the
+  two-engine design missed the clock by 1,670, 114 and 26 ps (the record store's read
   address into four banks of macros, the scheduler's backlog sums, the
   corrector bound and the start estimate), and the RTL was changed at each
   path: a registered base row per record entry with the address driven only
   into the bank being read, groups of eight streams in the first stage of the
   backlog sums with registered queries, and compares made ahead of the late
   selects. The design has not been laid out at full size.
-* Reduced-build synthesis misses setup by 289.5 ps on a path of the register
-  block (profile shadow register to `u_csr.u_profiles.u_next.figures_q`).
-  Timing repair in the layout meets it, and the routed build has +426.3 ps
-  at the slow corner, but the path must be fixed in the RTL.
 * `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
   OBUF_SLOTS = 8). The port delays are measured from the clock at the reset
   synchronizer's output flop, so they assume that the registers outside the
