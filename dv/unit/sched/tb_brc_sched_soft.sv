@@ -3543,6 +3543,172 @@ module tb_brc_sched_soft;
   endtask
 
   // -------------------------------------------------------------------------
+  // Finish bound with jobs of other codes ahead on one engine
+
+  // Cycles from the call of ingest_word to the word's decision, less its rows
+  function automatic int decide_lead(int word);
+    return time_gap(words[word].call_time, words[word].decide_time) -
+        int'(geom_of(words[word].profile).rows);
+  endfunction
+
+  // Send a failing word so that its admission is decided at the given TIME
+  task automatic ingest_decided_at(int stream, brc_profile_t profile, int lead, time_t decide,
+                                   output int word);
+    wait_time(decide - time_t'(int'(geom_of(profile).rows) + lead));
+    ingest_word(stream, profile, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+  endtask
+
+  // Print a job's finish beside its estimate
+  task automatic report_finish(string test, int word);
+    expect_corrected(test, word);
+    $display("%s: word %0d started at TIME %0d, estimate +%0d, finished +%0d", test, word,
+             words[word].start_time, words[word].estimate[words[word].engine], time_gap(
+             words[word].decide_time, words[word].finish_time));
+  endtask
+
+  // A (458, 410) job y holds brc_corr while x, of the same code with 40 erasures, decides, so x
+  // waits in INTERP beside a short job a, and the short job b starts only once x enters brc_corr.
+  // The oldest waiting job w is READY when a (32, 16) job with eta 10 is decided after b's
+  // interpolation, so the estimate charges w's start from TIME, while w starts only once a has
+  // entered brc_corr behind x's commit, about 1,090 cycles after b.
+  task automatic test_finish_hold();
+    brc_profile_t long_code;
+    brc_profile_t short_code;
+    brc_profile_t new_code;
+    int           y;
+    int           x;
+    int           a;
+    int           b;
+    int           w;
+    int           word;
+    int           lead;
+    time_t        grant;
+    long_code  = make_profile(458, 410, 4, 40000, 300, 0, 1'b1);
+    short_code = make_profile(16, 8, 4, 40000, 176, 0, 1'b1);
+    new_code   = make_profile(32, 16, 10, 40000, 180, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 150;
+    reenc_time = 100;
+    $display("soft_finish_hold: x D %0d C %0d, short J %0d D %0d C %0d Q %0d", spec_decision(
+             long_code, 40), spec_corr(long_code, 40), spec_interval(short_code, 0), spec_decision(
+             short_code, 0), spec_corr(short_code, 0), spec_charge(short_code, 0));
+    $display("soft_finish_hold: new job D %0d C %0d S %0d, preparation %0d", spec_decision(
+             new_code, 0), spec_corr(new_code, 0), spec_run(new_code, 0), spec_prep(new_code));
+
+    ingest_word(0, long_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, y);
+    ingest_word(1, long_code, 1'b0, REASON_NONE, 40, PLAN_CORRECT, 1, x);
+    ingest_word(2, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, a);
+    ingest_word(3, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, b);
+    ingest_word(4, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, w);
+    wait_stage(w, STAGE_QUEUED);
+    lead = decide_lead(y);
+
+    // Decide the new job just after b's interpolation. The stand-ins start b 148 cycles after
+    // the grant of y's commit is seen.
+    while (!words[y].commit_seen) @(posedge clk);
+    grant = time_now;
+    ingest_decided_at(5, new_code, lead, grant + time_t'(148 + interp_span(short_code, 0) + 8),
+                      word);
+    wait_stage(word, STAGE_QUEUED);
+    $display("soft_finish_hold: b started at TIME %0d, new job decided at %0d with w %s",
+             words[b].start_time, words[word].decide_time, words[w].stage.name());
+
+    report_finish("soft_finish_hold", y);
+    report_finish("soft_finish_hold", x);
+    report_finish("soft_finish_hold", a);
+    report_finish("soft_finish_hold", b);
+    report_finish("soft_finish_hold", w);
+    report_finish("soft_finish_hold", word);
+  endtask
+
+  // A (458, 410) job r interpolates, and a short job waits READY behind it. A (458, 410) job,
+  // whose preparation is longer than the short job's charge, and a (32, 16) job with eta 10 are
+  // decided after r's interpolation and before the short job starts. The second waiting job ends
+  // its preparation later than B plus the short job's charge, and the new job finishes later
+  // than its estimate. Selection takes T_sel of (458, 410) for the long job.
+  task automatic test_finish_prep();
+    brc_profile_t long_code;
+    brc_profile_t short_code;
+    brc_profile_t new_code;
+    int           r;
+    int           w;
+    int           second;
+    int           word;
+    int           lead;
+    long_code  = make_profile(458, 410, 4, 40000, 300, 0, 1'b1);
+    short_code = make_profile(16, 8, 4, 40000, 176, 0, 1'b1);
+    new_code   = make_profile(32, 16, 10, 40000, 180, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 150;
+    reenc_time = 1000;
+    $display("soft_finish_prep: short Q %0d, long preparation %0d Q %0d, new job S %0d",
+             spec_charge(short_code, 0), spec_prep(long_code), spec_charge(long_code, 0), spec_run(
+             new_code, 0));
+
+    ingest_word(0, long_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, r);
+    ingest_word(1, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, w);
+    wait_stage(r, STAGE_INTERP);
+    lead = decide_lead(r);
+
+    // Give the long job the selector's bound of its code, and the new job the default again
+    sel_time = 245;
+    second = -1;
+    fork
+      begin
+        while ((second < 0) || !words[second].decided) @(posedge clk);
+        sel_time = 150;
+      end
+    join_none
+    ingest_decided_at(2, long_code, lead, words[r].start_time + time_t'(spec_interval(long_code, 0
+                      ) - 21), second);
+    ingest_word(3, new_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, word);
+    wait_stage(word, STAGE_QUEUED);
+    $display("soft_finish_prep: r started at TIME %0d, decisions at %0d and %0d with w %s",
+             words[r].start_time, words[second].decide_time, words[word].decide_time,
+             words[w].stage.name());
+
+    report_finish("soft_finish_prep", r);
+    report_finish("soft_finish_prep", w);
+    report_finish("soft_finish_prep", second);
+    report_finish("soft_finish_prep", word);
+  endtask
+
+  // Every job of (16, 8). Job b holds the re-encoder in READY while a interpolates, so the
+  // re-encoding of w starts only with b's start. A job decided after b's short interpolation sees
+  // w in REENC with its own preparation bound long past, while w ends its re-encoding 1,000
+  // cycles after b's start.
+  task automatic test_finish_reenc();
+    brc_profile_t short_code;
+    int           a;
+    int           b;
+    int           w;
+    int           word;
+    int           lead;
+    short_code = make_profile(16, 8, 4, 40000, 176, 0, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 150;
+    reenc_time = 1000;
+    $display("soft_finish_reenc: J %0d D %0d C %0d Q %0d S %0d", spec_interval(short_code, 0),
+             spec_decision(short_code, 0), spec_corr(short_code, 0), spec_charge(short_code, 0),
+             spec_run(short_code, 0));
+
+    ingest_word(0, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, a);
+    ingest_word(1, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, b);
+    ingest_word(2, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, w);
+    wait_stage(b, STAGE_INTERP);
+    lead = decide_lead(a);
+    ingest_decided_at(3, short_code, lead, words[b].start_time + time_t'(150), word);
+    wait_stage(word, STAGE_QUEUED);
+    $display("soft_finish_reenc: b started at TIME %0d, new job decided at %0d with w %s",
+             words[b].start_time, words[word].decide_time, words[w].stage.name());
+
+    report_finish("soft_finish_reenc", a);
+    report_finish("soft_finish_reenc", b);
+    report_finish("soft_finish_reenc", w);
+    report_finish("soft_finish_reenc", word);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Main
 
   task automatic drain();
@@ -3693,6 +3859,9 @@ module tb_brc_sched_soft;
       "drain_lower": test_drain_lower();
       "drain_take": test_drain_take();
       "chain_mixed": test_chain_mixed();
+      "finish_hold": test_finish_hold();
+      "finish_prep": test_finish_prep();
+      "finish_reenc": test_finish_reenc();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -285,3 +285,25 @@ sched_soft_chain_mixed_one_TOP   := tb_brc_sched_soft
 sched_soft_chain_mixed_one_C     := dv/model/brc_model.c
 sched_soft_chain_mixed_one_BUILD := one
 sched_soft_chain_mixed_one_ARGS  := +seed=35 +test=chain_mixed
+
+# Finish bound with jobs of other codes, and a short code's re-encoding, ahead on one engine
+TESTS += sched_soft_finish_hold
+sched_soft_finish_hold_TB    := dv/unit/sched/tb_soft.f
+sched_soft_finish_hold_TOP   := tb_brc_sched_soft
+sched_soft_finish_hold_C     := dv/model/brc_model.c
+sched_soft_finish_hold_BUILD := one
+sched_soft_finish_hold_ARGS  := +seed=36 +test=finish_hold
+
+TESTS += sched_soft_finish_prep
+sched_soft_finish_prep_TB    := dv/unit/sched/tb_soft.f
+sched_soft_finish_prep_TOP   := tb_brc_sched_soft
+sched_soft_finish_prep_C     := dv/model/brc_model.c
+sched_soft_finish_prep_BUILD := one
+sched_soft_finish_prep_ARGS  := +seed=37 +test=finish_prep
+
+TESTS += sched_soft_finish_reenc
+sched_soft_finish_reenc_TB    := dv/unit/sched/tb_soft.f
+sched_soft_finish_reenc_TOP   := tb_brc_sched_soft
+sched_soft_finish_reenc_C     := dv/model/brc_model.c
+sched_soft_finish_reenc_BUILD := one
+sched_soft_finish_reenc_ARGS  := +seed=38 +test=finish_reenc
