@@ -52,6 +52,23 @@ package brc_soft_pkg;
   localparam int JOB_SPAN_W = 16;
   typedef logic [JOB_SPAN_W-1:0] job_span_t;
 
+  // Balanced adder tree of the scheduler's sums: up to TREE_TERMS terms, padded with zeros, each
+  // level adding neighbours. A caller truncates the sum to its own width.
+  localparam int TREE_TERMS = 16;
+  localparam int TREE_W = JOB_SPAN_W + REC_W;
+  typedef logic [TREE_W-1:0] tree_term_t;
+
+  function automatic tree_term_t add_tree(input tree_term_t term[TREE_TERMS]);
+    tree_term_t level[TREE_TERMS];
+    level = term;
+    for (int step = 1; step < TREE_TERMS; step *= 2) begin
+      for (int i = 0; i < TREE_TERMS; i += 2 * step) begin
+        level[i] = level[i] + level[i+step];
+      end
+    end
+    return level[0];
+  endfunction
+
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [REC_W-1:0] rec_idx_t;
 

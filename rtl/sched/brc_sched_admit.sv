@@ -36,13 +36,16 @@ module brc_sched_admit
     input  backlog_t                backlog_i,
 
     // Load of the jobs ahead on each engine
-    input time_t                        start_base_i    [SOFT_ENGINES],
-    input logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_i[SOFT_ENGINES],
-    input logic  [      JOB_SPAN_W-1:0] decide_max_i    [SOFT_ENGINES],
-    input time_t                        corr_free_i     [SOFT_ENGINES],
-    input logic                         room_i,
-    input logic  [         ENTRIES-1:0] free_i,
-    input logic                         ahead_i,
+    input time_t                            start_base_i    [SOFT_ENGINES],
+    input time_t                            start_hold_i    [SOFT_ENGINES],
+    input logic      [JOB_SPAN_W+REC_W-1:0] waiting_charge_i[SOFT_ENGINES],
+    input logic      [      JOB_SPAN_W-1:0] decide_max_i    [SOFT_ENGINES],
+    input job_span_t                        corr_max_i      [SOFT_ENGINES],
+    input job_span_t                        charge_min_i    [SOFT_ENGINES],
+    input time_t                            corr_free_i     [SOFT_ENGINES],
+    input logic                             room_i,
+    input logic      [         ENTRIES-1:0] free_i,
+    input logic                             ahead_i,
 
     // New job table entry
     output logic             [ENTRIES-1:0] alloc_o,
@@ -134,12 +137,14 @@ module brc_sched_admit
   job_span_t                 a4_corr_q;
   job_span_t                 a4_own_base_q;
   job_span_t                 a4_floor_q;
+  job_span_t                 a4_prep_len_q;
   time_t                     a4_prep_end_q;
   time_t                     a4_finish_prep_q;
   job_span_t                 a5_span_q;
   job_span_t                 a5_decide_q;
   job_span_t                 a5_corr_q;
-  job_span_t                 a5_floor_q;
+  job_span_t                 a5_floor_q           [SOFT_ENGINES];
+  job_span_t                 a5_extra_q           [SOFT_ENGINES];
   job_span_t                 a5_own_q;
   time_t                     a5_prep_end_q;
   time_t                     a5_finish_prep_q;
@@ -265,6 +270,7 @@ module brc_sched_admit
       a4_own_base_q <= job_span_t'(a3_first_q) + job_span_t'(a3_pace_q) + a3_corr_q
                        + job_span_t'(DECIDE_FIXED + CORR_GAP);
       a4_floor_q <= (a3_corr_room > a3_prep_len_q) ? a3_corr_room : a3_prep_len_q;
+      a4_prep_len_q <= a3_prep_len_q;
       a4_prep_end_q <= a3_prep_end_q;
     end
     if (a4_valid_q) begin
@@ -273,7 +279,10 @@ module brc_sched_admit
       a5_decide_q       <= job_span_t'(a4_first_q) + a4_rest_q + job_span_t'(a4_pace_q)
                            + job_span_t'(DECIDE_FIXED);
       a5_corr_q <= a4_corr_q;
-      a5_floor_q <= a4_floor_q;
+      for (int k = 0; k < SOFT_ENGINES; k++) begin
+        a5_floor_q[k] <= (corr_max_i[k] > a4_floor_q) ? corr_max_i[k] : a4_floor_q;
+        a5_extra_q[k] <= (a4_prep_len_q > charge_min_i[k]) ? (a4_prep_len_q - charge_min_i[k]) : '0;
+      end
       a5_own_q <= a4_own;
       a5_prep_end_q <= a4_prep_end_q;
       a5_finish_prep_q <= a4_finish_prep_q;
@@ -281,9 +290,9 @@ module brc_sched_admit
       for (int k = 0; k < SOFT_ENGINES; k++) begin
         a5_finish_queue_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k])
                                 + time_t'(a4_q.budget);
-        a5_finish_queue_own_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_own);
+        a5_finish_queue_own_q[k] <= start_hold_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_own);
         a5_finish_corr_q[k] <= corr_free_i[k] + time_t'(waiting_charge_i[k]) + time_t'(a4_corr_q);
-        a5_finish_chain_q[k] <= start_base_i[k] + time_t'(waiting_charge_i[k])
+        a5_finish_chain_q[k] <= start_hold_i[k] + time_t'(waiting_charge_i[k])
                                 + time_t'(decide_max_i[k]) + time_t'(a4_corr_q);
       end
       a5_limit_q <= ug_i[a4_q.stream] - time_t'(REACH_LEAD) - time_t'(backlog_i);
@@ -393,13 +402,31 @@ module brc_sched_admit
   assign a5_admit = a5_valid_q && !a5_pass_q && a5_q.allowed && room_i && a5_fits;
   assign alloc_o  = free_pick & {ENTRIES{a5_admit}};
 
+  // Charge of the new job on each engine. The floor also covers the corrector bound of every
+  // live job of the engine, which can hold brc_psel ahead of a later start, and the extra covers
+  // a preparation longer than the smallest charge of a waiting job ahead.
+  job_span_t a5_charge[SOFT_ENGINES];
+  job_span_t a5_charge_bound;
+
+  always_comb begin
+    for (int k = 0; k < SOFT_ENGINES; k++) begin
+      a5_charge[k] = ((a5_span_q > a5_floor_q[k]) ? a5_span_q : a5_floor_q[k]) + a5_extra_q[k];
+    end
+    a5_charge_bound = a5_charge[0];
+    for (int k = 1; k < SOFT_ENGINES; k++) begin
+      if (a5_bind == soft_engine_t'(k)) begin
+        a5_charge_bound = a5_charge[k];
+      end
+    end
+  end
+
   // New entry
   always_comb begin
     entry_o.info     = a5_q.info;
     entry_o.engine   = a5_bind;
     entry_o.stream   = a5_q.stream;
     entry_o.budget   = (a5_own_q > job_span_t'(a5_q.budget)) ? BUDGET_W'(a5_own_q) : a5_q.budget;
-    entry_o.charge   = (a5_span_q > a5_floor_q) ? a5_span_q : a5_floor_q;
+    entry_o.charge   = a5_charge_bound;
     entry_o.decide   = a5_decide_q;
     entry_o.corr     = a5_corr_q;
     entry_o.prep_end = a5_prep_end_q;

@@ -74,11 +74,14 @@ module brc_sched_engine
     output logic           [ENTRIES-1:0] dispatch_try_o,
 
     // Load seen by the admission test and the dispatch test
-    output logic                         interp_busy_o,
-    output time_t                        start_base_o,
-    output logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
-    output logic  [      JOB_SPAN_W-1:0] decide_max_o,
-    output time_t                        corr_free_o
+    output logic                             interp_busy_o,
+    output time_t                            start_base_o,
+    output time_t                            start_hold_o,
+    output logic      [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
+    output logic      [      JOB_SPAN_W-1:0] decide_max_o,
+    output job_span_t                        corr_max_o,
+    output job_span_t                        charge_min_o,
+    output time_t                            corr_free_o
 );
 
   localparam int COUNT_W = REC_W + 1;
@@ -303,8 +306,11 @@ module brc_sched_engine
       .corr_pick_i        (match_dec),
       .interp_busy_o      (interp_busy_o),
       .start_base_o       (start_base_o),
+      .start_hold_o       (start_hold_o),
       .waiting_charge_o   (waiting_charge_o),
       .decide_max_o       (decide_max_o),
+      .corr_max_o         (corr_max_o),
+      .charge_min_o       (charge_min_o),
       .corr_free_o        (corr_free_o)
   );
 

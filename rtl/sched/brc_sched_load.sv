@@ -37,11 +37,14 @@ module brc_sched_load
     input logic         [ENTRIES-1:0] corr_pick_i,
 
     // Load seen by the admission test and the dispatch test
-    output logic                         interp_busy_o,
-    output time_t                        start_base_o,
-    output logic  [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
-    output logic  [      JOB_SPAN_W-1:0] decide_max_o,
-    output time_t                        corr_free_o
+    output logic                             interp_busy_o,
+    output time_t                            start_base_o,
+    output time_t                            start_hold_o,
+    output logic      [JOB_SPAN_W+REC_W-1:0] waiting_charge_o,
+    output logic      [      JOB_SPAN_W-1:0] decide_max_o,
+    output job_span_t                        corr_max_o,
+    output job_span_t                        charge_min_o,
+    output time_t                            corr_free_o
 );
 
   localparam int SUM_W = JOB_SPAN_W + REC_W;
@@ -55,6 +58,12 @@ module brc_sched_load
 
   // Cycles from the state that start_base describes to the admission decision that reads it
   localparam int DECIDE_LEAD = 2;
+
+  // Re-encoding of the next job after a start in the interpolators, with the selection margin
+  localparam int REENC_HOLD = 24 + 1000;
+
+  // Last root count and decision of a job after the next job's start in the interpolators
+  localparam int DECIDE_TAIL = (N_MAX + 17) / 18 + 16;
 
   typedef logic [ENTRIES-1:0] mask_t;
 
@@ -80,6 +89,19 @@ module brc_sched_load
     return value;
   endfunction
 
+  // Latest of three times, with the three compares side by side
+  function automatic time_t time_max3(input time_t a, input time_t b, input time_t c);
+    logic a_before_b;
+    logic a_before_c;
+    logic b_before_c;
+    a_before_b = earlier(a, b);
+    a_before_c = earlier(a, c);
+    b_before_c = earlier(b, c);
+    if (!a_before_b && !a_before_c) return a;
+    if (!b_before_c) return b;
+    return c;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Interpolators and the charges of the waiting jobs
 
@@ -88,27 +110,26 @@ module brc_sched_load
   time_t                    interp_end_q;
   logic         [SUM_W-1:0] waiting_charge_q;
   job_span_t                decide_max_q;
+  job_span_t                corr_max_q;
+  job_span_t                charge_min_q;
 
   // Add the waiting jobs' charges as a balanced tree, because a chain over every entry is too
   // slow at the clock
-  localparam int TREE = 1 << $clog2(ENTRIES);
+  if (ENTRIES > TREE_TERMS || SUM_W > TREE_W) begin : g_bad_tree
+    $error("The charge sum needs at most %0d entries of %0d bits", TREE_TERMS, TREE_W);
+  end
 
   logic [SUM_W-1:0] charge_sum;
 
   always_comb begin
-    logic [SUM_W-1:0] level[TREE];
-    for (int e = 0; e < TREE; e++) begin
-      level[e] = '0;
+    tree_term_t term[TREE_TERMS];
+    for (int e = 0; e < TREE_TERMS; e++) begin
+      term[e] = '0;
     end
     for (int e = 0; e < ENTRIES; e++) begin
-      level[e] = waiting_i[e] ? SUM_W'(charge_i[e]) : '0;
+      term[e] = waiting_i[e] ? tree_term_t'(charge_i[e]) : '0;
     end
-    for (int step = 1; step < TREE; step *= 2) begin
-      for (int e = 0; e < TREE; e += 2 * step) begin
-        level[e] = level[e] + level[e+step];
-      end
-    end
-    charge_sum = level[0];
+    charge_sum = SUM_W'(add_tree(term));
   end
 
   // Find the largest decision bound among the waiting jobs. The bounds are compared pair by pair
@@ -137,6 +158,42 @@ module brc_sched_load
     decide_max = pick_span(decide_top, decide_i);
   end
 
+  // Find the largest corrector bound among the live jobs and the smallest charge among the
+  // waiting jobs, the same way. A new job's charge covers both (see brc_sched_admit).
+  mask_t     live;
+  mask_t     corr_at_least [ENTRIES];
+  mask_t     charge_at_most[ENTRIES];
+  mask_t     corr_top;
+  mask_t     charge_bottom;
+  job_span_t corr_max;
+  job_span_t charge_min;
+
+  assign live = waiting_i | started_i;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = 0; f < ENTRIES; f++) begin
+        corr_at_least[e][f]  = (corr_i[e] >= corr_i[f]);
+        charge_at_most[e][f] = (charge_i[e] <= charge_i[f]);
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      corr_top[e]      = live[e];
+      charge_bottom[e] = waiting_i[e];
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (f < e) begin
+          corr_top[e]      = corr_top[e] && (!live[f] || !corr_at_least[f][e]);
+          charge_bottom[e] = charge_bottom[e] && (!waiting_i[f] || !charge_at_most[f][e]);
+        end else if (f > e) begin
+          corr_top[e]      = corr_top[e] && (!live[f] || corr_at_least[e][f]);
+          charge_bottom[e] = charge_bottom[e] && (!waiting_i[f] || charge_at_most[e][f]);
+        end
+      end
+    end
+    corr_max   = pick_span(corr_top, corr_i);
+    charge_min = (waiting_i != '0) ? pick_span(charge_bottom, charge_i) : '1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_busy_q    <= 1'b0;
@@ -144,9 +201,13 @@ module brc_sched_load
       interp_end_q     <= '0;
       waiting_charge_q <= '0;
       decide_max_q     <= '0;
+      corr_max_q       <= '0;
+      charge_min_q     <= '1;
     end else begin
       waiting_charge_q <= charge_sum;
       decide_max_q     <= decide_max;
+      corr_max_q       <= corr_max;
+      charge_min_q     <= charge_min;
 
       if (interp_go_i) begin
         interp_busy_q <= 1'b1;
@@ -165,13 +226,24 @@ module brc_sched_load
   //
   // The oldest waiting job starts no earlier than the end of its own preparation
   // and the charge of the job in the interpolators. A job in READY has its points
-  // loaded, so only the other two states count.
+  // loaded, so only the other two states count, and their re-encoding begins only
+  // once the job ahead has started. While two jobs are in INTERP, brc_psel takes
+  // the next start only after the older one enters brc_corr, behind the job there.
 
   mask_t head_pick;
   time_t start_base_q;
+  time_t start_hold_q;
   time_t time_base;
   time_t interp_base;
+  time_t queue_base;
   time_t start_base_d;
+  time_t start_hold_d;
+
+  // Start of the last job in the interpolators, and the end of the re-encoding behind it
+  time_t last_start_q;
+  time_t reenc_free_q;
+  logic  reenc_held_q;
+  time_t psel_free_q;
 
   // Pick the head from this cycle's states, as the waiting charge does, so that a job admitted
   // three cycles before the next decision is already the head that the decision sees
@@ -185,13 +257,18 @@ module brc_sched_load
   assign time_base   = time_i + time_t'(DECIDE_LEAD);
   assign interp_base = interp_busy_q ? interp_end_q : time_base;
 
-  // Take the later of the interpolators' base and each entry's preparation end before the head is
-  // known, so that the head's pick is the last step
+  // The interpolators' charge covers the re-encoding behind their job while they run it
+  assign queue_base  = interp_busy_q ? interp_end_q : (reenc_held_q ? reenc_free_q : time_base);
+
+  // Take the later of the bases and each entry's preparation end before the head is known, so
+  // that the head's pick is the last step
   time_t head_later[ENTRIES];
+  time_t head_held [ENTRIES];
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      head_later[e] = time_max(interp_base, prep_end_i[e]);
+      head_later[e] = time_max(queue_base, prep_end_i[e]);
+      head_held[e]  = time_max3(queue_base, prep_end_i[e], psel_free_q);
     end
   end
 
@@ -201,11 +278,19 @@ module brc_sched_load
       interp_base, time_base
   );
 
+  assign start_hold_d = (head_pick != '0) ? pick_time(
+      head_pick, head_held
+  ) : time_max(
+      time_max(interp_base, time_base), psel_free_q
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_base_q <= '0;
+      start_hold_q <= '0;
     end else begin
       start_base_q <= start_base_d;
+      start_hold_q <= start_hold_d;
     end
   end
 
@@ -247,6 +332,36 @@ module brc_sched_load
   assign two_interp = ((interp_i & ~last_pick_q) != '0) && ((interp_i & last_pick_q) != '0);
   assign lead_pick  = two_interp ? (interp_i & ~last_pick_q) : interp_i;
   assign behind     = interp_i & ~corr_pick_i;
+
+  // Bound the entry of the older of two jobs in INTERP into brc_corr. It comes by its decision, at
+  // most DECIDE_TAIL after the last start, or by the end of the job in CORR or COMMIT, which
+  // entered brc_corr before the last start. The bound is a cycle late. That is safe, because the
+  // interpolators' charge covers it while the last job runs, and a stale bound is only later.
+  job_span_t ahead_corr;
+  job_span_t psel_span;
+
+  assign ahead_corr = pick_span(started_i & ~interp_i, corr_i);
+  assign psel_span  = (ahead_corr > job_span_t'(DECIDE_TAIL)) ? ahead_corr
+                                                               : job_span_t'(DECIDE_TAIL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_start_q <= '0;
+      reenc_free_q <= '0;
+      reenc_held_q <= 1'b0;
+      psel_free_q  <= '0;
+    end else begin
+      if (interp_go_i) begin
+        last_start_q <= time_i;
+        reenc_free_q <= time_i + time_t'(REENC_HOLD);
+        reenc_held_q <= 1'b1;
+      end else if (!earlier(time_i + time_t'(DECIDE_LEAD + 1), reenc_free_q)) begin
+        reenc_held_q <= 1'b0;
+      end
+      psel_free_q <= two_interp ? (last_start_q + time_t'(psel_span))
+                                : (time_i + time_t'(DECIDE_LEAD + 1));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,8 +452,11 @@ module brc_sched_load
 
   assign interp_busy_o    = interp_busy_q;
   assign start_base_o     = start_base_q;
+  assign start_hold_o     = start_hold_q;
   assign waiting_charge_o = waiting_charge_q;
   assign decide_max_o     = decide_max_q;
+  assign corr_max_o       = corr_max_q;
+  assign charge_min_o     = charge_min_q;
   assign corr_free_o      = corr_free_q;
 
   // -------------------------------------------------------------------------

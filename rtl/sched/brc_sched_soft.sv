@@ -193,10 +193,13 @@ module brc_sched_soft
   // -------------------------------------------------------------------------
   // Admission
 
-  time_t                               start_base    [SOFT_ENGINES];
-  logic             [       SUM_W-1:0] waiting_charge[SOFT_ENGINES];
-  job_span_t                           decide_max    [SOFT_ENGINES];
-  time_t                               corr_free     [SOFT_ENGINES];
+  time_t                               start_base      [SOFT_ENGINES];
+  time_t                               start_hold      [SOFT_ENGINES];
+  logic             [       SUM_W-1:0] waiting_charge  [SOFT_ENGINES];
+  job_span_t                           decide_max      [SOFT_ENGINES];
+  job_span_t                           corr_max        [SOFT_ENGINES];
+  job_span_t                           charge_min      [SOFT_ENGINES];
+  time_t                               corr_free       [SOFT_ENGINES];
   logic             [SOFT_ENGINES-1:0] interp_busy;
   logic                                admit_room;
   mask_t                               alloc_pick;
@@ -235,8 +238,11 @@ module brc_sched_soft
       .query_stream_o  (cand_query),
       .backlog_i       (cand_backlog),
       .start_base_i    (start_base),
+      .start_hold_i    (start_hold),
       .waiting_charge_i(waiting_charge),
       .decide_max_i    (decide_max),
+      .corr_max_i      (corr_max),
+      .charge_min_i    (charge_min),
       .corr_free_i     (corr_free),
       .room_i          (admit_room),
       .free_i          (is_free),
@@ -420,8 +426,11 @@ module brc_sched_soft
         .dispatch_try_o      (engine_try[k]),
         .interp_busy_o       (interp_busy[k]),
         .start_base_o        (start_base[k]),
+        .start_hold_o        (start_hold[k]),
         .waiting_charge_o    (waiting_charge[k]),
         .decide_max_o        (decide_max[k]),
+        .corr_max_o          (corr_max[k]),
+        .charge_min_o        (charge_min[k]),
         .corr_free_o         (corr_free[k])
     );
   end

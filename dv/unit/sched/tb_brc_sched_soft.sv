@@ -110,6 +110,7 @@ module tb_brc_sched_soft;
     time_t         decide_estimate;
     int            estimate[SOFT_ENGINES_MAX];
     int            room;
+    int            charge;
     bit            result_seen;
     time_t         result_time;
     time_t         result_ug;
@@ -564,6 +565,10 @@ module tb_brc_sched_soft;
   // Corrector bound K of each engine, kept by the admission test's rules
   time_t        corr_bound         [SOFT_ENGINES];
 
+  // Last start in each engine's interpolators
+  bit           started_once       [SOFT_ENGINES];
+  time_t        last_start         [SOFT_ENGINES];
+
   // Offsets for the handoff sweep: the message of one stage arrives at a set time
   longint       forced_due;
   int           forced_stage;
@@ -581,6 +586,7 @@ module tb_brc_sched_soft;
       commit_due[e]      = -1;
       late_kind[e]       = 0;
       corr_bound[e]      = '0;
+      started_once[e]    = 1'b0;
       dec_queue[e].delete();
     end
     pending_jobs.delete();
@@ -811,6 +817,8 @@ module tb_brc_sched_soft;
         words[word].started    = 1'b1;
         words[word].in_psel    = 1'b1;
         words[word].start_time = time_now;
+        started_once[e]        = 1'b1;
+        last_start[e]          = time_now;
         words[word].stage      = STAGE_INTERP;
       end
     end
@@ -1125,6 +1133,7 @@ module tb_brc_sched_soft;
             words[word].engine = 0;
           end
           engine_admits[words[word].engine]++;
+          words[word].charge = engine_charge(words[word].engine, word);
           pending_jobs.push_back(word);
           points = job_points(words[word].profile, words[word].rho);
           if ((int'(admit.info.n) != int'(words[word].profile.n))
@@ -1251,8 +1260,63 @@ module tb_brc_sched_soft;
   // -------------------------------------------------------------------------
   // Admission estimate of each engine
   //
-  // E_e = max(E_prep, B_e + W_e + S_j, K_e + W_e + C_j, B_e + W_e + Dmax_e + C_j)
-  // from the jobs bound to engine e, as offsets from the decision cycle.
+  // E_e = max(E_prep, B_e + W_e + S_j, H_e + W_e + D_j + C_j, K_e + W_e + C_j,
+  // H_e + W_e + Dmax_e + C_j) from the jobs bound to engine e, as offsets from the decision
+  // cycle, with the charges Q* that each job was given at its admission.
+
+  // Last root count and decision of a job after the next start in the interpolators
+  localparam int DECIDE_TAIL = 45;
+
+  // Re-encoding of the next job after a start in the interpolators
+  localparam int REENC_HOLD = 1024;
+
+  // Charge Q* of a job bound to engine e: its Q, at least the C of every live job of the engine,
+  // plus the amount by which its preparation exceeds the smallest charge of a waiting job
+  function automatic int engine_charge(int e, int word);
+    int charge;
+    int least;
+    charge = spec_charge(words[word].profile, words[word].rho);
+    least  = -1;
+    foreach (pending_jobs[i]) begin
+      int job;
+      job = pending_jobs[i];
+      if ((job != word) && (words[job].engine == e) && (words[job].stage inside {STAGE_QUEUED,
+          STAGE_REENC, STAGE_READY, STAGE_INTERP, STAGE_CORR, STAGE_COMMIT})) begin
+        charge = larger(charge, spec_corr(words[job].profile, words[job].rho));
+        if ((words[job].stage inside {STAGE_QUEUED, STAGE_REENC, STAGE_READY})
+            && ((least < 0) || (words[job].charge < least))) begin
+          least = words[job].charge;
+        end
+      end
+    end
+    if (least >= 0) begin
+      charge += larger(0, spec_prep(words[word].profile) - least);
+    end
+    return charge;
+  endfunction
+
+  // Number of engine e's jobs in a stage set, and the C of its job in CORR or COMMIT
+  function automatic int engine_count(int e, stage_e stage);
+    int count;
+    count = 0;
+    foreach (pending_jobs[i]) begin
+      if ((words[pending_jobs[i]].engine == e) && (words[pending_jobs[i]].stage == stage)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int ahead_corr(int e);
+    foreach (pending_jobs[i]) begin
+      int job;
+      job = pending_jobs[i];
+      if ((words[job].engine == e) && (words[job].stage inside {STAGE_CORR, STAGE_COMMIT})) begin
+        return spec_corr(words[job].profile, words[job].rho);
+      end
+    end
+    return 0;
+  endfunction
 
   function automatic estimate_t engine_estimate(int e, int word, time_t now);
     estimate_t    result;
@@ -1260,6 +1324,7 @@ module tb_brc_sched_soft;
     int           rho;
     int           run;
     int           start;
+    int           held;
     int           charges;
     int           backlog;
     int           oldest;
@@ -1276,7 +1341,7 @@ module tb_brc_sched_soft;
       job = pending_jobs[i];
       if ((job != word) && (words[job].engine == e)
           && (words[job].stage inside {STAGE_QUEUED, STAGE_REENC, STAGE_READY})) begin
-        charges += spec_charge(words[job].profile, words[job].rho);
+        charges += words[job].charge;
         decide_max = larger(decide_max, spec_decision(words[job].profile, words[job].rho));
         if ((oldest < 0) || (words[job].admit_number < words[oldest].admit_number)) begin
           oldest = job;
@@ -1284,28 +1349,32 @@ module tb_brc_sched_soft;
       end
     end
 
-    // Start estimate B: the oldest waiting job's preparation, or the job in the interpolators
+    // Start estimate B: the oldest waiting job's preparation, which also waits for the
+    // re-encoding behind the last start, or the job in the interpolators
     if ((oldest >= 0) && (words[oldest].stage != STAGE_READY)) begin
       start = larger(start,
                      time_gap(now, words[oldest].decide_time) + spec_prep(words[oldest].profile));
+      if (started_once[e]) begin
+        start = larger(start, time_gap(now, last_start[e]) + REENC_HOLD);
+      end
     end
     if (interp_busy[e] && (job_word(interp_job[e]) >= 0)) begin
       int job;
-      job = job_word(interp_job[e]);
-      start = larger(
-          start,
-          time_gap(
-              now, words[job].start_time
-          ) + spec_charge(
-              words[job].profile, words[job].rho)
-      );
+      job   = job_word(interp_job[e]);
+      start = larger(start, time_gap(now, words[job].start_time) + words[job].charge);
+    end
+
+    // Start estimate H: brc_psel holds the start while two jobs are in INTERP
+    held = start;
+    if (engine_count(e, STAGE_INTERP) == 2) begin
+      held = larger(held, time_gap(now, last_start[e]) + larger(ahead_corr(e), DECIDE_TAIL));
     end
 
     backlog       = engine_holds(e) ? larger(0, time_gap(now, corr_bound[e])) : 0;
     result.prep   = spec_prep(profile) + run;
-    result.queue  = start + charges + run;
+    result.queue  = larger(start + charges + run, held + charges + spec_own(profile, rho));
     result.corr   = backlog + charges + spec_corr(profile, rho);
-    result.chain  = start + charges + decide_max + spec_corr(profile, rho);
+    result.chain  = held + charges + decide_max + spec_corr(profile, rho);
     result.finish = larger(larger(result.prep, result.queue), larger(result.corr, result.chain));
     return result;
   endfunction
