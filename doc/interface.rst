@@ -903,9 +903,9 @@ whatever its estimate.
 For each engine e the estimated finish E_e is the latest of four bounds:
 
    E_prep = TIME + R + (n − k) + 1,024 + S_j,
-   E_queue,e = B_e + W_e + S_j,
+   E_queue,e = max(B_e + W_e + S_j, H_e + W_e + D_j + C_j),
    E_corr,e = K_e + W_e + C_j,
-   E_chain,e = B_e + W_e + Dmax_e + C_j,
+   E_chain,e = H_e + W_e + Dmax_e + C_j,
 
 with R = ⌈n/4⌉ and N, d and G as under `Soft latency`_. S_j = max(SOFT_BUDGET_j,
 D_j + C_j) is the run time that the job is charged from its start in
@@ -914,10 +914,11 @@ when both are equal, and admits it when that E_e ≤ Ug_s − 3 − X_s. The job
 table records the engine, and the job never moves to the other engine. With
 one engine the estimate is E_0 and the rule is the single-engine rule.
 
-B_e, W_e, Dmax_e and K_e describe the jobs bound to engine e as they stood two
-cycles before the decision. Because decisions are at least three cycles apart,
-they include every job admitted before j, on the engine it was bound to. The terms
-are the following, each for the code, ρ and η of its own job.
+B_e, W_e, Dmax_e, K_e, Cmax_e and Qmin_e describe the jobs bound to engine e as
+they stood two cycles before the decision, and the hold term of H_e as they
+stood three cycles before it. Because decisions are at least three cycles
+apart, they include every job admitted before j, on the engine it was bound
+to. The terms are the following, each for the code, ρ and η of its own job.
 
 ===========  ===================================================================
 Term         Value
@@ -932,22 +933,33 @@ C            T_corr + 4, the correction and commit and the cycles before
              (512, 504))
 S            max(SOFT_BUDGET, D + C), also kept as the job's budget for the
              expiry rule
-Q            Charge max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 at
+Q            max(J, C + 4, R + (n − k) + 1,024) (5,100 and 1,160 at
              (458, 410) and (512, 504))
-W_e          Sum of Q over the waiting jobs (QUEUED, REENC and READY) bound
+Cmax_e       Largest C of the jobs bound to engine e that are waiting, in
+             INTERP, in CORR or in COMMIT, 0 when there are none
+Qmin_e       Smallest Q* of the waiting jobs bound to engine e
+Q*           Charge max(Q, Cmax_e) + max(0, R + (n − k) + 1,024 − Qmin_e),
+             the second term 0 when no job of e waits. It is formed for
+             the engine that the job is bound to and kept in the job table.
+W_e          Sum of Q* over the waiting jobs (QUEUED, REENC and READY) bound
              to engine e
 Dmax_e       Largest D of the waiting jobs bound to engine e, 0 when none
              waits
-B_e          Latest of TIME, the start of e's job in its interpolators plus its
-             Q while they run it, and the end of the selection and re-encoding
-             of the oldest waiting job bound to e (TIME of its decision + R +
-             (n − k) + 1,024) while that job is QUEUED or REENC
+B_e          Latest of TIME, the start of e's job in its interpolators plus
+             its Q* while they run it, and, while the oldest waiting job
+             bound to e is QUEUED or REENC, the end of its selection and
+             re-encoding (TIME of its decision + R + (n − k) + 1,024) and the
+             last start in e's interpolators plus 1,024
+H_e          Later of B_e and, while two jobs of e are in INTERP, the last
+             start in e's interpolators plus the larger of 45 and the C of
+             e's job in CORR or COMMIT (0 when there is none)
 K_e          Corrector bound of engine e, below
 ===========  ===================================================================
 
 J charges the first vector's forward pass the larger of F and N forward
 iterations at s, the cost of a later iteration, so that J is at least I + 25
-for every code.
+for every code. The 45 of H_e is ⌈N_MAX/18⌉ + 16, the last root count and the
+decision of a job after the interpolators have taken the next job.
 
 K_e is TIME while engine e holds no job in INTERP, CORR or COMMIT. When a job
 starts in e's brc_interp at cycle τ, K_e becomes max(K_e, τ + D) + C of that
@@ -958,45 +970,62 @@ where b is the job behind it on e, started at τ_b. K_e never rises at a
 corrector start.
 
 E_e bounds the finish on engine e because every job stays on the engine that
-its estimate assumed. B_e, W_e, Dmax_e and K_e count only the jobs bound to e,
-jobs admitted later and bound to e start after j, and jobs of the other engine
-never use e's units. The single-engine argument below therefore holds for each
-engine on its own. The price of binding at admission is that a job does not
-move to the other engine when that engine frees early.
+its estimate assumed. B_e, W_e, Dmax_e, H_e, K_e, Cmax_e and Qmin_e count only
+the jobs bound to e, jobs admitted later and bound to e start after j, and
+jobs of the other engine never use e's units. The single-engine argument below
+therefore holds for each engine on its own. The price of binding at admission
+is that a job does not move to the other engine when that engine frees early.
 
-On one engine, jobs pass brc_interp, brc_psel and brc_corr in admission order.
-brc_psel decides the oldest job first, and at most two jobs of the engine are
-in INTERP, so a third job starts only when the oldest has entered brc_corr.
-The start of a job and the end of its commit then follow a max-plus recursion
-over the jobs ahead: a job starts when the interpolators and brc_psel are free
-and its points are loaded, and enters brc_corr at the later of its decision
-and the end of the commit ahead. K_e is that recursion for the jobs already
-started. A waiting job holds the interpolators for at most J, brc_corr for at
-most C, and the re-encoding of the job behind it for at most 1,024 cycles
-from its own start, so charging it the largest of the three bounds the
-recursion. The new job therefore starts no later than max(E_prep, E_queue,e)
-− S_j. It reaches brc_corr no later than the latest of its own decision,
-K_e + W_e, and the decision of each waiting job i plus the C of every job
-from i to the one ahead of j. Job i starts no later than B_e plus the Q of the waiting jobs
-ahead of it, and C ≤ Q for every job, so each of these terms is at most
-B_e + W_e + D_i. The new job therefore finishes no later than the latest of
-its start plus D_j + C_j, K_e + W_e + C_j and E_chain,e. Because
-S_j ≥ D_j + C_j, the first is at most max(E_prep, E_queue,e). When every
-waiting job has the code, η and ρ of j, Dmax_e = D_j and E_chain,e ≤
-E_queue,e, so E_chain,e decides only for waiting jobs of another profile or
-with fewer erasures. With SOFT_BUDGET_j alone in place of S_j, a SOFT_BUDGET
-below D_j + C_j would give an estimate earlier than the finish, so a job
-could be admitted and then expire. When brc_interp
-is the slower stage, as at (458, 410), the charges are the job intervals and
-E_corr,e never decides. Jobs ahead that expire only make the others earlier.
+On one engine, jobs pass brc_interp, brc_psel and brc_corr in admission order,
+and the starts, corrector entries and commits follow a max-plus recursion. Let
+w_1 … w_m be the waiting jobs in admission order, and s_i and p_i the start in
+brc_interp and the end of preparation of w_i. A job starts once the interpolators have left the job ahead
+(at most J after its start), its points are loaded, and at most one other job
+of e is in INTERP, because brc_psel decides the oldest job first and holds two
+decisions. Its re-encoding starts once the job ahead has left READY, at that
+job's start, and its record is written, so p_i ≤ max(P_i, s_(i−1) + 1,024),
+with P_i the end of its preparation from its decision. A job enters brc_corr
+at the later of its decision and the end of the commit ahead plus 4, and it
+finishes by that entry plus C − 4.
 
-E_e does not yet bound two cases, both with jobs of different codes on one
-engine. While two jobs of e are in INTERP, the oldest waiting job cannot start
-until the older of them enters brc_corr, and a job of a longer code in brc_corr
-can hold that entry past B_e. A waiting job behind the oldest one can also end
-its preparation later than B_e plus the Q of the jobs ahead of it, when its
-code has a longer preparation than those charges. In both cases the finish can
-be later than E_e. Deadlines are still kept by the expiry rules.
+The job two places ahead of w_i entered brc_corr by s_(i−1), because w_(i−1)
+started while at most one other job was in INTERP, so brc_corr is free for the
+next decision by s_(i−1) plus the C of that job. The decision of the job just
+ahead of w_i comes at most 45 cycles after s_(i−1). For 2 ≤ i ≤ m, w_(i−1)
+still waited when j was decided, so s_(i−1) is later than the decision of w_i
+and P_i ≤ s_(i−1) + Q*_(i−1) + g_i, where g_i is the second term of Q*_i and
+Q*_(i−1) is at least the Qmin_e of the admission of w_i. Q*_(i−1) also covers
+J_(i−1), 1,024 and, through Cmax_e, the C of the job two places ahead, which
+was admitted earlier. Hence
+
+   s_i ≤ s_(i−1) + Q*_(i−1) + g_i,
+
+and for j the same holds with P_j ≤ E_prep − S_j. The oldest waiting job
+starts by H_e, because its points are loaded by B_e and, while two jobs of e
+are in INTERP, the older one enters brc_corr by the hold term. Unrolled, j
+starts no later than max(H_e + W_e, E_prep − S_j). It reaches brc_corr no
+later than the latest of its own decision, K_e + W_e, and the decision of each
+waiting job i plus the C of every job from i to the one ahead of j. Because
+C_i + g_i ≤ Q*_i, each of these terms is at most H_e + W_e + D_i, so j
+finishes by E_e. E_queue,e also keeps B_e + W_e + S_j, so that SOFT_BUDGET
+keeps its margin. With SOFT_BUDGET_j alone in place of S_j, a SOFT_BUDGET
+below D_j + C_j would give an estimate earlier than the finish, so a job could
+be admitted and then expire. When brc_interp is the slower stage, as at
+(458, 410), the charges are the job intervals and E_corr,e never decides. Jobs
+ahead that expire only make the others earlier.
+
+With every job of one code, η and ρ, the estimate is that of a single
+profile. Every C is C_j ≤ Q − 4 and Q ≥ R + (n − k) + 1,024, so Q* = Q, and
+Dmax_e = D_j, so E_chain,e ≤ B_e + W_e + S_j whenever H_e = B_e. While two
+jobs are in INTERP, K_e ≥ τ_b + D_b + C_b, set at the last start τ_b and never
+lowered below it, so the hold term of H_e plus W_e + D_j + C_j is at most
+E_corr,e. The hold term therefore never decides with one profile. The 1,024
+after the last start exceeds the other terms of B_e only once the
+interpolators have left the last job within 1,024 cycles of its start, which
+happens for codes with a short interpolation, such as (16, 8), or (458, 410)
+with η ≤ 5. There a READY job holds the re-encoder of the job behind it past
+its interpolation, and without this term the finish can be later than E_e with
+one profile too.
 
 Release and ordering
 ~~~~~~~~~~~~~~~~~~~~
