@@ -979,10 +979,10 @@ is that a job does not move to the other engine when that engine frees early.
 On one engine, jobs pass brc_interp, brc_psel and brc_corr in admission order,
 and the starts, corrector entries and commits follow a max-plus recursion. Let
 w_1 … w_m be the waiting jobs in admission order, and s_i and p_i the start in
-brc_interp and the end of preparation of w_i. A job starts once the interpolators have left the job ahead
-(at most J after its start), its points are loaded, and at most one other job
-of e is in INTERP, because brc_psel decides the oldest job first and holds two
-decisions. Its re-encoding starts once the job ahead has left READY, at that
+brc_interp and the end of preparation of w_i. A job starts once the
+interpolators have left the job ahead (at most J after its start), its points
+are loaded, and at most one other job of e is in INTERP, because brc_psel
+decides the oldest job first and holds two decisions. Its re-encoding starts once the job ahead has left READY, at that
 job's start, and its record is written, so p_i ≤ max(P_i, s_(i−1) + 1,024),
 with P_i the end of its preparation from its decision. A job enters brc_corr
 at the later of its decision and the end of the commit ahead plus 4, and it

@@ -30,6 +30,35 @@ module brc_sched_backlog
     $error("STREAMS must be a power-of-two multiple of %0d", GROUP);
   end
 
+  if (GROUP > TREE_TERMS || GROUPS > TREE_TERMS || BACKLOG_W > TREE_W) begin : g_bad_tree
+    $error("The backlog sums need at most %0d terms of %0d bits", TREE_TERMS, TREE_W);
+  end
+
+  // Add the beats of one group of streams, those of the streams in the mask only
+  function automatic backlog_t group_sum(input logic [STREAMS-1:0] mask,
+                                         input backlog_t rem[STREAMS], input int group);
+    tree_term_t term[TREE_TERMS];
+    for (int i = 0; i < TREE_TERMS; i++) begin
+      term[i] = '0;
+    end
+    for (int i = 0; i < GROUP; i++) begin
+      term[i] = mask[group*GROUP+i] ? tree_term_t'(rem[group*GROUP+i]) : '0;
+    end
+    return backlog_t'(add_tree(term));
+  endfunction
+
+  // Add the group sums
+  function automatic backlog_t total_sum(input backlog_t group[GROUPS]);
+    tree_term_t term[TREE_TERMS];
+    for (int i = 0; i < TREE_TERMS; i++) begin
+      term[i] = '0;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      term[g] = tree_term_t'(group[g]);
+    end
+    return backlog_t'(add_tree(term));
+  endfunction
+
   // The sums are data and take no reset, to keep the area down
   backlog_t group_q  [QUERIES] [GROUPS];
   backlog_t backlog_q[QUERIES];
@@ -41,34 +70,12 @@ module brc_sched_backlog
 
     assign served_first = before_i[query_stream_i[q]];
 
-    // Mask and add each group as a balanced tree
+    // Mask and add each group, then the group sums
     always_comb begin
-      backlog_t level[GROUP];
       for (int g = 0; g < GROUPS; g++) begin
-        for (int i = 0; i < GROUP; i++) begin
-          level[i] = served_first[g*GROUP+i] ? rem_i[g*GROUP+i] : '0;
-        end
-        for (int step = 1; step < GROUP; step *= 2) begin
-          for (int i = 0; i < GROUP; i += 2 * step) begin
-            level[i] = level[i] + level[i+step];
-          end
-        end
-        group_d[g] = level[0];
+        group_d[g] = group_sum(served_first, rem_i, g);
       end
-    end
-
-    // Add the group sums
-    always_comb begin
-      backlog_t level[GROUPS];
-      for (int g = 0; g < GROUPS; g++) begin
-        level[g] = group_q[q][g];
-      end
-      for (int step = 1; step < GROUPS; step *= 2) begin
-        for (int i = 0; i < GROUPS; i += 2 * step) begin
-          level[i] = level[i] + level[i+step];
-        end
-      end
-      backlog_d = level[0];
+      backlog_d = total_sum(group_q[q]);
     end
 
     always_ff @(posedge clk_i) begin
@@ -88,31 +95,10 @@ module brc_sched_backlog
   logic     fits_q;
 
   always_comb begin
-    backlog_t level[GROUP];
     for (int g = 0; g < GROUPS; g++) begin
-      for (int i = 0; i < GROUP; i++) begin
-        level[i] = rem_i[g*GROUP+i];
-      end
-      for (int step = 1; step < GROUP; step *= 2) begin
-        for (int i = 0; i < GROUP; i += 2 * step) begin
-          level[i] = level[i] + level[i+step];
-        end
-      end
-      total_group_d[g] = level[0];
+      total_group_d[g] = group_sum('1, rem_i, g);
     end
-  end
-
-  always_comb begin
-    backlog_t level[GROUPS];
-    for (int g = 0; g < GROUPS; g++) begin
-      level[g] = total_group_q[g];
-    end
-    for (int step = 1; step < GROUPS; step *= 2) begin
-      for (int i = 0; i < GROUPS; i += 2 * step) begin
-        level[i] = level[i] + level[i+step];
-      end
-    end
-    total_d = level[0];
+    total_d = total_sum(total_group_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
