@@ -321,8 +321,8 @@ task automatic gap_prep_round(string name, int round, int offset);
 endtask
 
 // Rounds with X at offsets that step across the window in which the case forms. The window
-// moves with the real preparation and correction times, which the specification bounds only
-// from above, so the offsets cover it from the earliest case to the latest.
+// moves with the real preparation and correction times, which are known only as upper
+// bounds, so the offsets cover it from its earliest position to its latest.
 task automatic gap_run(bit prep);
   string name;
   int first;
