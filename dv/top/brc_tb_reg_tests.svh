@@ -360,9 +360,10 @@ function automatic brc_tb_profile_t reg_make_profile(
 endfunction
 
 // Hard-path profile of (458, 410) that retains failed words
-task automatic reg_retain_profile(int profile, bit retain, bit enable = 1);
+task automatic reg_retain_profile(int profile, bit retain, bit enable = 1, int deadline = -1);
   brc_tb_profile_t prof;
   prof = tb_profile_of(PROFILE_RESET0);
+  if (deadline > 0) prof.deadline = deadline;
   prof.soft_en = 0;
   prof.retain = retain;
   prof.enable = enable;
@@ -923,6 +924,37 @@ task automatic reg_send_behind(brc_word job, brc_word follower, int join_at);
   send_at(follower, job.t_last_in + join_at);
 endtask
 
+// Every enabled profile shares one DEADLINE until the short-DEADLINE expiry, so that no word is
+// long and the total backlog test stays off. That expiry comes after an APPLY that lowers the
+// DEADLINE of profile 1 and takes the long EXPIRE_GUARD off profile 2, which leaves the backlog
+// limit far above the few words in flight.
+localparam int REG_IRQ_DEADLINE = 13000;
+localparam int REG_IRQ_SHORT_DEADLINE = 3000;
+localparam int REG_IRQ_LONG_GUARD = 9000;
+localparam int REG_IRQ_APPLY_DEADLINE = 14000;
+
+// Lower DL_min with the block empty: the APPLY waits for the backlog test and sets APPLIED
+task automatic reg_irq_lower(int guard);
+  brc_tb_profile_t short_prof;
+  brc_tb_profile_t guard_prof;
+  longint write_edge;
+  longint effect;
+  int status;
+  short_prof = stim.prof[1];
+  short_prof.deadline = REG_IRQ_SHORT_DEADLINE;
+  guard_prof = stim.prof[2];
+  guard_prof.guard = guard;
+  write_shadow(1, short_prof);
+  write_shadow(2, guard_prof);
+  apply_dated_write(write_edge);
+  apb.read(REG_STATUS, status);
+  apply_dated_end("reg_irq_soft: DEADLINE of profile 1 lowered", 1, write_edge, status, effect);
+  stim.prof[1] = active_of(short_prof);
+  stim.prof[2] = active_of(guard_prof);
+  expect_status(1 << IRQ_APPLIED, "after the APPLY that lowers DL_min");
+  apb.write(REG_IRQ_STATUS, 32'h1FF);
+endtask
+
 // Soft path and combining: outcomes, their counters and interrupts
 task automatic test_reg_irq_soft();
   brc_word w;
@@ -946,10 +978,10 @@ task automatic test_reg_irq_soft();
   max_cycles = 400000;
   guard = soft_guard_min(458);
   join_at = soft_t_prep(458, 410, 10) + brc_model_out_latency(458, 410, 0) + 200;
-  soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
-  soft_profile(1, 458, 410, 10, 3000, guard, soft_budget_min(458, 410, 10));
-  soft_profile(2, 458, 410, 10, 13000, 9000, soft_budget_min(458, 410, 10));
-  hard_profile(3, 458, 410, 12000, 600, 0);
+  soft_profile(0, 458, 410, 10, REG_IRQ_DEADLINE, guard, soft_budget_min(458, 410, 10));
+  soft_profile(1, 458, 410, 10, REG_IRQ_DEADLINE, guard, soft_budget_min(458, 410, 10));
+  soft_profile(2, 458, 410, 10, REG_IRQ_DEADLINE, REG_IRQ_LONG_GUARD, soft_budget_min(458, 410, 10));
+  hard_profile(3, 458, 410, REG_IRQ_DEADLINE, 600, 0);
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
   apb.write(REG_IRQ_STATUS, 32'hFF);
@@ -987,9 +1019,10 @@ task automatic test_reg_irq_soft();
   apb.write(REG_IRQ_STATUS, 32'hFF);
   reg_pop_records("not admitted");
 
-  // Expiry by the short DEADLINE, then by the long EXPIRE_GUARD, of a word that joins the
+  // Expiry by the long EXPIRE_GUARD, then by the short DEADLINE, of a word that joins the
   // job's stream once the job is in the interpolators
-  for (int p = 1; p <= 2; p++) begin
+  for (int p = 2; p >= 1; p--) begin
+    if (p == 1) reg_irq_lower(guard);
     w = soft_word_at(5 + p, 0, 1023);
     w.soft_need = SOFT_EXPIRE;
     follower = passing_word(5 + p, p);
@@ -1038,9 +1071,9 @@ task automatic test_reg_irq_soft();
 
   // Armed slot meets a word of another n: no combine, slot back to BUSY, counter and interrupt
   if (COMBINE_EN) begin
-    reg_retain_profile(1, 1);
+    reg_retain_profile(1, 1, 1, REG_IRQ_DEADLINE);
     mismatch_profile = 2;
-    hard_profile(mismatch_profile, 200, 152, 9000, 300, 0);
+    hard_profile(mismatch_profile, 200, 152, REG_IRQ_DEADLINE, 300, 0);
     retained = reg_retained_word(21, 1, 0);
     reg_run('{retained});
     reg_slot_expect_word(0, SLOT_STATE_BUSY, retained, "retained before the mismatch");
@@ -1170,9 +1203,10 @@ task automatic test_reg_irq_soft();
     apb.write(REG_IRQ_ENABLE, 0);
   end
 
-  // APPLY written during an open word waits for its last beat
+  // APPLY written during an open word waits for its last beat. The DEADLINE goes up, so that
+  // DL_min stays and the APPLY does not wait for the backlog test as well.
   apb.write(REG_IRQ_STATUS, 32'hFF);
-  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * 3 + PROF_DEADLINE, 11000);
+  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * 3 + PROF_DEADLINE, REG_IRQ_APPLY_DEADLINE);
   apb.write(REG_IRQ_ENABLE, 1 << IRQ_APPLIED);
   w = passing_word(9, 0);
   irq_rose_at = -1;
@@ -1193,7 +1227,7 @@ task automatic test_reg_irq_soft();
     end
   join
   wait_idle(16);
-  stim.prof[3].deadline = 11000;
+  stim.prof[3].deadline = REG_IRQ_APPLY_DEADLINE;
   if (irq_rose_at != w.t_last_in + 2)
     sb.fail($sformatf(
             "APPLY pending behind a word: last beat at %0d, irq_o rose at %0d, expected %0d",
@@ -1204,7 +1238,8 @@ task automatic test_reg_irq_soft();
   $display("[%0d] reg_irq_soft: APPLY took effect after the word's last beat at %0d", tb_cycle,
            w.t_last_in);
   apb.read(REG_ACTIVE + REG_PROFILE_STRIDE * 3 + PROF_DEADLINE, value);
-  if (value != 11000) sb.fail($sformatf("active DEADLINE of profile 3 reads %0d", value));
+  if (value != REG_IRQ_APPLY_DEADLINE)
+    sb.fail($sformatf("active DEADLINE of profile 3 reads %0d", value));
   apb.write(REG_IRQ_ENABLE, 0);
   apb.write(REG_IRQ_STATUS, 32'hFF);
 

@@ -168,6 +168,50 @@ task automatic wait_apply();
   if (value[0]) sb.fail("APPLY still pending after 2000 reads");
 endtask
 
+// APPLY with both inputs between words and the output backlog inside the new limit, dated for
+// the models from irq_o. IRQ_APPLIED is the only source enabled from the write to the effect,
+// because the models date a waiting APPLY from its rise. Such an APPLY that lowers DL_min waits
+// only for the backlog test to settle on the new limit, which the test uses from the cycle
+// after the write.
+localparam int APPLY_STATUS_WAIT = 4;
+localparam int APPLY_SETTLE = 4;
+localparam int APPLY_WAIT_MAX = 16;
+int apply_dated_enable;
+
+task automatic apply_dated_write(output longint write_edge);
+  apb.read(REG_IRQ_ENABLE, apply_dated_enable);
+  apb.write(REG_IRQ_STATUS, 1 << IRQ_APPLIED);
+  apb.write(REG_IRQ_ENABLE, 1 << IRQ_APPLIED);
+  apb.write(REG_CTRL, 1);
+  write_edge = apb.last_access;
+endtask
+
+// Check the effect against the wait that the test expects. status is STATUS as read right
+// after the write.
+task automatic apply_dated_end(string where, bit waits, longint write_edge, int status,
+                               output longint effect);
+  longint earliest;
+  longint latest;
+  while (adapt.apply_pending && tb_cycle < write_edge + APPLY_WAIT_MAX + 8) @(posedge clk);
+  wait_apply();
+  effect = adapt.apply_cycle;
+  earliest = waits ? write_edge + 1 + APPLY_SETTLE : write_edge + 1;
+  latest = waits ? write_edge + 1 + APPLY_WAIT_MAX : write_edge + 1;
+  $display("[%0d] %s: APPLY written at %0d, in effect at %0d (%s), STATUS 0x%0h after the write",
+           tb_cycle, where, write_edge, effect, adapt.last_wait_exact ? "from irq_o" : "bounded by a read",
+           status);
+  if (effect <= write_edge || !adapt.last_wait_exact)
+    sb.fail($sformatf("%s: testbench: the APPLY written at %0d was not dated from irq_o", where,
+                      write_edge));
+  else if (effect < earliest || effect > latest)
+    sb.fail($sformatf("%s: APPLY written at %0d took effect at %0d, expected %0d to %0d", where,
+                      write_edge, effect, earliest, latest));
+  if (status[APPLY_STATUS_WAIT] != waits || (waits && !status[0]))
+    sb.fail($sformatf("%s: STATUS 0x%0h after the APPLY, backlog wait expected %0d", where,
+                      status, waits));
+  apb.write(REG_IRQ_ENABLE, apply_dated_enable);
+endtask
+
 // BUILD as the parameters give it; builds without the soft path have no engines
 function automatic int build_value();
   int engines;
