@@ -1879,6 +1879,7 @@ package brc_tb_pkg;
     // irq_o (IRQ_APPLIED alone enabled) or, later and less exactly, from a read of CTRL
     bit apply_waits;
     longint wait_since;
+    longint shadow_written;
     longint last_wait_start;
     longint last_wait_end;
     bit last_wait_exact;
@@ -1942,6 +1943,7 @@ package brc_tb_pkg;
       apply_cycle = -1;
       apply_waits = 0;
       wait_since = -1;
+      shadow_written = -1;
       last_wait_start = -1;
       last_wait_end = -1;
       last_wait_exact = 1;
@@ -2014,14 +2016,16 @@ package brc_tb_pkg;
       end
       in_reset_q = 0;
       advance(t);
-      if (apply_pending && dec_between && enc_between) begin
-        if (!lowers_dl_min()) begin
-          apply(t);
-        end else if (!apply_waits) begin
-          apply_waits = 1;
-          wait_since  = t;
-        end
+
+      // A pending APPLY that lowers DL_min waits whether or not the inputs are between words.
+      // A shadow write reaches the wait from the third cycle after it.
+      if (apply_pending && !apply_waits && lowers_dl_min()) begin
+        apply_waits = 1;
+        wait_since  = t;
       end
+      if (apply_pending && dec_between && enc_between &&
+          !(apply_waits && (lowers_dl_min() || t < shadow_written + 3)))
+        apply(t);
       if (write) write_reg(addr, data, t);
       if (dec_beat) dec_between = dec_last;
       if (enc_beat) enc_between = enc_last;
@@ -2038,6 +2042,7 @@ package brc_tb_pkg;
       if (addr < REG_SHADOW || addr >= REG_SHADOW + PROFILES * REG_PROFILE_STRIDE) return;
       p = (addr - REG_SHADOW) / REG_PROFILE_STRIDE;
       offset = (addr - REG_SHADOW) % REG_PROFILE_STRIDE;
+      shadow_written = t;
       case (offset)
         PROF_CODE: begin
           shadow[p].n = data & 'h3FF;
