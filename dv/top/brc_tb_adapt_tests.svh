@@ -215,17 +215,25 @@ task automatic adapt_write_code(int profile, int n, int k);
 endtask
 
 // APPLY with both inputs between words, so that it takes effect in the cycle after the write;
-// at names that cycle when given. The stimulus takes the active set the testbench followed.
-task automatic adapt_apply(longint at = -1, bit expect_refused = 0);
+// at names that cycle when given. An APPLY that lowers DL_min waits for the backlog test
+// instead, and irq_o dates it. The stimulus takes the active set the testbench followed.
+task automatic adapt_apply(longint at = -1, bit expect_refused = 0, bit waits = 0);
   bit refused;
   int status;
   longint expected_at;
+  longint write_edge;
   brc_tb_profile_t prof;
   if (det.busy) sb.fail("testbench: APPLY written while a word is open");
-  if (at < 0) apb.write(REG_CTRL, 1);
-  else write_at(at - 1, REG_CTRL, 1);
-  expected_at = apb.last_access + 1;
-  wait_apply();
+  if (waits) begin
+    apply_dated_write(write_edge);
+    apb.read(REG_STATUS, status);
+    apply_dated_end("adapt: APPLY that lowers DL_min", 1, write_edge, status, expected_at);
+  end else begin
+    if (at < 0) apb.write(REG_CTRL, 1);
+    else write_at(at - 1, REG_CTRL, 1);
+    expected_at = apb.last_access + 1;
+    wait_apply();
+  end
   if (adapt.apply_cycle != expected_at)
     sb.fail($sformatf("testbench: APPLY seen at %0d, expected %0d", adapt.apply_cycle,
                       expected_at));
@@ -433,49 +441,59 @@ task automatic test_adapt_apply_other();
 endtask
 
 // An APPLY after a write to PROF_SOFT or PROF_ADAPT of profile 0 restarts it; one after a
-// write to another register does not
-task automatic test_adapt_apply_own();
+// write to another register does not. A DEADLINE below 12,000 lowers DL_min, so that the
+// APPLY of the DEADLINE waits for the backlog test.
+task automatic adapt_apply_own_case(string name, int deadline);
   adapt_cfg_t cfg;
   adapt_state_t earlier;
-  adapt_begin("adapt_apply_own", 500000);
+  bit waits;
+  waits = deadline < adapt_profile(0).deadline;
+  adapt_begin(name, 500000);
   cfg = adapt_cfg(1, 4, 0, 1, 0, 10);
   adapt_program(0, adapt_profile(0), cfg);
-  adapt_move_away(0, 0, "adapt_apply_own");
+  adapt_move_away(0, 0, name);
 
-  // DEADLINE alone does not mark the profile. The DEADLINE goes up, because an APPLY that
-  // lowers the shortest DEADLINE waits for the backlog test and would not take effect in the
-  // cycle after its write.
-  adapt_run_profile(0, ADAPT_BEST, 7, 7, "adapt_apply_own mid-window");
+  // DEADLINE alone does not mark the profile
+  adapt_run_profile(0, ADAPT_BEST, 7, 7, {name, " mid-window"});
   earlier = adapt_state(0);
-  adapt_shadow[0].deadline = 13000;
-  apb.write(REG_SHADOW + PROF_DEADLINE, 13000);
-  adapt_apply();
-  if (!adapt_same(adapt_state(0), earlier)) sb.fail("adapt_apply_own: the model restarted an unmarked profile");
-  adapt_check_status(0, "adapt_apply_own after DEADLINE");
+  adapt_shadow[0].deadline = deadline;
+  apb.write(REG_SHADOW + PROF_DEADLINE, deadline);
+  adapt_apply(-1, 0, waits);
+  if (!adapt_same(adapt_state(0), earlier))
+    sb.fail($sformatf("%s: the model restarted an unmarked profile", name));
+  adapt_check_status(0, {name, " after DEADLINE"});
 
   // PROF_SOFT with a new threshold
   adapt_write_soft(0, 3);
   adapt_apply();
   if (adapt_state(0).tau != 3 || adapt_state(0).count != 0)
-    sb.fail("adapt_apply_own: the model kept its state over PROF_SOFT");
-  adapt_check_status(0, "adapt_apply_own after PROF_SOFT");
-  adapt_run_profile(0, ADAPT_BEST, 64, 32, "adapt_apply_own");
-  adapt_move_away(0, 3, "adapt_apply_own");
+    sb.fail($sformatf("%s: the model kept its state over PROF_SOFT", name));
+  adapt_check_status(0, {name, " after PROF_SOFT"});
+  adapt_run_profile(0, ADAPT_BEST, 64, 32, name);
+  adapt_move_away(0, 3, name);
 
   // PROF_ADAPT with the same fields restarts with the shadow threshold 3
-  adapt_run_profile(0, ADAPT_BEST, 3, 3, "adapt_apply_own mid-window");
+  adapt_run_profile(0, ADAPT_BEST, 3, 3, {name, " mid-window"});
   adapt_write_cfg(0, cfg);
   adapt_apply();
-  adapt_check_status(0, "adapt_apply_own after PROF_ADAPT");
+  adapt_check_status(0, {name, " after PROF_ADAPT"});
 
   // PROF_ADAPT at the top of a narrower range restarts with DIR down
-  adapt_run_profile(0, ADAPT_BEST, 40, 40, "adapt_apply_own");
+  adapt_run_profile(0, ADAPT_BEST, 40, 40, name);
   adapt_write_soft(0, 7);
   adapt_write_cfg(0, adapt_cfg(1, 3, 0, 1, 2, 7));
   adapt_apply();
-  adapt_check_status(0, "adapt_apply_own at TAU_MAX");
-  adapt_run_profile(0, ADAPT_BEST, 64, 32, "adapt_apply_own");
+  adapt_check_status(0, {name, " at TAU_MAX"});
+  adapt_run_profile(0, ADAPT_BEST, 64, 32, name);
   wait_idle();
+endtask
+
+task automatic test_adapt_apply_own();
+  adapt_apply_own_case("adapt_apply_own", 13000);
+endtask
+
+task automatic test_adapt_apply_own_wait();
+  adapt_apply_own_case("adapt_apply_own_wait", 11000);
 endtask
 
 // Bound interrupt: irq_o with only bit 8 enabled, cleared as soon as it rises
@@ -934,3 +952,5 @@ task automatic test_adapt_regs();
   adapt_check_status(0, "adapt_regs after six words");
   wait_idle();
 endtask
+
+`BRC_TB_TEST("adapt_apply_own_wait", test_adapt_apply_own_wait())

@@ -1423,50 +1423,63 @@ task automatic test_reg_reset_first();
   reg_pop_records("reg_reset_first");
 endtask
 
-// s_enc_tready over an APPLY: count the cycles it is low from the edge after the write
-task automatic reg_dr12_apply(string what, bit rebuild);
+// s_enc_tready over an APPLY: count the cycles it is low from the edge after the write. An APPLY
+// that lowers DL_min waits for the backlog test, so its effect is dated from irq_o.
+task automatic reg_dr12_apply(string name, string what, bit rebuild, bit waits = 0);
   longint write_edge;
+  longint effect;
   int low_first;
   int high_again;
   int low_cycles;
-  apb.write(REG_CTRL, 1);
-  write_edge = apb.last_access;
+  int status;
+  apply_dated_write(write_edge);
   low_first  = -1;
   high_again = -1;
   low_cycles = 0;
-  for (int c = 1; c <= REG_GENERATOR_BUILD_MAX + 64; c++) begin
-    @(posedge clk);
-    if (s_enc_tready !== 1'b1) begin
-      low_cycles++;
-      if (low_first < 0) low_first = c;
-    end else if (low_first >= 0 && high_again < 0) begin
-      high_again = c;
+  fork
+    for (int c = 1; c <= REG_GENERATOR_BUILD_MAX + 64; c++) begin
+      @(posedge clk);
+      if (s_enc_tready !== 1'b1) begin
+        low_cycles++;
+        if (low_first < 0) low_first = c;
+      end else if (low_first >= 0 && high_again < 0) begin
+        high_again = c;
+      end
     end
-  end
+    apb.read(REG_STATUS, status);
+  join
+  apply_dated_end($sformatf("%s: %s", name, what), waits, write_edge, status, effect);
   reg_model_apply();
-  $display("[%0d] dr12: %s: s_enc_tready low from edge +%0d to +%0d, %0d cycles", tb_cycle, what,
-           low_first, high_again, low_cycles);
+  $display("[%0d] %s: %s: s_enc_tready low from edge +%0d to +%0d, %0d cycles", tb_cycle, name,
+           what, low_first, high_again, low_cycles);
   if (rebuild) begin
-    // The first beat that would use the new set is sampled two edges after the write
-    if (low_first < 0 || low_first > 2)
+    // The first beat that would use the new set is sampled in the edge after the effect
+    if (low_first < 0 || low_first > effect - write_edge + 1)
       sb.fail($sformatf(
-              "dr12: %s: s_enc_tready still high at edge +2 after the APPLY (low from %0d)",
+              "%s: %s: s_enc_tready still high at edge +%0d after the APPLY (low from %0d)",
+              name,
               what,
+              effect - write_edge + 1,
               low_first
               ));
     if (high_again < 0 || high_again - low_first > REG_GENERATOR_BUILD_MAX || low_cycles > REG_GENERATOR_BUILD_MAX)
       sb.fail(
           $sformatf(
-          "dr12: %s: s_enc_tready low for %0d cycles, rose at +%0d", what, low_cycles, high_again));
+          "%s: %s: s_enc_tready low for %0d cycles, rose at +%0d", name, what, low_cycles,
+          high_again));
   end else if (low_cycles != 0) begin
-    sb.fail($sformatf("dr12: %s: s_enc_tready dropped for %0d cycles", what, low_cycles));
+    sb.fail($sformatf("%s: %s: s_enc_tready dropped for %0d cycles", name, what, low_cycles));
   end
 endtask
 
-task automatic test_reg_dr12();
+// Generator rebuilds over a series of APPLYs. With lower set, profile 1 takes DEADLINE 10,000
+// and profile 0 returns to 12,000, so two of the APPLYs lower DL_min and wait.
+task automatic reg_dr12_case(string name, bit lower);
   int rise;
+  int short_deadline;
   brc_tb_profile_t prof;
   brc_word words[$];
+  short_deadline = lower ? 10000 : 12000;
 
   // After reset
   @(negedge clk);
@@ -1477,10 +1490,10 @@ task automatic test_reg_dr12();
     @(posedge clk);
     if (s_enc_tready === 1'b1) rise = k;
   end
-  $display("[%0d] dr12: s_enc_tready first high at edge %0d after reset", tb_cycle, rise);
+  $display("[%0d] %s: s_enc_tready first high at edge %0d after reset", tb_cycle, name, rise);
   if (rise <= REG_RESET_READY_EDGE || rise > REG_RESET_READY_EDGE + 1 + REG_GENERATOR_BUILD_MAX)
-    sb.fail($sformatf("dr12: s_enc_tready first high at edge %0d after reset", rise));
-  reg_check_all("dr12 after reset");
+    sb.fail($sformatf("%s: s_enc_tready first high at edge %0d after reset", name, rise));
+  reg_check_all({name, " after reset"});
 
   // n and k of profile 0
   prof = tb_profile_of(PROFILE_RESET0);
@@ -1488,11 +1501,11 @@ task automatic test_reg_dr12();
   prof.k = 152;
   prof.eta = 6;
   reg_write_profile(0, prof);
-  reg_dr12_apply("profile 0 to (200,152)", 1);
+  reg_dr12_apply(name, "profile 0 to (200,152)", 1);
 
   // ENABLE of profile 1
   reg_write_profile(1, reg_make_profile(458, 410, 10, 2, 12000, 600, 7000, 'h1));
-  reg_dr12_apply("profile 1 enabled", 1);
+  reg_dr12_apply(name, "profile 1 enabled", 1);
 
   // Only eta, threshold, timing and the other flags
   prof.eta = 4;
@@ -1502,26 +1515,34 @@ task automatic test_reg_dr12();
   prof.budget = 4000;
   prof.out_parity = 1;
   reg_write_profile(0, prof);
-  reg_write_profile(1, reg_make_profile(458, 410, 8, 1, 12000, 500, 6000, 'hD));
-  reg_dr12_apply("eta, thresholds, timing and flags only", 0);
-  reg_dr12_apply("nothing changed", 0);
+  reg_write_profile(1, reg_make_profile(458, 410, 8, 1, short_deadline, 500, 6000, 'hD));
+  reg_dr12_apply(name, "eta, thresholds, timing and flags only", 0, lower);
+  reg_dr12_apply(name, "nothing changed", 0);
 
   // A refused profile loses its ENABLE, which rebuilds
-  reg_write_profile(1, reg_make_profile(458, 400, 8, 1, 12000, 500, 6000, 'hD));
-  reg_dr12_apply("profile 1 refused", 1);
-  reg_check_all("dr12 after the APPLYs");
+  reg_write_profile(1, reg_make_profile(458, 400, 8, 1, short_deadline, 500, 6000, 'hD));
+  reg_dr12_apply(name, "profile 1 refused", 1);
+  reg_check_all({name, " after the APPLYs"});
 
-  // Back to the reset code, then decoder words on it. The DEADLINE stays at 20,000, so that no
-  // APPLY of this test lowers the shortest DEADLINE and waits for the backlog test.
+  // Back to the reset code, then decoder words on it
   prof = tb_profile_of(PROFILE_RESET0);
-  prof.deadline = 20000;
+  if (!lower) prof.deadline = 20000;
   reg_write_profile(0, prof);
   reg_write_profile(1, tb_profile_of(PROFILE_RESET_OFF));
-  reg_dr12_apply("profile 0 back to (458,410)", 1);
+  reg_dr12_apply(name, "profile 0 back to (458,410)", 1, lower);
+  reg_check_all({name, " after the last APPLY"});
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
   for (int i = 0; i < 3; i++) words.push_back(passing_word(i, 0));
   reg_run(words);
+endtask
+
+task automatic test_reg_dr12();
+  reg_dr12_case("dr12", 0);
+endtask
+
+task automatic test_reg_dr12_wait();
+  reg_dr12_case("dr12_wait", 1);
 endtask
 
 // Record FIFO full while failed words take every slot: firmware finds them from SLOT_STATE
@@ -1701,5 +1722,6 @@ endtask
 `BRC_TB_TEST("reg_irq_soft", test_reg_irq_soft())
 `BRC_TB_TEST("reg_reset_first", test_reg_reset_first())
 `BRC_TB_TEST("reg_dr12", test_reg_dr12())
+`BRC_TB_TEST("reg_dr12_wait", test_reg_dr12_wait())
 `BRC_TB_TEST("reg_dr11", test_reg_dr11())
 `BRC_TB_TEST("reg_engine_busy", test_reg_engine_busy())

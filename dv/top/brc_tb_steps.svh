@@ -192,14 +192,16 @@ task automatic apply_dated_end(string where, bit waits, longint write_edge, int 
                                output longint effect);
   longint earliest;
   longint latest;
+  string source;
   while (adapt.apply_pending && tb_cycle < write_edge + APPLY_WAIT_MAX + 8) @(posedge clk);
   wait_apply();
   effect = adapt.apply_cycle;
   earliest = waits ? write_edge + 1 + APPLY_SETTLE : write_edge + 1;
   latest = waits ? write_edge + 1 + APPLY_WAIT_MAX : write_edge + 1;
+  if (adapt.last_wait_exact) source = "from irq_o";
+  else source = "bounded by a read";
   $display("[%0d] %s: APPLY written at %0d, in effect at %0d (%s), STATUS 0x%0h after the write",
-           tb_cycle, where, write_edge, effect, adapt.last_wait_exact ? "from irq_o" : "bounded by a read",
-           status);
+           tb_cycle, where, write_edge, effect, source, status);
   if (effect <= write_edge || !adapt.last_wait_exact)
     sb.fail($sformatf("%s: testbench: the APPLY written at %0d was not dated from irq_o", where,
                       write_edge));

@@ -1,6 +1,6 @@
 # Register map, slot command, interrupt and reset scenarios
 
-TOP_REG_TESTS := reg_map reg_slot_cmds reg_irq_soft reg_reset_first reg_dr12 reg_dr11 \
+TOP_REG_TESTS := reg_map reg_slot_cmds reg_irq_soft reg_reset_first reg_dr12 reg_dr12_wait reg_dr11 \
                  reg_engine_busy
 $(foreach t,$(TOP_REG_TESTS),$(eval $(call TOP_TEST,$(t),1)))
 
