@@ -360,9 +360,10 @@ function automatic brc_tb_profile_t reg_make_profile(
 endfunction
 
 // Hard-path profile of (458, 410) that retains failed words
-task automatic reg_retain_profile(int profile, bit retain, bit enable = 1);
+task automatic reg_retain_profile(int profile, bit retain, bit enable = 1, int deadline = -1);
   brc_tb_profile_t prof;
   prof = tb_profile_of(PROFILE_RESET0);
+  if (deadline > 0) prof.deadline = deadline;
   prof.soft_en = 0;
   prof.retain = retain;
   prof.enable = enable;
@@ -923,6 +924,37 @@ task automatic reg_send_behind(brc_word job, brc_word follower, int join_at);
   send_at(follower, job.t_last_in + join_at);
 endtask
 
+// Every enabled profile shares one DEADLINE until the short-DEADLINE expiry, so that no word is
+// long and the total backlog test stays off. That expiry comes after an APPLY that lowers the
+// DEADLINE of profile 1 and takes the long EXPIRE_GUARD off profile 2, which leaves the backlog
+// limit far above the few words in flight.
+localparam int REG_IRQ_DEADLINE = 13000;
+localparam int REG_IRQ_SHORT_DEADLINE = 3000;
+localparam int REG_IRQ_LONG_GUARD = 9000;
+localparam int REG_IRQ_APPLY_DEADLINE = 14000;
+
+// Lower DL_min with the block empty: the APPLY waits for the backlog test and sets APPLIED
+task automatic reg_irq_lower(int guard);
+  brc_tb_profile_t short_prof;
+  brc_tb_profile_t guard_prof;
+  longint write_edge;
+  longint effect;
+  int status;
+  short_prof = stim.prof[1];
+  short_prof.deadline = REG_IRQ_SHORT_DEADLINE;
+  guard_prof = stim.prof[2];
+  guard_prof.guard = guard;
+  write_shadow(1, short_prof);
+  write_shadow(2, guard_prof);
+  apply_dated_write(write_edge);
+  apb.read(REG_STATUS, status);
+  apply_dated_end("reg_irq_soft: DEADLINE of profile 1 lowered", 1, write_edge, status, effect);
+  stim.prof[1] = active_of(short_prof);
+  stim.prof[2] = active_of(guard_prof);
+  expect_status(1 << IRQ_APPLIED, "after the APPLY that lowers DL_min");
+  apb.write(REG_IRQ_STATUS, 32'h1FF);
+endtask
+
 // Soft path and combining: outcomes, their counters and interrupts
 task automatic test_reg_irq_soft();
   brc_word w;
@@ -946,10 +978,10 @@ task automatic test_reg_irq_soft();
   max_cycles = 400000;
   guard = soft_guard_min(458);
   join_at = soft_t_prep(458, 410, 10) + brc_model_out_latency(458, 410, 0) + 200;
-  soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
-  soft_profile(1, 458, 410, 10, 3000, guard, soft_budget_min(458, 410, 10));
-  soft_profile(2, 458, 410, 10, 13000, 9000, soft_budget_min(458, 410, 10));
-  hard_profile(3, 458, 410, 12000, 600, 0);
+  soft_profile(0, 458, 410, 10, REG_IRQ_DEADLINE, guard, soft_budget_min(458, 410, 10));
+  soft_profile(1, 458, 410, 10, REG_IRQ_DEADLINE, guard, soft_budget_min(458, 410, 10));
+  soft_profile(2, 458, 410, 10, REG_IRQ_DEADLINE, REG_IRQ_LONG_GUARD, soft_budget_min(458, 410, 10));
+  hard_profile(3, 458, 410, REG_IRQ_DEADLINE, 600, 0);
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
   apb.write(REG_IRQ_STATUS, 32'hFF);
@@ -987,9 +1019,10 @@ task automatic test_reg_irq_soft();
   apb.write(REG_IRQ_STATUS, 32'hFF);
   reg_pop_records("not admitted");
 
-  // Expiry by the short DEADLINE, then by the long EXPIRE_GUARD, of a word that joins the
+  // Expiry by the long EXPIRE_GUARD, then by the short DEADLINE, of a word that joins the
   // job's stream once the job is in the interpolators
-  for (int p = 1; p <= 2; p++) begin
+  for (int p = 2; p >= 1; p--) begin
+    if (p == 1) reg_irq_lower(guard);
     w = soft_word_at(5 + p, 0, 1023);
     w.soft_need = SOFT_EXPIRE;
     follower = passing_word(5 + p, p);
@@ -1038,9 +1071,9 @@ task automatic test_reg_irq_soft();
 
   // Armed slot meets a word of another n: no combine, slot back to BUSY, counter and interrupt
   if (COMBINE_EN) begin
-    reg_retain_profile(1, 1);
+    reg_retain_profile(1, 1, 1, REG_IRQ_DEADLINE);
     mismatch_profile = 2;
-    hard_profile(mismatch_profile, 200, 152, 9000, 300, 0);
+    hard_profile(mismatch_profile, 200, 152, REG_IRQ_DEADLINE, 300, 0);
     retained = reg_retained_word(21, 1, 0);
     reg_run('{retained});
     reg_slot_expect_word(0, SLOT_STATE_BUSY, retained, "retained before the mismatch");
@@ -1170,9 +1203,10 @@ task automatic test_reg_irq_soft();
     apb.write(REG_IRQ_ENABLE, 0);
   end
 
-  // APPLY written during an open word waits for its last beat
+  // APPLY written during an open word waits for its last beat. The DEADLINE goes up, so that
+  // DL_min stays and the APPLY does not wait for the backlog test as well.
   apb.write(REG_IRQ_STATUS, 32'hFF);
-  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * 3 + PROF_DEADLINE, 11000);
+  apb.write(REG_SHADOW + REG_PROFILE_STRIDE * 3 + PROF_DEADLINE, REG_IRQ_APPLY_DEADLINE);
   apb.write(REG_IRQ_ENABLE, 1 << IRQ_APPLIED);
   w = passing_word(9, 0);
   irq_rose_at = -1;
@@ -1193,7 +1227,7 @@ task automatic test_reg_irq_soft();
     end
   join
   wait_idle(16);
-  stim.prof[3].deadline = 11000;
+  stim.prof[3].deadline = REG_IRQ_APPLY_DEADLINE;
   if (irq_rose_at != w.t_last_in + 2)
     sb.fail($sformatf(
             "APPLY pending behind a word: last beat at %0d, irq_o rose at %0d, expected %0d",
@@ -1204,7 +1238,8 @@ task automatic test_reg_irq_soft();
   $display("[%0d] reg_irq_soft: APPLY took effect after the word's last beat at %0d", tb_cycle,
            w.t_last_in);
   apb.read(REG_ACTIVE + REG_PROFILE_STRIDE * 3 + PROF_DEADLINE, value);
-  if (value != 11000) sb.fail($sformatf("active DEADLINE of profile 3 reads %0d", value));
+  if (value != REG_IRQ_APPLY_DEADLINE)
+    sb.fail($sformatf("active DEADLINE of profile 3 reads %0d", value));
   apb.write(REG_IRQ_ENABLE, 0);
   apb.write(REG_IRQ_STATUS, 32'hFF);
 
@@ -1388,50 +1423,63 @@ task automatic test_reg_reset_first();
   reg_pop_records("reg_reset_first");
 endtask
 
-// s_enc_tready over an APPLY: count the cycles it is low from the edge after the write
-task automatic reg_dr12_apply(string what, bit rebuild);
+// s_enc_tready over an APPLY: count the cycles it is low from the edge after the write. An APPLY
+// that lowers DL_min waits for the backlog test, so its effect is dated from irq_o.
+task automatic reg_dr12_apply(string name, string what, bit rebuild, bit waits = 0);
   longint write_edge;
+  longint effect;
   int low_first;
   int high_again;
   int low_cycles;
-  apb.write(REG_CTRL, 1);
-  write_edge = apb.last_access;
+  int status;
+  apply_dated_write(write_edge);
   low_first  = -1;
   high_again = -1;
   low_cycles = 0;
-  for (int c = 1; c <= REG_GENERATOR_BUILD_MAX + 64; c++) begin
-    @(posedge clk);
-    if (s_enc_tready !== 1'b1) begin
-      low_cycles++;
-      if (low_first < 0) low_first = c;
-    end else if (low_first >= 0 && high_again < 0) begin
-      high_again = c;
+  fork
+    for (int c = 1; c <= REG_GENERATOR_BUILD_MAX + 64; c++) begin
+      @(posedge clk);
+      if (s_enc_tready !== 1'b1) begin
+        low_cycles++;
+        if (low_first < 0) low_first = c;
+      end else if (low_first >= 0 && high_again < 0) begin
+        high_again = c;
+      end
     end
-  end
+    apb.read(REG_STATUS, status);
+  join
+  apply_dated_end($sformatf("%s: %s", name, what), waits, write_edge, status, effect);
   reg_model_apply();
-  $display("[%0d] dr12: %s: s_enc_tready low from edge +%0d to +%0d, %0d cycles", tb_cycle, what,
-           low_first, high_again, low_cycles);
+  $display("[%0d] %s: %s: s_enc_tready low from edge +%0d to +%0d, %0d cycles", tb_cycle, name,
+           what, low_first, high_again, low_cycles);
   if (rebuild) begin
-    // The first beat that would use the new set is sampled two edges after the write
-    if (low_first < 0 || low_first > 2)
+    // The first beat that would use the new set is sampled in the edge after the effect
+    if (low_first < 0 || low_first > effect - write_edge + 1)
       sb.fail($sformatf(
-              "dr12: %s: s_enc_tready still high at edge +2 after the APPLY (low from %0d)",
+              "%s: %s: s_enc_tready still high at edge +%0d after the APPLY (low from %0d)",
+              name,
               what,
+              effect - write_edge + 1,
               low_first
               ));
     if (high_again < 0 || high_again - low_first > REG_GENERATOR_BUILD_MAX || low_cycles > REG_GENERATOR_BUILD_MAX)
       sb.fail(
           $sformatf(
-          "dr12: %s: s_enc_tready low for %0d cycles, rose at +%0d", what, low_cycles, high_again));
+          "%s: %s: s_enc_tready low for %0d cycles, rose at +%0d", name, what, low_cycles,
+          high_again));
   end else if (low_cycles != 0) begin
-    sb.fail($sformatf("dr12: %s: s_enc_tready dropped for %0d cycles", what, low_cycles));
+    sb.fail($sformatf("%s: %s: s_enc_tready dropped for %0d cycles", name, what, low_cycles));
   end
 endtask
 
-task automatic test_reg_dr12();
+// Generator rebuilds over a series of APPLYs. With lower set, profile 1 takes DEADLINE 10,000
+// and profile 0 returns to 12,000, so two of the APPLYs lower DL_min and wait.
+task automatic reg_dr12_case(string name, bit lower);
   int rise;
+  int short_deadline;
   brc_tb_profile_t prof;
   brc_word words[$];
+  short_deadline = lower ? 10000 : 12000;
 
   // After reset
   @(negedge clk);
@@ -1442,10 +1490,10 @@ task automatic test_reg_dr12();
     @(posedge clk);
     if (s_enc_tready === 1'b1) rise = k;
   end
-  $display("[%0d] dr12: s_enc_tready first high at edge %0d after reset", tb_cycle, rise);
+  $display("[%0d] %s: s_enc_tready first high at edge %0d after reset", tb_cycle, name, rise);
   if (rise <= REG_RESET_READY_EDGE || rise > REG_RESET_READY_EDGE + 1 + REG_GENERATOR_BUILD_MAX)
-    sb.fail($sformatf("dr12: s_enc_tready first high at edge %0d after reset", rise));
-  reg_check_all("dr12 after reset");
+    sb.fail($sformatf("%s: s_enc_tready first high at edge %0d after reset", name, rise));
+  reg_check_all({name, " after reset"});
 
   // n and k of profile 0
   prof = tb_profile_of(PROFILE_RESET0);
@@ -1453,11 +1501,11 @@ task automatic test_reg_dr12();
   prof.k = 152;
   prof.eta = 6;
   reg_write_profile(0, prof);
-  reg_dr12_apply("profile 0 to (200,152)", 1);
+  reg_dr12_apply(name, "profile 0 to (200,152)", 1);
 
   // ENABLE of profile 1
   reg_write_profile(1, reg_make_profile(458, 410, 10, 2, 12000, 600, 7000, 'h1));
-  reg_dr12_apply("profile 1 enabled", 1);
+  reg_dr12_apply(name, "profile 1 enabled", 1);
 
   // Only eta, threshold, timing and the other flags
   prof.eta = 4;
@@ -1467,26 +1515,34 @@ task automatic test_reg_dr12();
   prof.budget = 4000;
   prof.out_parity = 1;
   reg_write_profile(0, prof);
-  reg_write_profile(1, reg_make_profile(458, 410, 8, 1, 12000, 500, 6000, 'hD));
-  reg_dr12_apply("eta, thresholds, timing and flags only", 0);
-  reg_dr12_apply("nothing changed", 0);
+  reg_write_profile(1, reg_make_profile(458, 410, 8, 1, short_deadline, 500, 6000, 'hD));
+  reg_dr12_apply(name, "eta, thresholds, timing and flags only", 0, lower);
+  reg_dr12_apply(name, "nothing changed", 0);
 
   // A refused profile loses its ENABLE, which rebuilds
-  reg_write_profile(1, reg_make_profile(458, 400, 8, 1, 12000, 500, 6000, 'hD));
-  reg_dr12_apply("profile 1 refused", 1);
-  reg_check_all("dr12 after the APPLYs");
+  reg_write_profile(1, reg_make_profile(458, 400, 8, 1, short_deadline, 500, 6000, 'hD));
+  reg_dr12_apply(name, "profile 1 refused", 1);
+  reg_check_all({name, " after the APPLYs"});
 
-  // Back to the reset code, then decoder words on it. The DEADLINE stays at 20,000, so that no
-  // APPLY of this test lowers the shortest DEADLINE and waits for the backlog test.
+  // Back to the reset code, then decoder words on it
   prof = tb_profile_of(PROFILE_RESET0);
-  prof.deadline = 20000;
+  if (!lower) prof.deadline = 20000;
   reg_write_profile(0, prof);
   reg_write_profile(1, tb_profile_of(PROFILE_RESET_OFF));
-  reg_dr12_apply("profile 0 back to (458,410)", 1);
+  reg_dr12_apply(name, "profile 0 back to (458,410)", 1, lower);
+  reg_check_all({name, " after the last APPLY"});
   out.set_mode(READY_ALWAYS);
   det.gap_percent = 0;
   for (int i = 0; i < 3; i++) words.push_back(passing_word(i, 0));
   reg_run(words);
+endtask
+
+task automatic test_reg_dr12();
+  reg_dr12_case("dr12", 0);
+endtask
+
+task automatic test_reg_dr12_wait();
+  reg_dr12_case("dr12_wait", 1);
 endtask
 
 // Record FIFO full while failed words take every slot: firmware finds them from SLOT_STATE
@@ -1666,5 +1722,6 @@ endtask
 `BRC_TB_TEST("reg_irq_soft", test_reg_irq_soft())
 `BRC_TB_TEST("reg_reset_first", test_reg_reset_first())
 `BRC_TB_TEST("reg_dr12", test_reg_dr12())
+`BRC_TB_TEST("reg_dr12_wait", test_reg_dr12_wait())
 `BRC_TB_TEST("reg_dr11", test_reg_dr11())
 `BRC_TB_TEST("reg_engine_busy", test_reg_engine_busy())
