@@ -612,8 +612,9 @@ Review of release 1.3: deadlines that differ and three faults
 A code review of release 1.3 found that deadlines are missed when profiles
 have different DEADLINEs. The fix was reviewed before it was built, by working
 cases through it, and three faults of its first form were found (DR-40, DR-41,
-DR-44). Three further faults were found in the landed block, one each in the
-combining datapath, the admission estimate and the layout's port constraints.
+DR-44). Further faults were found in the landed block: in the combining
+datapath, the admission estimate, the layout's port constraints, the RAM
+wrappers' checks and a path of the register block.
 Cycle figures use (458, 410), data-only output (103 beats a word) and
 EXPIRE_GUARD 600 unless a row says otherwise.
 
@@ -707,15 +708,24 @@ EXPIRE_GUARD 600 unless a row says otherwise.
        983 cycles longer. The new job enters brc_corr only after the waiting
        job's correction, 183 cycles after its estimate, and a_finish_bound
        fires. The specification allowed the difference but the assertion did
-       not.
+       not. Two more cases of mixed codes break the same bound: the oldest
+       waiting job held by the two-job limit of brc_psel while a longer job is
+       in brc_corr, and a waiting job whose re-encoding can begin only at the
+       start of the job ahead of it, later than the preparation charged to it.
      - low
-     - A fourth term B_e + W_e + Dmax_e + C_j, with Dmax_e the largest D of
-       the jobs waiting on engine e, makes the estimate bound this case. With
-       one code and erasure count it never decides, so runs of one profile keep
-       their counts. Two cases of mixed codes that the estimate still does not
-       bound are stated in the specification and listed in the README.
+     - A fourth term H_e + W_e + Dmax_e + C_j, with Dmax_e the largest D of
+       the jobs waiting on engine e. Each waiting job is charged Q*, which also
+       covers the largest C of the engine's jobs and a preparation longer than
+       the smallest charge ahead of it, and H_e adds the brc_psel hold to the
+       start of the oldest waiting job. The specification gives the recursion
+       that the estimate bounds and why the new terms never decide with one
+       code, η and ρ. a_finish_bound has no allowance.
      - sched_soft_chain_mixed and sched_soft_chain_mixed_one (fail on release
-       1.3), top_soft_finish_mixed_s4, top_soft_finish_sharp_s37
+       1.3), sched_soft_finish_hold and sched_soft_finish_prep (46 and 67
+       cycles late on the earlier estimate), top_soft_finish_psel,
+       top_soft_finish_prep and their one-engine runs (a_finish_bound fires on
+       the earlier estimate), top_soft_finish_mixed_s4,
+       top_soft_finish_sharp_s37
    * - DR-47
      - The port constraints took the outside registers' clock as a virtual
        clock with 200 ps of source latency at both corners, while the block's
@@ -729,6 +739,37 @@ EXPIRE_GUARD 600 unless a row says otherwise.
        the budgets and that assumption.
      - ``make pnr``: port setup and hold slack and the insertion delay of each
        corner in the sign-off figures
+   * - DR-48
+     - Every job (16, 8), one profile. A job in READY keeps the re-encoder
+       until it starts in brc_interp, and at short codes the interpolators
+       leave a job well within 1,024 cycles of its start. The job behind it
+       then ends its preparation later than B_e allows, and finished 815
+       cycles after its estimate.
+     - medium
+     - While the oldest waiting job is QUEUED or REENC, B_e also takes the
+       last start in the engine's interpolators plus 1,024. This term can
+       decide with one profile at codes whose interpolation is that short,
+       such as (16, 8) or (458, 410) with η ≤ 5, so such runs can see fewer
+       admissions than before.
+     - sched_soft_finish_reenc (fails on the earlier estimate)
+   * - DR-49
+     - The RAM wrappers' port checks (a_rd_addr_range, a_wr_addr_range,
+       a_no_rd_wr_collision, a_addr_range) were not disabled in reset, so a
+       caller's enables and addresses, random until its registers are reset,
+       fired a_rd_addr_range at the first clock edge for some simulator seeds.
+     - low
+     - The wrappers take a reset input that drives only their checks, and
+       every caller connects its own reset. No synthesized logic changes.
+     - top_hard_b2b_s5 and top_hard_b2b_one_s3 (the seeds that fired)
+   * - DR-50
+     - The deadline figures of the set that an APPLY would copy were formed in
+       the cycle after the profile's legality and out(w), and reduced-build
+       synthesis missed setup by 289.5 ps on that path.
+     - medium
+     - The set is registered before its figures are formed, so the figures
+       take three cycles. An APPLY waits for formed figures as before, so it
+       can take effect one cycle later than on release 1.3.
+     - ``make pnr`` (reduced-build synthesis), ``make synth``, csr_basic
 
 Register block
 --------------

@@ -1530,8 +1530,10 @@ pending, STATUS bit 4 is set and the block tests the output backlog against the
 limit of the new set. The APPLY takes effect at the first cycle in which both
 inputs are between words and the backlog fits that limit, and no earlier than
 4 cycles after the limit last changed, which is the time the backlog test needs
-to settle. A shadow write during the wait can change the limit, and the count
-then starts again. If the shadows no longer lower DL_min, STATUS bit 4 clears
+to settle. The count starts in the cycle after CTRL is written, so with no
+backlog, formed figures and both inputs between words such an APPLY takes
+effect in the sixth cycle after its write. A shadow write during the wait can
+change the limit, and the count then starts again. If the shadows no longer lower DL_min, STATUS bit 4 clears
 and the APPLY goes on like any other. The bound on the wait is given under
 `Deadlines and expiry`_.
 
