@@ -15,6 +15,9 @@ MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
+# The macro models share their read port through an include beside them
+MACRO_INCDIR := +incdir+dv/macros
+
 # Shipped builds
 BUILDS := full one hard hardnc
 full_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1 -GSOFT_ENGINES=2
@@ -75,7 +78,7 @@ lint:
 	  esac; \
 	  echo "lint: Verilator $$build ($$params)"; \
 	  if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$params \
-	       $(LINT_WAIVERS) -f $(RTL_F) $(MACRO_MODELS) \
+	       $(LINT_WAIVERS) -f $(RTL_F) $(MACRO_INCDIR) $(MACRO_MODELS) \
 	       > $(LINT_DIR)/verilator_$$build.log 2>&1; then \
 	    echo "lint: Verilator $$build clean"; \
 	  else \
@@ -147,7 +150,7 @@ endif
 # C++ of the top-level testbench by a fifth
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                       -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include
+                       -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include $(MACRO_INCDIR)
 
 # The simulator joins its C++ into as many files as it has build jobs unless
 # SIM_GROUPS is set. The mutant runner sets it, so that a copy recompiles only the

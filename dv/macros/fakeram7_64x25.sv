@@ -1,5 +1,7 @@
 // Single-port RAM model fakeram7_64x25
 
+`include "brc_macro_read.svh"
+
 module fakeram7_64x25 #(
     localparam int DEPTH  = 64,
     localparam int WIDTH  = 25,
@@ -13,25 +15,7 @@ module fakeram7_64x25 #(
     output logic [ WIDTH-1:0] rd_out
 );
 
-  localparam int NOISE_WORDS = (WIDTH + 63) / 64;
-
   logic [WIDTH-1:0] mem[DEPTH];
-  logic [63:0] noise;
-
-  // Start the noise generator from a fixed seed, the same in every simulator
-  initial noise = 64'h9e37_79b9_7f4a_7c15;
-
-  // Step the noise generator (xorshift64)
-  always @(posedge clk) begin
-    noise <= next_noise(noise);
-  end
-
-  function automatic logic [63:0] next_noise(logic [63:0] state);
-    logic [63:0] value;
-    value = state ^ (state << 13);
-    value = value ^ (value >> 7);
-    return value ^ (value << 17);
-  endfunction
 
   // Write one word
   always_ff @(posedge clk) begin
@@ -40,14 +24,7 @@ module fakeram7_64x25 #(
     end
   end
 
-  // Read one word. The platform's models leave rd_out unknown after any edge
-  // without a read, a write included, and noise stands in for that here.
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= WIDTH'({NOISE_WORDS{noise}});
-    end
-  end
+  // Read one word, or noise
+  `BRC_MACRO_READ(clk, ce_in && !we_in, mem[addr_in], rd_out)
 
 endmodule : fakeram7_64x25

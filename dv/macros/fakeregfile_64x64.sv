@@ -1,5 +1,7 @@
 // Register file model fakeregfile_64x64
 
+`include "brc_macro_read.svh"
+
 module fakeregfile_64x64 #(
     localparam int DEPTH  = 64,
     localparam int WIDTH  = 64,
@@ -16,25 +18,7 @@ module fakeregfile_64x64 #(
     output logic [ WIDTH-1:0] rdata_out
 );
 
-  localparam int NOISE_WORDS = (WIDTH + 63) / 64;
-
   logic [WIDTH-1:0] mem[DEPTH];
-  logic [63:0] noise;
-
-  // Start the noise generator from a fixed seed, the same in every simulator
-  initial noise = 64'h9e37_79b9_7f4a_7c15;
-
-  // Step the noise generator (xorshift64)
-  always @(posedge rclk) begin
-    noise <= next_noise(noise);
-  end
-
-  function automatic logic [63:0] next_noise(logic [63:0] state);
-    logic [63:0] value;
-    value = state ^ (state << 13);
-    value = value ^ (value >> 7);
-    return value ^ (value << 17);
-  endfunction
 
   // Write masked bits
   always_ff @(posedge wclk) begin
@@ -43,14 +27,7 @@ module fakeregfile_64x64 #(
     end
   end
 
-  // Read one word. The platform's models leave rdata_out unknown after any
-  // edge without a read, and noise stands in for that here.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= WIDTH'({NOISE_WORDS{noise}});
-    end
-  end
+  // Read one word, or noise
+  `BRC_MACRO_READ(rclk, ren_in, mem[raddr_in], rdata_out)
 
 endmodule : fakeregfile_64x64
