@@ -113,6 +113,7 @@ TEST_TIMEOUT ?= 900
 TESTS :=
 PYTESTS :=
 RELEASE_TESTS :=
+RUN_FIRST :=
 
 # Move the registered test $(1) to the release set, and run it in CI as $(1)_short with the
 # arguments $(2) in place of its own of the same names
@@ -155,10 +156,13 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
 # The simulator joins its C++ into as many files as it has build jobs unless
 # SIM_GROUPS is set. The mutant runner sets it, so that a copy recompiles only the
 # few files that hold the changed module and takes the rest from the compiler cache.
+#
+# The top-level testbench is always joined into SIM_TOP_GROUPS files. Joined for two
+# build jobs, it gives two files of about 40 MB, and the compiler took over 20 minutes
+# of processor time and 3.6 GB of memory on one of them at -O1.
 SIM_GROUPS ?=
-ifneq ($(SIM_GROUPS),)
-VERILATOR_SIM_FLAGS += --output-groups $(SIM_GROUPS)
-endif
+SIM_TOP_GROUPS ?= 16
+sim_groups = $(or $(SIM_GROUPS),$(if $(filter tb_brc_top.%,$(1)),$(SIM_TOP_GROUPS)))
 
 # C++ optimization of each testbench build. Compile time dominates the short
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
@@ -232,6 +236,7 @@ $(SIM_DIR)/$(1)/build.status: FORCE $(if $(filter $(MODEL_SRC),$(3)),$(MODEL_OBJ
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
 	@start=$$$$(date +%s); \
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
+	     $(if $(call sim_groups,$(1)),--output-groups $(call sim_groups,$(1))) \
 	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
 	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(call sim_sources,$(3)) $(COV_C) \
@@ -285,7 +290,15 @@ $(foreach k,$(SIM_KEYS),$(eval $(call SIM_BUILD_RULE,$(k),$(firstword $(foreach 
 $(foreach t,$(RUN_SIM_TESTS),$(eval $(call SIM_RUN_RULE,$(t))))
 $(foreach t,$(RUN_PY_TESTS),$(eval $(call PY_RUN_RULE,$(t))))
 
-test-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_TESTS))
+# Start the top-level builds and the runs named in RUN_FIRST ahead of the rest, so that
+# the short unit tests fill the end of the run on every core. A test.mk adds its longest
+# runs to RUN_FIRST.
+top_level_tests = $(foreach t,$(1),$(if $(filter tb_brc_top,$($(t)_TOP)),$(t)))
+RUN_ORDER := $(foreach t,$(RUN_FIRST),$(filter $(t),$(RUN_TESTS))) \
+             $(filter-out $(RUN_FIRST),$(call top_level_tests,$(RUN_TESTS))) \
+             $(filter-out $(RUN_FIRST) $(call top_level_tests,$(RUN_TESTS)),$(RUN_TESTS))
+
+test-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_ORDER))
 
 test:
 	@rm -rf $(SIM_RESULT_DIR)
