@@ -388,9 +388,12 @@ task automatic test_soft_budget_sweep();
   int deadline;
   int order[$];
   int lists[PROFILES][$];
+  int sweep_codes;
   string name;
 
-  max_cycles = 3000000;
+  max_cycles  = 3000000;
+  sweep_codes = 5;
+  void'($value$plusargs("codes=%d", sweep_codes));
   sweep[0] = '{458, 410, 10, 2, 0, 0};
   sweep[1] = '{512, 504, 6, 2, 2, 0};
   sweep[2] = '{255, 223, 8, 2, 0, 0};
@@ -402,10 +405,10 @@ task automatic test_soft_budget_sweep();
   sb.clear_soft();
   budget_clear();
   $display("[%0d] soft_budget_sweep: %0d codes one at a time, then four profiles at once",
-           tb_cycle, 5);
+           tb_cycle, sweep_codes);
 
   // One profile at a time, on profile 0
-  foreach (sweep[c]) begin
+  for (int c = 0; c < sweep_codes && c < 5; c++) begin
     code = sweep[c];
     codes[0] = code;
     budget_list(code, budgets);
@@ -478,9 +481,12 @@ task automatic test_soft_mixed_profiles();
   int budget;
   int deadline;
   int worst;
+  int runs;
   string name;
 
   max_cycles = 3000000;
+  runs = 9;
+  void'($value$plusargs("runs=%d", runs));
   codes[0] = '{458, 410, 10, 2, 0, 0};
   codes[1] = '{512, 504, 6, 2, 0, 0};
   codes[2] = '{255, 223, 8, 2, 0, 0};
@@ -511,8 +517,8 @@ task automatic test_soft_mixed_profiles();
         codes[p].n, codes[p].k, codes[p].eta, 0) + admit_front(codes[p].n, codes[p].k);
     if (per_job > worst) worst = per_job;
   end
-  $display("[%0d] soft_mixed_profiles: %0d runs, largest charge with allowance %0d", tb_cycle, 9,
-           worst);
+  $display("[%0d] soft_mixed_profiles: %0d runs, largest charge with allowance %0d", tb_cycle,
+           runs, worst);
 
   for (int pass = 0; pass < 2; pass++) begin
     for (int p = 0; p < PROFILES; p++) begin
@@ -522,7 +528,7 @@ task automatic test_soft_mixed_profiles();
       else deadline = budget_deadline(codes[p], budget, guard, 1);
       budget_program(p, codes[p], budget, deadline, guard);
     end
-    for (int r = 0; r < 9; r++) begin
+    for (int r = 0; r < runs && r < 9; r++) begin
       order.delete();
       for (int i = 0; i < 5; i++) if (orders[r][i] >= 0) order.push_back(orders[r][i]);
       name = $sformatf("soft_mixed_profiles pass %0d run %0d", pass, r);

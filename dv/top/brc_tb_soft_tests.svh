@@ -443,9 +443,14 @@ task automatic test_chase();
   brc_record_t record;
   string line;
   string kind_name;
+  int count;
 
   max_cycles = 2000000;
   if (!$value$plusargs("chase_out=%s", path)) path = "chase_words.txt";
+
+  // Cap the failing words of each profile
+  if ($value$plusargs("words=%d", count))
+    for (int p = 0; p < PROFILES; p++) if (profiles[p][4] > count) profiles[p][4] = count;
   file = $fopen(path, "w");
   if (file == 0) begin
     sb.fail($sformatf("chase: cannot open %s", path));
@@ -680,8 +685,11 @@ task automatic test_soft_expire_sweep();
   int fine_expired;
   int fine_finished;
   int fine_from;
+  int fine_step;
 
   max_cycles = 800000;
+  fine_step  = 5;
+  void'($value$plusargs("fine_step=%d", fine_step));
   guard = soft_guard_min(458);
   front = soft_t_prep(458, 410, 10) + brc_model_out_latency(458, 410, 0);
   soft_profile(0, 458, 410, 10, 30000, guard, soft_budget_min(458, 410, 10));
@@ -699,7 +707,7 @@ task automatic test_soft_expire_sweep();
   offsets = '{150, 400, 800, front + 600, 3000, 5000};
   for (int delta = -40; delta <= 40; delta += 40) offsets.push_back(base - 1210 + delta);
   fine_from = offsets.size();
-  for (int delta = -40; delta <= 40; delta += 5) offsets.push_back(base - 240 + delta);
+  for (int delta = -40; delta <= 40; delta += fine_step) offsets.push_back(base - 240 + delta);
 
   expired = 0;
   finished = 0;
@@ -808,8 +816,11 @@ task automatic test_soft_saturate();
   int budgets[3];
   int expired_total;
   int status;
+  int count;
 
   max_cycles = 900000;
+  count = 240;
+  void'($value$plusargs("words=%d", count));
   apb.write(REG_IRQ_STATUS, 32'hFF);
   budgets = '{soft_budget_min(458, 410, 10), 2500, soft_budget_min(458, 410, 10)};
   soft_profile(1, 458, 410, 10, 3000, soft_guard_min(458), soft_budget_min(458, 410, 10));
@@ -820,7 +831,7 @@ task automatic test_soft_saturate();
     soft_profile(0, 458, 410, 10, SOFT_REQUIRED_LATENCY, soft_guard_min(458), budgets[phase]);
 
     // Build the words, in the last phase with a follower behind each failure
-    for (int i = 0; i < 240; i++) begin
+    for (int i = 0; i < count; i++) begin
       if (i % 10 == 3) begin
         words.push_back(soft_word_at(i % 32, 0, 1023 - rng.range(0, 200)));
         jobs.push_back(words[words.size()-1]);
@@ -1058,6 +1069,7 @@ task automatic test_soft_single_stream();
 
   max_cycles = 1000000;
   count = 1500;
+  void'($value$plusargs("words=%d", count));
   failed = 0;
   for (int i = 0; i < count; i++) begin
     if (rng.chance(5)) begin
