@@ -65,9 +65,18 @@ top_chase_C := dv/model/brc_model.c
 PYTESTS += top_chase_check
 top_chase_check_CMD := $(PYTHON) dv/model/py/rtl_chase_check.py --words $(TOP_CHASE_WORDS)
 
-# Run the check after the simulation whenever both are selected
+# The short run in CI writes a file of its own, and its check reads that one
+TOP_CHASE_SHORT_WORDS := $(SIM_LOG_DIR)/top_chase_short.words
+PYTESTS += top_chase_short_check
+top_chase_short_check_CMD := $(PYTHON) dv/model/py/rtl_chase_check.py --words $(TOP_CHASE_SHORT_WORDS)
+RELEASE_TESTS += top_chase_check
+
+# Run each check after its simulation whenever both are selected
 ifneq ($(filter top_chase,$(or $(TESTS_ONLY),top_chase)),)
 $(SIM_RESULT_DIR)/top_chase_check: $(SIM_RESULT_DIR)/top_chase
+endif
+ifneq ($(filter top_chase_short,$(or $(TESTS_ONLY),top_chase_short)),)
+$(SIM_RESULT_DIR)/top_chase_short_check: $(SIM_RESULT_DIR)/top_chase_short
 endif
 
 # Chase agreement at scale, outside CI
@@ -87,3 +96,15 @@ $(eval $(call SHORT_RUN,top_mixed_random,+words=200))
 $(eval $(call SHORT_RUN,top_mixed_random_s2,+words=200))
 $(eval $(call SHORT_RUN,top_mixed_random_hard,+words=200))
 $(eval $(call SHORT_RUN,top_mixed_random_hardnc,+words=200))
+$(eval $(call SHORT_RUN,top_soft_single_stream,+words=800))
+$(eval $(call SHORT_RUN,top_soft_expire_sweep,+fine_step=20))
+$(eval $(call SHORT_RUN,top_soft_saturate,+words=120))
+$(eval $(call SHORT_RUN,top_soft_budget_sweep,+codes=2))
+$(eval $(call SHORT_RUN,top_soft_mixed_profiles,+runs=3))
+$(eval $(call SHORT_RUN,top_chase,+words=6 +chase_out=$(TOP_CHASE_SHORT_WORDS)))
+
+# Longest runs of the CI set, started first
+RUN_FIRST += top_soft_single_stream_short top_chase_short top_soft_expire_sweep_short
+RUN_FIRST += top_same_cycle_release top_mixed_deadline top_offer_give_way
+RUN_FIRST += top_soft_mixed_profiles_short top_soft_budget_sweep_short top_soft_saturate_short
+RUN_FIRST += top_deadline5_ready70_short top_streams32 top_streams32_s2 top_deadline5_short
