@@ -143,10 +143,12 @@ outside CI.
 
 The tests below run only in `make release`, which must pass before each
 release. CI runs every one of their scenarios on every landing, as a short run
-with the same seed and checks and fewer words (`+words`). The figures that the
-long runs measure name `make release` in the results table.
+with the same seed and checks and a smaller length setting: fewer words
+(`+words`), a coarser step across the commit (`+fine_step`), fewer codes
+(`+codes`) or fewer runs a pass (`+runs`). The figures that the long runs
+measure name `make release` in the results table.
 
-| Release-only test | Build | Words | CI run | Words in CI |
+| Release-only test | Build | Length | CI run | Length in CI |
 | --- | --- | --- | --- | --- |
 | top_deadline5 | two engines | 2,000 | top_deadline5_short | 400 |
 | top_deadline5_ready70 | two engines | 2,000 | top_deadline5_ready70_short | 400 |
@@ -160,6 +162,12 @@ long runs measure name `make release` in the results table.
 | top_mixed_random_hardnc | hard only, no combining | 700 | top_mixed_random_hardnc_short | 200 |
 | top_hard_b2b_reduced | laid-out size | whole scenario | top_hard_b2b in the shipped builds | whole scenario |
 | top_deadline5_soft_reduced | laid-out size | 320 | top_deadline5_soft_short | 300 |
+| top_soft_single_stream | two engines | 1,500 words | top_soft_single_stream_short | 800 words |
+| top_soft_expire_sweep | two engines | 26 offsets, 5 cycles apart across the commit | top_soft_expire_sweep_short | 14 offsets, 20 cycles apart |
+| top_soft_saturate | two engines | 240 words a phase | top_soft_saturate_short | 120 words a phase |
+| top_soft_budget_sweep | two engines | five codes alone, then four profiles | top_soft_budget_sweep_short | (458, 410) and (512, 504) alone, then four profiles |
+| top_soft_mixed_profiles | two engines | nine runs a pass | top_soft_mixed_profiles_short | three runs a pass |
+| top_chase, top_chase_check | two engines | 102 failing words | top_chase_short, top_chase_short_check | six words of each of the four profiles |
 
 The two tests of the laid-out size (P = 2, OBUF_SLOTS = 8) need a testbench
 build of their own, so they run beside `make pnr` in the release, and their
@@ -175,7 +183,13 @@ Each testbench is built once for each build that its tests name, and every
 test of that build runs on the one binary. The C++ of the builds whose tests
 run long is compiled at -O1 (`SIM_O1_BUILDS` in the Makefile), and the rest at
 -O0. The top-level testbench with two engines took about 250 s of processor
-time to build at -O0 and more than 700 s at -O1. Every CI build counts line,
+time to build at -O0 and more than 700 s at -O1. Its C++ is always joined
+into 16 files (`SIM_TOP_GROUPS`), whatever the build jobs. With the
+simulator's default of one file a build job, a build on two cores gets two
+files of about 40 MB, and the compiler took over 20 minutes and 3.6 GB of
+memory on one of them at -O1. `make test` starts the top-level builds first
+and runs the tests in `RUN_FIRST` ahead of the others, so that the short unit
+tests fill the end of the run on every core. Every CI build counts line,
 branch and cover-point coverage, because `make coverage-report` needs the data
 of every test in the CI set. The reference model is compiled once at -O2 and linked
 into every build that calls it, because the soft tests spend much of their time
@@ -212,7 +226,7 @@ where a row says otherwise. Targets are the specification's.
 | Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
 | Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 60, corrected 45, refused 1, expired 0; one engine 43, 30, 18, 0. One in 25: two engines 20, 15, 0, 0; one engine 16, 13, 4, 0. These differ from the release 1.3 figures (78, 58, 12, 0 and 27, 18, 1, 0 with two engines) mainly in the number of failed words, which points to the testbench's stimulus, but whether the RTL also changed a count was not isolated | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | two engines: (512, 504) 37 admitted, 37 corrected, 18 refused, 0 expired; (498, 482) 27, 27, 28, 0. One engine: (512, 504) 20, 20, 35, 0 | `make test` (top_soft_dr20, top_soft_dr20_b, top_soft_dr20_one) |
-| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 63 corrected, 23 soft failed and 25 refused in the sweep, 52 corrected and 8 soft failed with mixed profiles | `make test` (top_soft_budget_sweep, top_soft_mixed_profiles) |
+| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 63 corrected, 23 soft failed and 25 refused in the sweep, 52 corrected and 8 soft failed with mixed profiles | `make release` (top_soft_budget_sweep, top_soft_mixed_profiles; short runs in `make test`) |
 | Expiry of every pending job in one cycle at 64 slots (ten with two engines, seven with one), from the expiry test to the end of the job | ≤ 11 cycles with two engines (word final ≤ 12), ≤ 8 with one (≤ 9) | the last ends 11 cycles after the expiry with two engines and 8 with one; at the top level ten pending jobs (seven with one engine) expired together with no deadline missed | `make test` (sched_soft_expire_ten, sched_soft_expire_seven, top_engine_expire_ten, top_engine_expire_ten_one) |
 | Binding at admission (DR-35): a new job beside an engine whose corrector is two jobs deep, with the other engine interpolating or idle; equal estimates | bound to the engine with the earlier estimated finish, engine 0 on a tie; no admitted job expires | bound as the estimates give, engine 0 on ties; every admitted job finished within its estimate and deadline | `make test` (sched_soft_bind_corr, sched_soft_bind_idle, sched_soft_bind_tie, top_engine_dr35_corr, top_engine_dr35_idle) |
 | Admission of short jobs (DR-36), (512, 464) with ρ = 46 and (16, 8) with ρ = 4 | admitted exactly when the estimate with J = max(N·s, F) + (G − 1)·s + 25 fits | admitted and refused to the cycle that the formulas give; every finish within its estimate | `make test` (sched_soft_admit_bound_n2, sched_soft_admit_bound_short, top_soft_dr36, top_soft_dr36_one) |
@@ -228,8 +242,8 @@ where a row says otherwise. Targets are the specification's.
 | Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make release` (top_hard_b2b_reduced) |
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make release` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make release` (top_deadline5; a 400-word run in `make test`) |
-| Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make test` (top_chase, top_chase_check) |
-| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; measured on the release 1.0 tree in 1,321 s and 3,966 s of processor time with 4 processes, and not rerun on this tree, whose soft decoding differs only in the reliabilities that the commit writes; top_chase and top_chase_check rerun in `make test`) |
+| Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make release` (top_chase, top_chase_check; a 24-word run in `make test`) |
+| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; measured on the release 1.0 tree in 1,321 s and 3,966 s of processor time with 4 processes, and not rerun on this tree, whose soft decoding differs only in the reliabilities that the commit writes; top_chase and top_chase_check rerun in `make release`) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
 | Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
@@ -318,19 +332,18 @@ where a row says otherwise. Targets are the specification's.
   clock-and-reset control rule off, because every ASAP7 flip-flop stores the
   complement of its input, and the synthesized against the routed netlist
   with the rule on (tools/README.rst gives the reason).
-* CI time is above the 60 minutes on 2 cores aimed at. A clean clone of this
-  tree, before its last six test fixes, ran `.ci/run` unpinned on an 8-core
-  machine that was also laying out the block: lint 67 s, test about 38
-  minutes wall (331 tests, stopped by the six failures that the next commits
-  fix). Its later steps were then run by hand in the same clone: coverage
-  report 7 s (98.4% of lines, 98.9% of branches, 196 of 197 cover
-  properties), elab 12 s, formal 272 s, sim-alt-ci 83 s and mutants-ci 229 s
-  (44 rows). `.ci/run` was not timed pinned to 2 cores. From the runs that
-  were cut, the CI set is estimated at about 10,000 s of processor time,
-  about 85 minutes on 2 cores. The testbench builds (about 4,500 s) and the
-  top-level scenarios that have no length setting (soft_expire_sweep,
-  soft_saturate, soft_budget_sweep, soft_mixed_profiles, chase,
-  soft_single_stream) are the largest parts left.
+* CI time on 2 cores has not yet been measured on this tree. A pinned run of
+  the previous tree stopped in its top-level builds when the machine ran out
+  of memory. With one C++ file a build job, one of the two files of a
+  top-level -O1 build took 3.6 GB in the compiler and over 20 minutes of
+  processor time, and the top-level builds now use 16 files. Measured on 2
+  cores of a shared machine: `make formal` 594 s wall and 951 s of processor
+  time, `make sim-alt-ci` 282 s of processor time, the two-engine top-level
+  build about 1,050 s of processor time, and the unit testbench builds about
+  1,100 s in all. The short runs that replaced the six long scenarios took
+  32 s to 72 s of processor time each, against 78 s to 128 s for the long
+  runs in an earlier run. The top-level runs (about 2,600 s) and the
+  top-level builds are the largest parts left.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
