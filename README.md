@@ -336,14 +336,14 @@ where a row says otherwise. Targets are the specification's.
   the previous tree stopped in its top-level builds when the machine ran out
   of memory. With one C++ file a build job, one of the two files of a
   top-level -O1 build took 3.6 GB in the compiler and over 20 minutes of
-  processor time, and the top-level builds now use 16 files. Measured on 2
-  cores of a shared machine: `make formal` 594 s wall and 951 s of processor
-  time, `make sim-alt-ci` 282 s of processor time, the two-engine top-level
-  build about 1,050 s of processor time, and the unit testbench builds about
-  1,100 s in all. The short runs that replaced the six long scenarios took
-  32 s to 72 s of processor time each, against 78 s to 128 s for the long
-  runs in an earlier run. The top-level runs (about 2,600 s) and the
-  top-level builds are the largest parts left.
+  processor time, and the top-level builds now use 16 files. `make formal`
+  took 594 s wall and 951 s of processor time on 2 otherwise idle cores. On
+  cores shared with other work, `make sim-alt-ci` took 364 s wall and the
+  two-engine top-level build about 1,050 s of processor time. The unit
+  testbench builds took about 1,100 s in all on 2 cores. The short runs that
+  replaced the six long scenarios took 32 s to 72 s of processor time each,
+  against 78 s to 128 s for the long runs in an earlier run. The top-level
+  runs (about 2,600 s) and the top-level builds are the largest parts left.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
