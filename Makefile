@@ -292,7 +292,8 @@ $(foreach t,$(RUN_PY_TESTS),$(eval $(call PY_RUN_RULE,$(t))))
 
 # Start the top-level builds and the runs named in RUN_FIRST ahead of the rest, so that
 # the short unit tests fill the end of the run on every core. A test.mk adds its longest
-# runs to RUN_FIRST.
+# runs to RUN_FIRST. make test compiles the reference model before, because the builds
+# that wait for it would otherwise start after every build that does not.
 top_level_tests = $(foreach t,$(1),$(if $(filter tb_brc_top,$($(t)_TOP)),$(t)))
 RUN_ORDER := $(foreach t,$(RUN_FIRST),$(filter $(t),$(RUN_TESTS))) \
              $(filter-out $(RUN_FIRST),$(call top_level_tests,$(RUN_TESTS))) \
@@ -305,6 +306,7 @@ test:
 	@if [ -n "$(TESTS_ONLY)" ] && [ -z "$(RUN_TESTS)" ]; then \
 	  echo "test: no test named $(TESTS_ONLY)"; echo "0 passed, 1 failed"; exit 1; fi
 	@if [ -z "$(RUN_TESTS)" ]; then echo "test: no test found"; echo "0 passed, 1 failed"; exit 1; fi
+	@$(if $(filter $(MODEL_SRC),$(foreach t,$(RUN_SIM_TESTS),$($(t)_C))),$(MAKE) --no-print-directory $(MODEL_OBJ) || true)
 	@$(MAKE) --no-print-directory -j $(JOBS) test-run || true
 	@passed=0; failed=0; known=""; \
 	for t in $(RUN_TESTS); do \
