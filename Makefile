@@ -15,6 +15,9 @@ MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
 MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
+# The macro models share their read port through an include beside them
+MACRO_INCDIR := +incdir+dv/macros
+
 # Shipped builds
 BUILDS := full one hard hardnc
 full_PARAMS := -GSOFT_EN=1 -GCOMBINE_EN=1 -GSOFT_ENGINES=2
@@ -75,7 +78,7 @@ lint:
 	  esac; \
 	  echo "lint: Verilator $$build ($$params)"; \
 	  if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$params \
-	       $(LINT_WAIVERS) -f $(RTL_F) $(MACRO_MODELS) \
+	       $(LINT_WAIVERS) -f $(RTL_F) $(MACRO_INCDIR) $(MACRO_MODELS) \
 	       > $(LINT_DIR)/verilator_$$build.log 2>&1; then \
 	    echo "lint: Verilator $$build clean"; \
 	  else \
@@ -110,6 +113,7 @@ TEST_TIMEOUT ?= 900
 TESTS :=
 PYTESTS :=
 RELEASE_TESTS :=
+RUN_FIRST :=
 
 # Move the registered test $(1) to the release set, and run it in CI as $(1)_short with the
 # arguments $(2) in place of its own of the same names
@@ -147,15 +151,18 @@ endif
 # C++ of the top-level testbench by a fifth
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                        --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                       -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include
+                       -fno-inline-funcs-eager --build-jobs $(JOBS) +incdir+rtl/include $(MACRO_INCDIR)
 
 # The simulator joins its C++ into as many files as it has build jobs unless
 # SIM_GROUPS is set. The mutant runner sets it, so that a copy recompiles only the
 # few files that hold the changed module and takes the rest from the compiler cache.
+#
+# The top-level testbench is always joined into SIM_TOP_GROUPS files. Joined for two
+# build jobs, it gives two files of about 40 MB, and the compiler took over 20 minutes
+# of processor time and 3.6 GB of memory on one of them at -O1.
 SIM_GROUPS ?=
-ifneq ($(SIM_GROUPS),)
-VERILATOR_SIM_FLAGS += --output-groups $(SIM_GROUPS)
-endif
+SIM_TOP_GROUPS ?= 16
+sim_groups = $(or $(SIM_GROUPS),$(if $(filter tb_brc_top.%,$(1)),$(SIM_TOP_GROUPS)))
 
 # C++ optimization of each testbench build. Compile time dominates the short
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
@@ -229,6 +236,7 @@ $(SIM_DIR)/$(1)/build.status: FORCE $(if $(filter $(MODEL_SRC),$(3)),$(MODEL_OBJ
 	  echo "build $(patsubst .%,%,$(suffix $(1))) unknown" > $$@; exit 0; fi
 	@start=$$$$(date +%s); \
 	if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call sim_opt,$(1)) \
+	     $(if $(call sim_groups,$(1)),--output-groups $(call sim_groups,$(1))) \
 	     --top-module $(basename $(1)) \
 	     $(call tb_params,$(basename $(1)),$(patsubst .%,%,$(suffix $(1)))) \
 	     --Mdir $(SIM_DIR)/$(1) -o sim -f $(2) $(call sim_sources,$(3)) $(COV_C) \
@@ -282,13 +290,23 @@ $(foreach k,$(SIM_KEYS),$(eval $(call SIM_BUILD_RULE,$(k),$(firstword $(foreach 
 $(foreach t,$(RUN_SIM_TESTS),$(eval $(call SIM_RUN_RULE,$(t))))
 $(foreach t,$(RUN_PY_TESTS),$(eval $(call PY_RUN_RULE,$(t))))
 
-test-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_TESTS))
+# Start the top-level builds and the runs named in RUN_FIRST ahead of the rest, so that
+# the short unit tests fill the end of the run on every core. A test.mk adds its longest
+# runs to RUN_FIRST. make test compiles the reference model before, because the builds
+# that wait for it would otherwise start after every build that does not.
+top_level_tests = $(foreach t,$(1),$(if $(filter tb_brc_top,$($(t)_TOP)),$(t)))
+RUN_ORDER := $(foreach t,$(RUN_FIRST),$(filter $(t),$(RUN_TESTS))) \
+             $(filter-out $(RUN_FIRST),$(call top_level_tests,$(RUN_TESTS))) \
+             $(filter-out $(RUN_FIRST) $(call top_level_tests,$(RUN_TESTS)),$(RUN_TESTS))
+
+test-run: $(addprefix $(SIM_RESULT_DIR)/,$(RUN_ORDER))
 
 test:
 	@rm -rf $(SIM_RESULT_DIR)
 	@if [ -n "$(TESTS_ONLY)" ] && [ -z "$(RUN_TESTS)" ]; then \
 	  echo "test: no test named $(TESTS_ONLY)"; echo "0 passed, 1 failed"; exit 1; fi
 	@if [ -z "$(RUN_TESTS)" ]; then echo "test: no test found"; echo "0 passed, 1 failed"; exit 1; fi
+	@$(if $(filter $(MODEL_SRC),$(foreach t,$(RUN_SIM_TESTS),$($(t)_C))),$(MAKE) --no-print-directory $(MODEL_OBJ) || true)
 	@$(MAKE) --no-print-directory -j $(JOBS) test-run || true
 	@passed=0; failed=0; known=""; \
 	for t in $(RUN_TESTS); do \
