@@ -235,7 +235,7 @@ where a row says otherwise. Targets are the specification's.
 | Profiles whose DEADLINEs differ (DR-39 to DR-41, DR-44): the reported case with profiles of DEADLINE 8,754 and 2,000 (short profile with and without soft decoding, disabled, and an APPLY that lowers the DEADLINE), 12,000 against 2,000 with a held backlog, a short word joining a stream of unsent long words, APPLYs that enable or shorten a DEADLINE over a released backlog or pending jobs, and words of a disabled short profile, one and two engines | no deadline missed, an APPLY that lowers the shortest DEADLINE takes effect only once the backlog fits | none missed in any of the 20 runs; every one of them except the 32-stream run failed on the release 1.3 scheduler (the reported word 46 cycles late, held words up to 1,912 cycles late, APPLYs taking effect with 3,502 to 4,738 beats unsent against a limit of 1,265) | `make test` (top_dlmix_*) |
 | Deadline run with two DEADLINEs, 32 streams at (458, 410), 320 words, 6% failing, DEADLINE 12,000 with soft decoding and 2,000 | no deadline missed, no reorder | none missed, none reordered; two engines admitted 11, corrected 9, refused 0, expired 2; one engine 10, 6, 1, 4 | `make test` (top_dlmix_run32, top_dlmix_run32_one) |
 | Combined re-read whose first row waits for the hard decoder, with macro models that lose their read data in a cycle without a read (DR-45) | every combined word as the model decodes the saturated sums | exact in 24 rounds over two seeds in the full and hard-only builds; 43 to 51 mismatches a run on the release 1.3 RTL | `make test` (top_combine_held_reread, top_combine_held_reread_s2, top_combine_held_reread_hard, top_combine_held_reread_hard_s2) |
-| Soft traffic of four profiles of different codes, 150 words on eight streams (DR-46) | a_finish_bound never fires, every word as the model gives | never fired; it fired on the release 1.3 admission in the two seeds kept, and in none of 80 seeds of the present one | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, sched_soft_chain_mixed, sched_soft_chain_mixed_one) |
+| Admission estimate with jobs of different codes on one engine (DR-46, DR-48): four profiles of different codes, 150 words on eight streams; a waiting job held by the two-job limit of brc_psel behind a longer correction; a waiting job whose re-encoding waits for the start of the job ahead; a READY job holding the re-encoder at (16, 8) | a_finish_bound never fires, every word as the model gives | never fired. With four profiles 52 admitted, 22 corrected, 30 soft failed, 29 refused, 0 expired. On the earlier estimate a_finish_bound fired in top_soft_finish_psel and top_soft_finish_prep in both builds, and the unit tests finished 46, 67 and 815 cycles after it | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, top_soft_finish_psel, top_soft_finish_prep and their one-engine runs, sched_soft_chain_mixed, sched_soft_chain_mixed_one, sched_soft_finish_hold, sched_soft_finish_prep, sched_soft_finish_reenc) |
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
@@ -279,16 +279,11 @@ where a row says otherwise. Targets are the specification's.
   The argument in the interface specification (Expiry) is a written
   argument, not a proof, and it assumes that EXPIRE_GUARD covers the word in
   progress on the output.
-* top_reg_irq_soft fails and is listed in dv/known_issues.txt. It enables
-  soft profiles with DEADLINE 30,000, 3,000 and 13,000 (EXPIRE_GUARD 9,000)
-  at once, so the total backlog test leaves a limit of 0 and refuses the soft
-  words whose interrupts the test checks. The scenario has to be rebuilt
-  around one DEADLINE and an APPLY that lowers it, as engine_expire_ten and
-  engine_abort_commit were. reg_dr12 and adapt_apply_own now use DEADLINEs
-  that never lower the shortest DEADLINE, because the testbench's register
-  and adaptation models expect every APPLY in the cycle after its write. When
-  reg_dr12 let an APPLY wait, its model and the block disagreed on a
-  profile's adaptation threshold. That was not traced to the model or the RTL.
+* The testbench's register and adaptation models date an APPLY that waits for
+  the backlog from `irq_o` with only IRQ_APPLIED enabled, or from a CTRL or
+  STATUS read that shows it done. A test that does neither and then checks
+  the registers would compare them with the wrong cycle. reg_dr12_wait and
+  adapt_apply_own_wait date every waiting APPLY this way.
 * X_s counts every stream that the output serves first, normal traffic
   included, so admission and expiry are somewhat earlier than they need be.
   Admission reads X_s at the decision, so a stream that later moves ahead of
@@ -355,16 +350,17 @@ where a row says otherwise. Targets are the specification's.
   proof covers n ≤ 8 and n − k ≤ 4 only. The assertions a_array_free and
   a_push_fits check both bounds in every simulation, and sel_starve drives the
   case in which a word finds the array busy.
-* The admission estimate bounds the finish for any mix of codes except two
-  cases that the interface specification states under Admission test: a
-  waiting job held by the two-job limit of brc_psel behind short jobs while
-  a longer job is in brc_corr (about 900 cycles late in a worked case), and a
-  waiting job that is not the oldest and prepares more slowly than the
-  charges of the jobs ahead cover (about 157 cycles). a_finish_bound can
-  therefore fire on such traffic. No test reaches either case, and the
-  expiry rules keep every deadline.
+* The admission estimate bounds the finish for every mix of codes (interface
+  specification, Admission test), and a_finish_bound checks it with no
+  allowance. Its term for the re-encoder held by a READY job (the last start
+  plus 1,024) can decide with one profile at codes whose interpolation ends
+  within about 1,024 cycles of its start, such as (16, 8) or (458, 410) with
+  η ≤ 5, so such runs can see fewer admissions than on release 1.3. Without
+  it the finish could be 815 cycles late (sched_soft_finish_reenc). None of
+  the one-profile runs that were compared changed.
 * The admission's start estimate B and waiting charge W describe the jobs as
-  they were two cycles before the decision. A job that starts or leaves in
+  they were two cycles before the decision, and the brc_psel hold term of
+  H_e three cycles before it. A job that starts or leaves in
   those two cycles is still charged, so the estimate is conservative there.
 * a_finish_bound compares each finish with the RTL's own estimate, so it
   cannot show an estimate that is too long. sched_soft_admit_bound,
