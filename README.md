@@ -224,9 +224,9 @@ where a row says otherwise. Targets are the specification's.
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
 | Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
-| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 60, corrected 45, refused 1, expired 0; one engine 43, 30, 18, 0. One in 25: two engines 20, 15, 0, 0; one engine 16, 13, 4, 0. These differ from the release 1.3 figures (78, 58, 12, 0 and 27, 18, 1, 0 with two engines) mainly in the number of failed words, which points to the testbench's stimulus, but whether the RTL also changed a count was not isolated | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
+| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 60, corrected 45, refused 1, expired 0; one engine 43, 30, 18, 0. One in 25: two engines 20, 15, 0, 0; one engine 16, 13, 4, 0. These differ from the release 1.3 figures (78, 58, 12, 0 and 27, 18, 1, 0 with two engines) in their words: runs of one testbench on the release 1.3 RTL and on this tree part before any traffic, because the set-up APPLY that lowers profile 0's DEADLINE from its reset value now waits for the backlog test to settle and takes effect a few cycles later (6 in the comparison, which was run before the register stage of DR-50), and the testbench draws its random numbers in every cycle. Scenarios whose set-up lowers no DEADLINE (top_engine_saturate, top_hard_b2b) gave the same counts and the same cycle of every word end on both | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | two engines: (512, 504) 37 admitted, 37 corrected, 18 refused, 0 expired; (498, 482) 27, 27, 28, 0. One engine: (512, 504) 20, 20, 35, 0 | `make test` (top_soft_dr20, top_soft_dr20_b, top_soft_dr20_one) |
-| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 63 corrected, 23 soft failed and 25 refused in the sweep, 52 corrected and 8 soft failed with mixed profiles | `make release` (top_soft_budget_sweep, top_soft_mixed_profiles; short runs in `make test`) |
+| Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 65 corrected, 21 soft failed and 25 refused in the sweep, 47 corrected and 13 soft failed with mixed profiles | `make release` (top_soft_budget_sweep, top_soft_mixed_profiles; short runs in `make test`) |
 | Expiry of every pending job in one cycle at 64 slots (ten with two engines, seven with one), from the expiry test to the end of the job | ≤ 11 cycles with two engines (word final ≤ 12), ≤ 8 with one (≤ 9) | the last ends 11 cycles after the expiry with two engines and 8 with one; at the top level ten pending jobs (seven with one engine) expired together with no deadline missed | `make test` (sched_soft_expire_ten, sched_soft_expire_seven, top_engine_expire_ten, top_engine_expire_ten_one) |
 | Binding at admission (DR-35): a new job beside an engine whose corrector is two jobs deep, with the other engine interpolating or idle; equal estimates | bound to the engine with the earlier estimated finish, engine 0 on a tie; no admitted job expires | bound as the estimates give, engine 0 on ties; every admitted job finished within its estimate and deadline | `make test` (sched_soft_bind_corr, sched_soft_bind_idle, sched_soft_bind_tie, top_engine_dr35_corr, top_engine_dr35_idle) |
 | Admission of short jobs (DR-36), (512, 464) with ρ = 46 and (16, 8) with ρ = 4 | admitted exactly when the estimate with J = max(N·s, F) + (G − 1)·s + 25 fits | admitted and refused to the cycle that the formulas give; every finish within its estimate | `make test` (sched_soft_admit_bound_n2, sched_soft_admit_bound_short, top_soft_dr36, top_soft_dr36_one) |
