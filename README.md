@@ -215,7 +215,7 @@ where a row says otherwise. Targets are the specification's.
 | Threshold adaptation on a channel with one best threshold (4), (120, 96), WIN 5, PROBE 0, HYST 1, range 0 to 10, 1,400 words, started at each bound | reaches the best threshold and holds it, every step as the model predicts | reaches 4 after 255 (from 0) and 383 (from 10) counted words and holds it between probes; every word's erasure flags, outcome and output match the model's threshold. Hard failures 13.1% (from 0) and 18.9% (from 10) of the words, against 2.8% at the best fixed threshold, because the runs start at a bound and with PROBE 0 every held window is followed by a probe window one step away | `make test` (top_adapt_best_min, top_adapt_best_max) |
 | Threshold adaptation at working probe periods on the same channel, (120, 96), WIN 5, HYST 1, range 0 to 10, 6,000 words on the reference model's controller, started at each bound | reaches and holds the best threshold | PROBE 2: holds 4 from counted word 959 (from 0) and 1,279 (from 10), then 5.0% and 4.8% hard failures against 2.9% at the best fixed threshold. PROBE 3: from word 2,271 and 2,303, then 3.8% and 4.4% against 3.2%. PROBE 0 on the same words: from word 383, then 8.5% | `make adapt-figure` (outside CI, reference model only) |
 | Threshold adaptation on a flat region with a cliff (failures 1.7% up to threshold 4, 4.6% at 5, 59% at 6), WIN 4, PROBE 0, 700 words, started at 4 | never stays past the cliff | never held at 6 or above; hard failures 1.7% of the words, the same as the best fixed thresholds 0 to 4 | `make test` (top_adapt_cliff) |
-| Adaptation rules: APPLY of another profile, APPLY of its own fields, an empty range, the bound interrupt, two profiles at once, an APPLY in the cycle of a window end, reset in mid-traffic | as the specification states | every threshold, ADAPT_STATUS and ADAPT_FAILS as the model gives; one bound interrupt a restart | `make test` (top_adapt_apply_other, top_adapt_apply_own, top_adapt_empty_range, top_adapt_bound_irq, top_adapt_two_profiles, top_adapt_step_apply, top_adapt_reset_mid, top_adapt_regs, adapt_basic, adapt_random, adapt_dense) |
+| Adaptation rules: APPLY of another profile, APPLY of its own fields (also one that waits for the backlog), an empty range, the bound interrupt, two profiles at once, an APPLY in the cycle of a window end, reset in mid-traffic | as the specification states | every threshold, ADAPT_STATUS and ADAPT_FAILS as the model gives; one bound interrupt a restart | `make test` (top_adapt_apply_other, top_adapt_apply_own, top_adapt_apply_own_wait, top_adapt_empty_range, top_adapt_bound_irq, top_adapt_two_profiles, top_adapt_step_apply, top_adapt_reset_mid, top_adapt_regs, adapt_basic, adapt_random, adapt_dense) |
 | Output reliability of every lane and the margin M, against the reference model | every lane of every word in every top-level test, three builds | exact in every top-level test; every table entry, the capped rule below and at UNC_CAP, erased and invalid lanes, hard classes 0 to 3, unchecked, soft-corrected and uncorrectable words all reached | `make test` (top_rel_hard_classes, top_rel_soft_mix, top_rel_events, top_rel_table_rewrite, top_rel_regs and their hard-only builds, and every other top-level test) |
 | Input stalls, (458, 410) back to back | none | 0 | `make test` (top_hard_b2b) |
 | Soft-path latency, (458, 410), η = 10, P = 8, chosen vector up to index 1,023, last input to last output beat | ≤ 8,500 | 6,596 (6,698 at (512, 464)) against the bound T_soft of 7,064; 6,596 on every job with both engines busy; 6,596 in the one-engine build | `make test` (top_soft_latency, top_engine_latency, top_soft_latency_one) |
@@ -259,12 +259,12 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
 | Mutants (51: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m052, m053 and m054 killed (by sched_soft_drain_off and csr_basic); a fourth drawn row, an inverted asynchronous reset in brc_sched_long, does not build in synthesis and left the table. m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
-| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +41.1 ps worst setup slack (the soft scheduler's job state into an interpolator core's pipeline), 116,286.9 µm². The layout rows below are of the tree before the register stage that mended the register block path | `make pnr-synth` |
-| Reduced-build layout | every net routed, no router or final rule violation | 1,000,011 cells, 186 macros, die 588.0 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +426.3 ps, hold +82.8 ps (inputs: setup +925.5, hold +82.8; outputs: setup +1,031.2, hold +98.1). Fast: setup +1,634.1 ps, hold +25.5 ps (inputs: setup +1,634.1, hold +40.3; outputs: setup +1,711.9, hold +27.0). Clock insertion delay 518 to 593 ps slow, 298 to 353 ps fast | `make pnr` |
+| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +48.1 ps, 117,213.5 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 1,005,661 cells, 186 macros, die 589.5 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +500.2 ps, hold +71.6 ps (inputs: setup +901.7, hold +71.6; outputs: setup +746.1, hold +114.4). Fast: setup +1,594.9 ps, hold +20.5 ps (inputs: setup +1,619.6, hold +36.1; outputs: setup +1,594.9, hold +34.2). Clock insertion delay 477 to 550 ps slow (515.9 at the reference flop), 299 to 348 ps fast (332.5) | `make pnr` |
 | Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the RTL against the synthesized netlist in about 450 s, the synthesized against the routed netlist in about 20 s | `make pnr` (run as `make pnr-eqcheck` on the same layout after a first try was stopped at 1,326 s) |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (synthesis 87 s, layout 1,411 s, sign-off 54 s; the gate-level and reset steps were run as `make pnr-gls` and `make pnr-reset` on the same layout) |
-| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +107.3 ps worst setup slack (the scheduler's stream order sweep into Ug), 1,170,601 cells, 199,028.5 µm² | `make synth` |
+| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −5.9 ps worst setup slack, −67.3 ps in all, on the ten top bits of the job table's charge (see Known issues); 1,174,288 cells, 199,693.3 µm² | `make synth` |
 
 ## Known issues
 
@@ -298,18 +298,21 @@ where a row says otherwise. Targets are the specification's.
   but not both engines' events in one cycle, which the simulation tests
   sched_soft_props_two, sched_soft_same_cycle and top_engine_same_cycle
   reach.
-* Full-size synthesis spends spare time on area, so its setup margin moves by
-  tens to a hundred picoseconds from run to run and its worst path moves
-  between units. With two soft engines it gave +20.1 ps on a re-encoder's
-  erasure core, and after the register stage of the register block +107.3 ps
-  on the scheduler's stream order sweep. Three earlier synthesis runs of the
-  two-engine design missed the clock by 1,670, 114 and 26 ps (the record store's read
-  address into four banks of macros, the scheduler's backlog sums, the
-  corrector bound and the start estimate), and the RTL was changed at each
-  path: a registered base row per record entry with the address driven only
-  into the bank being read, groups of eight streams in the first stage of the
-  backlog sums with registered queries, and compares made ahead of the late
-  selects. The design has not been laid out at full size.
+* Full-size synthesis misses setup by 5.9 ps (−67.3 ps in all) on this tree.
+  The ten failing endpoints are the top bit of the charge that the admission
+  writes into ten entries of the job table. The path starts at the own-bound queue finish of
+  the decision stage and passes the engine choice, the select of the bound
+  engine's charge and its addition. The fix is to form each engine's charge a
+  stage earlier, or to keep both engines' charges in the table and select by
+  the job's engine in the waiting sum, and it needs a new layout. The
+  reduced build meets it (+48.1 ps in synthesis). Full-size synthesis spends
+  spare time on area, so its margin moves by tens to a hundred picoseconds
+  from run to run. Earlier runs of the two-engine design gave +20.1 ps and,
+  before the admission mend, +107.3 ps, and three runs missed by 1,670, 114
+  and 26 ps (the record store's read address into four banks of macros, the
+  scheduler's backlog sums, the corrector bound and the start estimate),
+  each mended in the RTL at its path. The design has not been laid out at
+  full size.
 * `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
   OBUF_SLOTS = 8). The port delays are measured from the clock at the reset
   synchronizer's output flop, so they assume that the registers outside the
