@@ -3778,6 +3778,214 @@ module tb_brc_sched_soft;
   endtask
 
   // -------------------------------------------------------------------------
+  // Admission at the boundary behind stored charges
+
+  // Decide two words of one profile against the same planned finish, Ug - 3 - X one cycle short
+  // of it and then exactly at it. Only the second must be admitted.
+  task automatic probe_boundary(string test, brc_profile_t profile, int stream, time_t finish,
+                                time_t decide, int spacing, output int admitted_word);
+    int margins[2];
+    margins = '{-1, 0};
+    foreach (margins[i]) begin
+      int    word;
+      int    best;
+      int    seen;
+      time_t reach;
+      reach = finish + time_t'(margins[i]);
+      ingest_decided(stream + i, profile, 0, -1, decide + time_t'(i * spacing), word, 1'b1,
+                     lone_due(profile, reach));
+      while (!words[word].decided) @(posedge clk);
+
+      // Recover Ug - 3 - X at the decision from the room that the model recorded
+      best = words[word].estimate[0];
+      for (int e = 1; e < SOFT_ENGINES; e++) begin
+        if (words[word].estimate[e] < best) best = words[word].estimate[e];
+      end
+      seen = time_gap(finish, words[word].decide_time + time_t'(words[word].room + best));
+      $display("%s: word %0d decided at TIME %0d, Ug - 3 - X - E %0d, admitted %0d", test, word,
+               words[word].decide_time, seen, words[word].admitted);
+      $display("%s: planned finish %0d, model estimate %0d", test, finish,
+               words[word].decide_time + time_t'(best));
+      if (seen != margins[i]) begin
+        fail($sformatf(
+             "%s: word %0d met Ug - 3 - X at %0d from the planned finish, not %0d",
+             test,
+             word,
+             seen,
+             margins[i]
+             ));
+      end
+      if (words[word].admitted != (seen >= 0)) begin
+        fail($sformatf(
+             "%s: word %0d admitted %0d with Ug - 3 - X - E = %0d",
+             test,
+             word,
+             words[word].admitted,
+             seen
+             ));
+      end
+      admitted_word = word;
+    end
+  endtask
+
+  // A (458, 410) job is admitted on an idle engine, so its charge is Q alone, and stays in
+  // selection and re-encoding while two probes of a short code with SOFT_BUDGET 7,000 are decided
+  // behind it. Their finish is B + W + S with B the waiting job's preparation end and W its Q.
+  task automatic test_stored_charge();
+    brc_profile_t long_code;
+    brc_profile_t probe;
+    int           first;
+    int           word;
+    time_t        start;
+    time_t        finish;
+    time_t        decide;
+    long_code  = make_profile(458, 410, 10, 40000, 300, 0, 1'b1);
+    probe      = make_profile(16, 8, 4, 40000, 176, 7000, 1'b1);
+    worst_case = 1'b1;
+    sel_time   = 245;
+    reenc_time = 1000;
+    $display("soft_stored_charge: waiting job Q %0d D %0d, preparation %0d; probe S %0d C %0d",
+             spec_charge(long_code, 0), spec_decision(long_code, 0), spec_prep(long_code),
+             spec_run(probe, 0), spec_corr(probe, 0));
+
+    ingest_word(0, long_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, first);
+    while (!words[first].decided) @(posedge clk);
+
+    // Plan E_queue and check that it decides the estimate
+    start  = words[first].decide_time + time_t'(spec_prep(long_code));
+    finish = start + time_t'(spec_charge(long_code, 0) + spec_run(probe, 0));
+    decide = words[first].decide_time + time_t'(100);
+    $display("soft_stored_charge: B at TIME %0d, B + W + S %0d", start, finish);
+    if ((time_gap(
+            start + time_t'(spec_charge(
+                long_code, 0
+            ) + spec_decision(
+                long_code, 0
+            ) + spec_corr(
+                probe, 0
+            )),
+            finish
+        ) <= 0) || (time_gap(
+            decide + time_t'(300 + spec_prep(probe) + spec_run(probe, 0)), finish
+        ) <= 0)) begin
+      fail("soft_stored_charge: the queue bound does not decide the estimate");
+    end
+
+    probe_boundary("soft_stored_charge", probe, 1, finish, decide, 300, word);
+    $display("soft_stored_charge: the waiting job was %s at the last decision",
+             words[first].stage.name());
+    if (!(words[first].stage inside {STAGE_QUEUED, STAGE_REENC})) begin
+      fail("soft_stored_charge: the waiting job left re-encoding before the probes");
+    end
+    expect_corrected("soft_stored_charge", first);
+    wait_stage(word, STAGE_ENDED);
+    $display("soft_stored_charge: admitted probe ended %s", words[word].side.reason.name());
+  endtask
+
+  // Three jobs of different codes wait on one engine, with the smallest charge neither in the
+  // first nor in the last table entry. A (512, 464) job decided behind them has a preparation
+  // longer than that charge, so its own charge carries the difference. Two probes decided once
+  // the first job interpolates see B as its start plus its charge and W as the other three.
+  task automatic test_least_charge();
+    brc_profile_t long_code;
+    brc_profile_t short_code;
+    brc_profile_t wide_code;
+    brc_profile_t parity_code;
+    brc_profile_t probe;
+    int           jobs        [4];
+    int           charges     [4];
+    int           corr_most;
+    int           least;
+    int           decide_most;
+    int           word;
+    time_t        start;
+    time_t        finish;
+    long_code = make_profile(458, 410, 10, 40000, 300, 0, 1'b1);
+    short_code = make_profile(16, 8, 4, 40000, 176, 0, 1'b1);
+    wide_code = make_profile(32, 16, 10, 40000, 180, 0, 1'b1);
+    parity_code = make_profile(512, 464, 10, 40000, 300, 0, 1'b1);
+    probe = make_profile(16, 8, 4, 40000, 176, 4000, 1'b1);
+    worst_case = 1'b1;
+    sel_time = 245;
+    reenc_time = 1000;
+
+    // Charges Q* in admission order
+    charges[0] = spec_charge(long_code, 0);
+    corr_most = spec_corr(long_code, 0);
+    charges[1] = larger(spec_charge(short_code, 0), corr_most) +
+        larger(0, spec_prep(short_code) - charges[0]);
+    least = (charges[1] < charges[0]) ? charges[1] : charges[0];
+    corr_most = larger(corr_most, spec_corr(short_code, 0));
+    charges[2] = larger(spec_charge(wide_code, 0), corr_most) +
+        larger(0, spec_prep(wide_code) - least);
+    least = (charges[2] < least) ? charges[2] : least;
+    corr_most = larger(corr_most, spec_corr(wide_code, 0));
+    charges[3] = larger(spec_charge(parity_code, 46), corr_most) +
+        larger(0, spec_prep(parity_code) - least);
+    $display(
+        "soft_least_charge: Q* %0d, %0d, %0d and %0d, Qmin before the last %0d, its preparation %0d",
+        charges[0], charges[1], charges[2], charges[3], least, spec_prep(parity_code));
+    if ((charges[1] >= charges[0]) || (charges[1] >= charges[2]) || (spec_prep(
+            parity_code
+        ) <= least)) begin
+      fail("soft_least_charge: the charges do not put the smallest in the middle entry");
+    end
+
+    ingest_word(0, long_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, jobs[0]);
+    ingest_word(1, short_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, jobs[1]);
+    ingest_word(2, wide_code, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, jobs[2]);
+    ingest_word(3, parity_code, 1'b0, REASON_NONE, 46, PLAN_CORRECT, 1, jobs[3]);
+    while (!words[jobs[3]].decided) @(posedge clk);
+    if (words[jobs[0]].started) begin
+      fail("soft_least_charge: the first job started before the (512, 464) job was decided");
+    end
+    wait_stage(jobs[0], STAGE_INTERP);
+
+    // Plan E_queue from the first job's start and check that it decides the estimate
+    start = words[jobs[0]].start_time + time_t'(charges[0]);
+    finish = start + time_t'(charges[1] + charges[2] + charges[3] + spec_run(probe, 0));
+    decide_most = larger(
+        larger(
+            spec_decision(short_code, 0), spec_decision(wide_code, 0)
+        ),
+        spec_decision(
+            parity_code, 46)
+    );
+    $display("soft_least_charge: first job started at TIME %0d, B %0d, B + W + S %0d",
+             words[jobs[0]].start_time, start, finish);
+    if ((time_gap(
+            start + time_t'(charges[1] + charges[2] + charges[3] + decide_most + spec_corr(
+                probe, 0
+            )),
+            finish
+        ) <= 0) || (time_gap(
+            words[jobs[0]].start_time + time_t'(spec_own(
+                long_code, 0
+            ) + charges[1] + charges[2] + charges[3] + spec_corr(
+                probe, 0
+            )),
+            finish
+        ) <= 0)) begin
+      fail("soft_least_charge: the queue bound does not decide the estimate");
+    end
+
+    probe_boundary("soft_least_charge", probe, 4, finish, words[jobs[0]].start_time + time_t'(200),
+                   300, word);
+    $display("soft_least_charge: at the last decision the jobs were %s, %s, %s and %s",
+             words[jobs[0]].stage.name(), words[jobs[1]].stage.name(), words[jobs[2]].stage.name(),
+             words[jobs[3]].stage.name());
+    if ((words[jobs[0]].stage != STAGE_INTERP) || !words[jobs[0]].in_interp) begin
+      fail("soft_least_charge: the first job left its interpolation before the probes");
+    end
+    for (int i = 1; i < 4; i++) begin
+      if (!(words[jobs[i]].stage inside {STAGE_QUEUED, STAGE_REENC, STAGE_READY})) begin
+        fail($sformatf("soft_least_charge: job %0d started before the probes", i));
+      end
+    end
+    foreach (jobs[i]) report_finish("soft_least_charge", jobs[i]);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Main
 
   task automatic drain();
@@ -3931,6 +4139,8 @@ module tb_brc_sched_soft;
       "finish_hold": test_finish_hold();
       "finish_prep": test_finish_prep();
       "finish_reenc": test_finish_reenc();
+      "stored_charge": test_stored_charge();
+      "least_charge": test_least_charge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

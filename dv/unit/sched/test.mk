@@ -307,3 +307,18 @@ sched_soft_finish_reenc_TOP   := tb_brc_sched_soft
 sched_soft_finish_reenc_C     := dv/model/brc_model.c
 sched_soft_finish_reenc_BUILD := one
 sched_soft_finish_reenc_ARGS  := +seed=38 +test=finish_reenc
+
+# Stored charges behind which a probe is decided at Ug - 3 - X
+TESTS += sched_soft_stored_charge
+sched_soft_stored_charge_TB    := dv/unit/sched/tb_soft.f
+sched_soft_stored_charge_TOP   := tb_brc_sched_soft
+sched_soft_stored_charge_C     := dv/model/brc_model.c
+sched_soft_stored_charge_BUILD := one
+sched_soft_stored_charge_ARGS  := +seed=39 +test=stored_charge
+
+TESTS += sched_soft_least_charge
+sched_soft_least_charge_TB    := dv/unit/sched/tb_soft.f
+sched_soft_least_charge_TOP   := tb_brc_sched_soft
+sched_soft_least_charge_C     := dv/model/brc_model.c
+sched_soft_least_charge_BUILD := one
+sched_soft_least_charge_ARGS  := +seed=40 +test=least_charge
