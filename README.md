@@ -235,7 +235,7 @@ where a row says otherwise. Targets are the specification's.
 | Profiles whose DEADLINEs differ (DR-39 to DR-41, DR-44): the reported case with profiles of DEADLINE 8,754 and 2,000 (short profile with and without soft decoding, disabled, and an APPLY that lowers the DEADLINE), 12,000 against 2,000 with a held backlog, a short word joining a stream of unsent long words, APPLYs that enable or shorten a DEADLINE over a released backlog or pending jobs, and words of a disabled short profile, one and two engines | no deadline missed, an APPLY that lowers the shortest DEADLINE takes effect only once the backlog fits | none missed in any of the 20 runs; every one of them except the 32-stream run failed on the release 1.3 scheduler (the reported word 46 cycles late, held words up to 1,912 cycles late, APPLYs taking effect with 3,502 to 4,738 beats unsent against a limit of 1,265) | `make test` (top_dlmix_*) |
 | Deadline run with two DEADLINEs, 32 streams at (458, 410), 320 words, 6% failing, DEADLINE 12,000 with soft decoding and 2,000 | no deadline missed, no reorder | none missed, none reordered; two engines admitted 11, corrected 9, refused 0, expired 2; one engine 10, 6, 1, 4 | `make test` (top_dlmix_run32, top_dlmix_run32_one) |
 | Combined re-read whose first row waits for the hard decoder, with macro models that lose their read data in a cycle without a read (DR-45) | every combined word as the model decodes the saturated sums | exact in 24 rounds over two seeds in the full and hard-only builds; 43 to 51 mismatches a run on the release 1.3 RTL | `make test` (top_combine_held_reread, top_combine_held_reread_s2, top_combine_held_reread_hard, top_combine_held_reread_hard_s2) |
-| Admission estimate with jobs of different codes on one engine (DR-46, DR-48): four profiles of different codes, 150 words on eight streams; a waiting job held by the two-job limit of brc_psel behind a longer correction; a waiting job whose re-encoding waits for the start of the job ahead; a READY job holding the re-encoder at (16, 8) | a_finish_bound never fires, every word as the model gives | never fired. With four profiles 52 admitted, 22 corrected, 30 soft failed, 29 refused, 0 expired. On the earlier estimate a_finish_bound fired in top_soft_finish_psel and top_soft_finish_prep in both builds, and the unit tests finished 46, 67 and 815 cycles after it | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, top_soft_finish_psel, top_soft_finish_prep and their one-engine runs, sched_soft_chain_mixed, sched_soft_chain_mixed_one, sched_soft_finish_hold, sched_soft_finish_prep, sched_soft_finish_reenc) |
+| Admission estimate with jobs of different codes on one engine (DR-46, DR-48): four profiles of different codes, 150 words on eight streams; a waiting job held by the two-job limit of brc_psel behind a longer correction; a waiting job whose re-encoding waits for the start of the job ahead; a READY job holding the re-encoder at (16, 8) | a_finish_bound never fires, every word as the model gives | never fired. With four profiles 52 admitted, 22 corrected, 30 soft failed, 29 refused, 0 expired. On the earlier estimate a_finish_bound fired in top_soft_finish_psel and top_soft_finish_prep in both builds, and the unit tests finished 46, 67 and 815 cycles after it | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, top_soft_finish_psel, top_soft_finish_prep and their one-engine runs, sched_soft_chain_mixed, sched_soft_chain_mixed_one, sched_soft_finish_hold, sched_soft_finish_prep, sched_soft_finish_reenc, and at the admission boundary behind a stored charge and a least waiting charge sched_soft_stored_charge, sched_soft_least_charge) |
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
