@@ -262,7 +262,7 @@ where a row says otherwise. Targets are the specification's.
 | Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +48.1 ps, 117,213.5 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,005,661 cells, 186 macros, die 589.5 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +500.2 ps, hold +71.6 ps (inputs: setup +901.7, hold +71.6; outputs: setup +746.1, hold +114.4). Fast: setup +1,594.9 ps, hold +20.5 ps (inputs: setup +1,619.6, hold +36.1; outputs: setup +1,594.9, hold +34.2). Clock insertion delay 477 to 550 ps slow (515.9 at the reference flop), 299 to 348 ps fast (332.5) | `make pnr` |
-| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the synthesized against the routed netlist in about 20 s, and the RTL against the synthesized netlist in about 250 s. Within `make pnr` the RTL job ended with no answer after 2,340 s, and the same job on the same inputs, run again, proved it | `make pnr`, then `make pnr-eqcheck` on the same layout |
+| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the synthesized against the routed netlist in about 20 s, and the RTL against the synthesized netlist in 250 to 270 s. Within `make pnr` the RTL job ended with no answer after 2,340 s, and `make pnr-eqcheck` on the same layout then proved both jobs | `make pnr`, then `make pnr-eqcheck` on the same layout |
 | Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (synthesis 210 s, layout 1,273 s, sign-off 36 s; the gate-level and reset steps were run as `make pnr-gls` and `make pnr-reset` on the same layout while its equivalence check ran) |
 | Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −5.9 ps worst setup slack, −67.3 ps in all, on the ten top bits of the job table's charge (see Known issues); 1,174,288 cells, 199,693.3 µm² | `make synth` |
 
