@@ -325,18 +325,20 @@ where a row says otherwise. Targets are the specification's.
   always answer: on this layout its first run ended with no answer after
   2,340 s, and a second run of the same job proved it in about 250 s. A run
   that ends with no answer fails `make pnr`.
-* CI time on 2 cores has not yet been measured on this tree. A pinned run of
-  the previous tree stopped in its top-level builds when the machine ran out
-  of memory. With one C++ file a build job, one of the two files of a
-  top-level -O1 build took 3.6 GB in the compiler and over 20 minutes of
-  processor time, and the top-level builds now use 16 files. `make formal`
-  took 594 s wall and 951 s of processor time on 2 otherwise idle cores. On
-  cores shared with other work, `make sim-alt-ci` took 364 s wall and the
-  two-engine top-level build about 1,050 s of processor time. The unit
-  testbench builds took about 1,100 s in all on 2 cores. The short runs that
-  replaced the six long scenarios took 32 s to 72 s of processor time each,
-  against 78 s to 128 s for the long runs in an earlier run. The top-level
-  runs (about 2,600 s) and the top-level builds are the largest parts left.
+* CI time pinned to 2 cores is above the 60 minutes aimed at. A clean clone
+  ran `.ci/run` under `taskset -c 0,1` in 4,983 s wall (83 minutes) and
+  about 9,100 s of processor time, while other work used the remaining
+  cores. Lint took 78 s, `make test` 3,304 s (342 tests), the coverage
+  report 7 s (98.4% of lines, 98.8% of branches, 196 of 197 cover
+  properties), elab 9 s, formal 393 s, sim-alt-ci 119 s and mutants-ci
+  about 1,050 s. Its lint and test steps ran on this tree before its last
+  two scheduler tests and mutant rows, which were pulled into the clone
+  before mutants-ci. That step then failed on m048, whose line the shared
+  adder tree had replaced; the row now names the new line and is killed.
+  The top-level builds (about 1,000 s each for the two soft builds) and the
+  top-level runs are the largest parts. Cuts not yet made: -O0 for the
+  one-engine top-level build, shorter deadline and mixed-random runs in CI,
+  fewer unit builds that serve one test each, and a smaller CI mutant set.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
