@@ -258,7 +258,7 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler with two soft engines (4 slots, 2 streams, each engine's units a free environment with aborts): the properties above, one holder of each job and only units of its own engine, starts and aborts on the bound engine, one queue head and oldest-first starts per engine | proved | proved unbounded by k-induction (soft2_safety, soft2_progress), with the binding and the admission left free | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
-| Mutants (55: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's new charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m055 to m058 killed (by sched_soft_finish_prep, sched_soft_finish_reenc, sched_soft_stored_charge and sched_soft_least_charge). The tests first drawn for them let all four survive, and m057 and m058 also survived every other scheduler soft test, so sched_soft_stored_charge and sched_soft_least_charge were written for them. m052, m053 and m054 killed (by sched_soft_drain_off and csr_basic); a fourth drawn row, an inverted asynchronous reset in brc_sched_long, does not build in synthesis and left the table. m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
+| Mutants (55: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's new charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m048 now mutates the group term of the total backlog sum, because the shared adder tree replaced its line, and is killed by sched_backlog_directed. m055 to m058 killed (by sched_soft_finish_prep, sched_soft_finish_reenc, sched_soft_stored_charge and sched_soft_least_charge). The tests first drawn for them let all four survive, and m057 and m058 also survived every other scheduler soft test, so sched_soft_stored_charge and sched_soft_least_charge were written for them. m052, m053 and m054 killed (by sched_soft_drain_off and csr_basic); a fourth drawn row, an inverted asynchronous reset in brc_sched_long, does not build in synthesis and left the table. m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
 | Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +48.1 ps, 117,213.5 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,005,661 cells, 186 macros, die 589.5 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +500.2 ps, hold +71.6 ps (inputs: setup +901.7, hold +71.6; outputs: setup +746.1, hold +114.4). Fast: setup +1,594.9 ps, hold +20.5 ps (inputs: setup +1,619.6, hold +36.1; outputs: setup +1,594.9, hold +34.2). Clock insertion delay 477 to 550 ps slow (515.9 at the reference flop), 299 to 348 ps fast (332.5) | `make pnr` |
