@@ -939,8 +939,9 @@ Cmax_e       Largest C of the jobs bound to engine e that are waiting, in
              INTERP, in CORR or in COMMIT, 0 when there are none
 Qmin_e       Smallest Q* of the waiting jobs bound to engine e
 Q*           Charge max(Q, Cmax_e) + max(0, R + (n − k) + 1,024 − Qmin_e),
-             the second term 0 when no job of e waits. It is formed for
-             the engine that the job is bound to and kept in the job table.
+             the second term 0 when no job of e waits, with the Cmax_e and
+             Qmin_e of the engine that the job is bound to. It is fixed at
+             the job's admission.
 W_e          Sum of Q* over the waiting jobs (QUEUED, REENC and READY) bound
              to engine e
 Dmax_e       Largest D of the waiting jobs bound to engine e, 0 when none

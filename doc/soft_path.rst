@@ -59,9 +59,13 @@ Jobs pass the units of one engine in admission order, and each brc_psel
 decides its oldest job first. Between engines the order is free, so a younger
 job can finish first. Release already holds a final word behind the older
 words of its stream, so a stream still leaves in order. brc_sched keeps the
-charge, decision bound and correction time of each entry, and for each engine
-the start estimate, waiting charge and corrector bound of the jobs bound to
-it, for the admission test of the interface specification. The admission
+decision bound and correction time of each entry, its charge on every engine,
+and for each engine the start estimate, waiting charge and corrector bound of
+the jobs bound to it, for the admission test of the interface specification.
+The admission forms a new job's charge for both engines in parallel with the
+engine choice and writes both, so that the choice drives only the entry's
+engine field and no charge select. Each engine's bookkeeping reads the charges
+of its own column, which holds the bound engine's charge for each of its jobs. The admission
 pipeline (brc_sched_admit), the load bookkeeping (one brc_sched_load for each
 engine), the expiry tests (brc_sched_expiry) and the backlog sums of the
 output (brc_sched_backlog) are submodules of brc_sched_soft.

@@ -98,7 +98,6 @@ package brc_soft_pkg;
     soft_engine_t        engine;
     logic [STREAM_W-1:0] stream;
     logic [BUDGET_W-1:0] budget;
-    job_span_t           charge;
     job_span_t           decide;
     job_span_t           corr;
     time_t               prep_end;

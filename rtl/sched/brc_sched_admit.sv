@@ -50,6 +50,7 @@ module brc_sched_admit
     // New job table entry
     output logic             [ENTRIES-1:0] alloc_o,
     output brc_sched_entry_t               entry_o,
+    output job_span_t                      charge_o  [SOFT_ENGINES],
     output time_t                          estimate_o,
 
     // Decision, and the verdict passed through beside it
@@ -404,21 +405,17 @@ module brc_sched_admit
 
   // Charge of the new job on each engine. The floor also covers the corrector bound of every
   // live job of the engine, which can hold brc_psel ahead of a later start, and the extra covers
-  // a preparation longer than the smallest charge of a waiting job ahead.
+  // a preparation longer than the smallest charge of a waiting job ahead. The job table keeps the
+  // charge on every engine, so that no select by the binding follows the engine choice.
   job_span_t a5_charge[SOFT_ENGINES];
-  job_span_t a5_charge_bound;
 
   always_comb begin
     for (int k = 0; k < SOFT_ENGINES; k++) begin
       a5_charge[k] = ((a5_span_q > a5_floor_q[k]) ? a5_span_q : a5_floor_q[k]) + a5_extra_q[k];
     end
-    a5_charge_bound = a5_charge[0];
-    for (int k = 1; k < SOFT_ENGINES; k++) begin
-      if (a5_bind == soft_engine_t'(k)) begin
-        a5_charge_bound = a5_charge[k];
-      end
-    end
   end
+
+  assign charge_o = a5_charge;
 
   // New entry
   always_comb begin
@@ -426,7 +423,6 @@ module brc_sched_admit
     entry_o.engine   = a5_bind;
     entry_o.stream   = a5_q.stream;
     entry_o.budget   = (a5_own_q > job_span_t'(a5_q.budget)) ? BUDGET_W'(a5_own_q) : a5_q.budget;
-    entry_o.charge   = a5_charge_bound;
     entry_o.decide   = a5_decide_q;
     entry_o.corr     = a5_corr_q;
     entry_o.prep_end = a5_prep_end_q;

@@ -128,7 +128,7 @@ module brc_sched_soft
   soft_engine_t                  engine_q     [     ENTRIES];
   logic           [STREAM_W-1:0] stream_q     [     ENTRIES];
   logic           [BUDGET_W-1:0] budget_q     [     ENTRIES];
-  job_span_t                     charge_q     [     ENTRIES];
+  job_span_t                     charge_q     [SOFT_ENGINES] [ENTRIES];
   job_span_t                     decide_q     [     ENTRIES];
   job_span_t                     corr_q       [     ENTRIES];
   time_t                         prep_end_q   [     ENTRIES];
@@ -204,6 +204,7 @@ module brc_sched_soft
   logic                                admit_room;
   mask_t                               alloc_pick;
   brc_sched_entry_t                    new_entry;
+  job_span_t                           new_charge      [SOFT_ENGINES];
   time_t                               new_estimate;
   logic             [    STREAM_W-1:0] cand_query;
   backlog_t                            cand_backlog;
@@ -249,6 +250,7 @@ module brc_sched_soft
       .ahead_i         ((pending | is_commit) != '0),
       .alloc_o         (alloc_pick),
       .entry_o         (new_entry),
+      .charge_o        (new_charge),
       .estimate_o      (new_estimate),
       .admit_valid_o   (admit_valid_o),
       .admit_o         (admit_o),
@@ -389,7 +391,7 @@ module brc_sched_soft
         .expire_i            (expire),
         .age_i               (age_q),
         .info_i              (info_q),
-        .charge_i            (charge_q),
+        .charge_i            (charge_q[k]),
         .decide_i            (decide_q),
         .corr_span_i         (corr_q),
         .prep_end_i          (prep_end_q),
@@ -551,14 +553,16 @@ module brc_sched_soft
       outcome_q[e] <= outcome_d[e];
       reason_q[e]  <= reason_d[e];
       if (alloc_pick[e]) begin
-        info_q[e]      <= new_entry.info;
-        info_q[e].rec  <= entry_t'(e);
-        stream_q[e]    <= new_entry.stream;
-        budget_q[e]    <= new_entry.budget;
-        charge_q[e]    <= new_entry.charge;
-        decide_q[e]    <= new_entry.decide;
-        corr_q[e]      <= new_entry.corr;
-        prep_end_q[e]  <= new_entry.prep_end;
+        info_q[e]     <= new_entry.info;
+        info_q[e].rec <= entry_t'(e);
+        stream_q[e]   <= new_entry.stream;
+        budget_q[e]   <= new_entry.budget;
+        decide_q[e]   <= new_entry.decide;
+        corr_q[e]     <= new_entry.corr;
+        prep_end_q[e] <= new_entry.prep_end;
+        for (int k = 0; k < SOFT_ENGINES; k++) begin
+          charge_q[k][e] <= new_charge[k];
+        end
         err_count_q[e] <= '0;
         tv_index_q[e]  <= '0;
       end
