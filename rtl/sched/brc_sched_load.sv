@@ -396,32 +396,16 @@ module brc_sched_load
 
   assign settled = (since_go_q == 3'(SETTLE));
 
-  // Compare both candidate bounds with the present one ahead of the corrector start, which
-  // arrives late in the cycle
-  logic alone_earlier;
-  logic pair_earlier;
-
-  assign alone_earlier = earlier(alone_free_q, corr_free_q);
-  assign pair_earlier  = earlier(pair_free_q, corr_free_q);
-
+  // Choose the candidate bound by two_interp, which comes from registers, rather than by the
+  // corrector start, which arrives late in the cycle. Once the start has taken the lead job the two
+  // choices agree: nothing is behind it with one job in INTERP, and the last started one with two.
   logic tight_earlier;
+  logic tight_behind;
 
-  always_comb begin
-    tighten       = 1'b0;
-    tight_free    = corr_free_q;
-    tight_earlier = 1'b0;
-    if (corr_go_i && settled && (corr_pick_i == lead_pick)) begin
-      if (behind == '0) begin
-        tighten       = 1'b1;
-        tight_free    = alone_free_q;
-        tight_earlier = alone_earlier;
-      end else if (two_interp && (behind == last_pick_q)) begin
-        tighten       = 1'b1;
-        tight_free    = pair_free_q;
-        tight_earlier = pair_earlier;
-      end
-    end
-  end
+  assign tight_free    = two_interp ? pair_free_q : alone_free_q;
+  assign tight_earlier = earlier(tight_free, corr_free_q);
+  assign tight_behind  = two_interp ? (behind == last_pick_q) : (behind == '0);
+  assign tighten       = corr_go_i && settled && (corr_pick_i == lead_pick) && tight_behind;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
