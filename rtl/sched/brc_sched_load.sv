@@ -254,7 +254,19 @@ module brc_sched_load
     end
   end
 
-  assign time_base   = time_i + time_t'(DECIDE_LEAD);
+  // Form TIME + DECIDE_LEAD a cycle ahead, to keep the adder off the start estimates' path. TIME
+  // steps by one every cycle and restarts at zero with this reset.
+  time_t time_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_base_q <= time_t'(DECIDE_LEAD);
+    end else begin
+      time_base_q <= time_i + time_t'(DECIDE_LEAD + 1);
+    end
+  end
+
+  assign time_base   = time_base_q;
   assign interp_base = interp_busy_q ? interp_end_q : time_base;
 
   // The interpolators' charge covers the re-encoding behind their job while they run it
@@ -475,6 +487,23 @@ module brc_sched_load
       ((decide_top & (decide_top - 1'b1)) == '0) && ((decide_top != '0) == (waiting_i != '0)),
       clk_i, rst_ni)
   `BRC_ASSERT(a_go_apart, !interp_go_i || (since_go_q == 3'(SETTLE)), clk_i, rst_ni)
+
+  // The early TIME base matches the counter from the second cycle after reset. The proofs drive
+  // TIME as a free input, so they leave this out.
+  logic time_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_run_q <= 1'b0;
+    end else begin
+      time_run_q <= 1'b1;
+    end
+  end
+
+`ifndef FORMAL
+  `BRC_ASSERT(a_time_base, !time_run_q || (time_base_q == time_i + time_t'(DECIDE_LEAD)), clk_i,
+              rst_ni)
+`endif
 
   `BRC_COVER(c_tighten_alone, tighten && (behind == '0), clk_i, rst_ni)
   `BRC_COVER(c_tighten_pair, tighten && (behind != '0), clk_i, rst_ni)
