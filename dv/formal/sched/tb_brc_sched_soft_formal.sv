@@ -22,7 +22,7 @@ module tb_brc_sched_soft_formal;
   logic                                backlog_wait;
   bit                                  backlog_test;
   logic                                rst_n;
-  time_t                               now;
+  time_t                               now = '0;
   logic                                slot_take;
   brc_word_desc_t                      slot_desc;
   logic                                word_end;
@@ -101,6 +101,9 @@ module tb_brc_sched_soft_formal;
       .backlog_limit_i     (backlog_limit),
       .backlog_wait_i      (backlog_wait)
   );
+
+  // Step TIME by one every cycle, as the block's counter does
+  always @(posedge clk) now <= now + 1'b1;
 
   initial begin
     clk = 1'b0;
@@ -283,7 +286,6 @@ module tb_brc_sched_soft_formal;
     $display("tb_brc_sched_soft_formal: seed %0d, %0d cycles", seed, total_cycles);
 
     rst_n              = 1'b0;
-    now                = '0;
     dl_min             = '1;
     backlog_limit      = '1;
     backlog_wait       = 1'b0;
@@ -362,7 +364,6 @@ module tb_brc_sched_soft_formal;
       @(negedge clk);
       drive_inputs();
       @(posedge clk);
-      now = now + 1'b1;
       if (u_harness.rel_valid && rel_ready) begin
         released++;
         soft_released += int'(u_harness.rel.side.path.soft_dec);
