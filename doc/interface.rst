@@ -111,8 +111,8 @@ latest arrival over all registers and macros, in the reduced build that
 ===================  ==============  =============  ===========
 Corner               Reference (ps)  Earliest (ps)  Latest (ps)
 ===================  ==============  =============  ===========
-Slow (SS RVT cells)  560             518            593
-Fast (FF RVT cells)  334             298            353
+Slow (SS RVT cells)  569.1           520.8          595.5
+Fast (FF RVT cells)  325.1           299.5          350.6
 ===================  ==============  =============  ===========
 
 Code format
