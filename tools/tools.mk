@@ -18,9 +18,12 @@ ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(A
 need_flow = @[ -f "$(FLOW_HOME)/Makefile" ] && [ -d "$(ASAP7_DIR)" ] || \
   { echo "$@: FLOW_HOME must point to OpenROAD-flow-scripts with the asap7 platform"; exit 1; }
 
-# Fail where the synthesis summary in the folder $(1) lacks a number for area or slack
-check_summary = @awk '$$1 ~ /^(area_um2|worst_setup_slack_ps)$$/ && $$2 ~ /^-?[0-9.eE+]+$$/ { n++ } \
-  END { exit n != 2 }' $(1)/summary.txt || { echo "$@: no area or slack in $(1)/summary.txt"; exit 1; }
+# Fail where the synthesis summary in the folder $(1) lacks a number for area or
+# slack, or where the worst setup slack is negative
+check_summary = @awk '$$1 ~ /^(area_um2|worst_setup_slack_ps)$$/ && $$2 ~ /^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$/ { n++ } \
+  $$1 == "worst_setup_slack_ps" { slack = $$2 } \
+  END { if (n != 2) exit 2; if (slack + 0 < 0) { print "$@: worst setup slack " slack " ps is negative"; exit 1 } }' \
+  $(1)/summary.txt 2>/dev/null || { [ $$? -eq 1 ] || echo "$@: no area or slack in $(1)/summary.txt"; exit 1; }
 
 # Synthesis of TOP with the parameters $(1) into the folder $(2)
 synth_cmd = SYNTH_TOP=$(TOP) SYNTH_FILE_LIST=$(RTL_F) SYNTH_SDC=$(SYNTH_SDC) \
@@ -52,6 +55,7 @@ elab:
 synth:
 	$(need_flow)
 	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/summary.txt
 	@echo "synth: $(TOP) $(SYNTH_PARAMS)"
 	@$(call synth_cmd,$(SYNTH_PARAMS),$(SYNTH_DIR)) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	$(call check_summary,$(SYNTH_DIR))
