@@ -11,9 +11,7 @@ holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
 that a re-read of the same block is added into.
 
 This is release 1.3 of the block. Its ID register reads 0x4252_0103, the
-block code and release 1.3. Release 1.1 added a reliability for every output
-symbol, release 1.2 added erasure threshold adaptation, and release 1.3 added
-the second soft engine.
+block code and release 1.3.
 
 ```
  s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store, one commit port an engine) --> m_dec (40b AXI-S)
@@ -211,7 +209,7 @@ where a row says otherwise. Targets are the specification's.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path), unchanged by the output reliability and the adaptation event | `make test` (top_hard_b2b) |
+| Hard-path latency, (458, 410) back to back, data-only, last input beat to last output beat | ≤ 256, constant | 229 for every word that leaves on the hard path, 0 to 24 errors and erasure mixes (223 in the builds without the soft path) | `make test` (top_hard_b2b) |
 | Threshold adaptation on a channel with one best threshold (4), (120, 96), WIN 5, PROBE 0, HYST 1, range 0 to 10, 1,400 words, started at each bound | reaches the best threshold and holds it, every step as the model predicts | reaches 4 after 255 (from 0) and 383 (from 10) counted words and holds it between probes; every word's erasure flags, outcome and output match the model's threshold. Hard failures 13.1% (from 0) and 18.9% (from 10) of the words, against 2.8% at the best fixed threshold, because the runs start at a bound and with PROBE 0 every held window is followed by a probe window one step away | `make test` (top_adapt_best_min, top_adapt_best_max) |
 | Threshold adaptation at working probe periods on the same channel, (120, 96), WIN 5, HYST 1, range 0 to 10, 6,000 words on the reference model's controller, started at each bound | reaches and holds the best threshold | PROBE 2: holds 4 from counted word 959 (from 0) and 1,279 (from 10), then 5.0% and 4.8% hard failures against 2.9% at the best fixed threshold. PROBE 3: from word 2,271 and 2,303, then 3.8% and 4.4% against 3.2%. PROBE 0 on the same words: from word 383, then 8.5% | `make adapt-figure` (outside CI, reference model only) |
 | Threshold adaptation on a flat region with a cliff (failures 1.7% up to threshold 4, 4.6% at 5, 59% at 6), WIN 4, PROBE 0, 700 words, started at 4 | never stays past the cliff | never held at 6 or above; hard failures 1.7% of the words, the same as the best fixed thresholds 0 to 4 | `make test` (top_adapt_cliff) |
@@ -224,18 +222,18 @@ where a row says otherwise. Targets are the specification's.
 | Root counter pace at n = 512, n − k = 48 | one snapshot every 29 cycles | 29 | `make test` (interp_pace512) |
 | Re-encoding at n − k = 48 | ≤ 1,000 | 604 | `make test` (reenc_basic) |
 | Correction and commit, start in brc_corr to the end of the commit, against the job's own bound T_corr | within T_corr on every job; 1,200 planned at (458, 410) | (458, 410): 1,076 on random words, 1,123 worst case, against T_corr 1,135; (512, 464) 1,190 of 1,202; (96, 48) 680 of 690; (512, 496) 770 of 780; (32, 16) 170 of 180; (512, 504) 718 of 728; (16, 8) 98 of 108 | `make test` (corr_latency, corr_worst_458, corr_worst_48, corr_worst_48_short, corr_worst_16, corr_worst_16_short, corr_worst_8, corr_worst_8_short) |
-| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 60, corrected 45, refused 1, expired 0; one engine 43, 30, 18, 0. One in 25: two engines 20, 15, 0, 0; one engine 16, 13, 4, 0. These differ from the release 1.3 figures (78, 58, 12, 0 and 27, 18, 1, 0 with two engines) in their words: runs of one testbench on the release 1.3 RTL and on this tree part before any traffic, because the set-up APPLY that lowers profile 0's DEADLINE from its reset value now waits for the backlog test to settle and takes effect a few cycles later (6 in the comparison, which was run before the register stage of DR-50), and the testbench draws its random numbers in every cycle. Scenarios whose set-up lowers no DEADLINE (top_engine_saturate, top_hard_b2b) gave the same counts and the same cycle of every word end on both | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
+| Deadline runs with the soft path, 32 streams at (458, 410), 1,500 words with 6% failing the hard verdict and 640 words with one failing word in 25 | no deadline missed, no reorder | none missed, none reordered in either build. 6%: two engines admitted 60, corrected 45, refused 1, expired 0; one engine 43, 30, 18, 0. One in 25: two engines 20, 15, 0, 0; one engine 16, 13, 4, 0 | `make release` (top_deadline5_soft, top_deadline5_soft_one, top_deadline4_soft, top_deadline4_soft_one; short runs in `make test`) |
 | Admission when the corrector is the slower stage, runs of failed words as close as admission allows at (512, 504) η = 6 and (498, 482) η = 3 | no admitted job expires | two engines: (512, 504) 37 admitted, 37 corrected, 18 refused, 0 expired; (498, 482) 27, 27, 28, 0. One engine: (512, 504) 20, 20, 35, 0 | `make test` (top_soft_dr20, top_soft_dr20_b, top_soft_dr20_one) |
 | Admission at every SOFT_BUDGET from 0 to 65,535 over (458, 410), (512, 504), (255, 223), (204, 172) with erasures and (96, 48), one profile and four at once, and jobs of different codes queued behind each other, two engines | every finish within its admission estimate, no admitted job expires, no word with room refused on an idle engine | a_finish_bound never fired; 0 admitted jobs expired; 65 corrected, 21 soft failed and 25 refused in the sweep, 47 corrected and 13 soft failed with mixed profiles | `make release` (top_soft_budget_sweep, top_soft_mixed_profiles; short runs in `make test`) |
 | Expiry of every pending job in one cycle at 64 slots (ten with two engines, seven with one), from the expiry test to the end of the job | ≤ 11 cycles with two engines (word final ≤ 12), ≤ 8 with one (≤ 9) | the last ends 11 cycles after the expiry with two engines and 8 with one; at the top level ten pending jobs (seven with one engine) expired together with no deadline missed | `make test` (sched_soft_expire_ten, sched_soft_expire_seven, top_engine_expire_ten, top_engine_expire_ten_one) |
 | Binding at admission (DR-35): a new job beside an engine whose corrector is two jobs deep, with the other engine interpolating or idle; equal estimates | bound to the engine with the earlier estimated finish, engine 0 on a tie; no admitted job expires | bound as the estimates give, engine 0 on ties; every admitted job finished within its estimate and deadline | `make test` (sched_soft_bind_corr, sched_soft_bind_idle, sched_soft_bind_tie, top_engine_dr35_corr, top_engine_dr35_idle) |
 | Admission of short jobs (DR-36), (512, 464) with ρ = 46 and (16, 8) with ρ = 4 | admitted exactly when the estimate with J = max(N·s, F) + (G − 1)·s + 25 fits | admitted and refused to the cycle that the formulas give; every finish within its estimate | `make test` (sched_soft_admit_bound_n2, sched_soft_admit_bound_short, top_soft_dr36, top_soft_dr36_one) |
-| Two streams at their limits in one cycle, and a stream's backlog draining when another reaches its limit (DR-37), one and two engines | no deadline missed | none missed; the pair case missed a deadline by 19 cycles on the release 1.2 scheduler | `make test` (top_deadline_dr37_pair, top_deadline_dr37_pair_one, top_deadline_dr37_drain, top_deadline_dr37_drain_one, sched_soft_backlog) |
-| A soft job whose commit ends near its limit while a less urgent stream's released backlog drains (DR-38), nine pairs of offsets and chosen vectors, one and two engines | no deadline missed | smallest slack +65 cycles with two engines and +161 with one; the job went out right after the word in progress inside the other stream's backlog in 8 of 9 runs. The same test on the old release rule missed the deadline in 6 of the 9 pairs, by up to 31 cycles | `make test` (top_offer_give_way, top_offer_give_way_one) |
-| Profiles whose DEADLINEs differ (DR-39 to DR-41, DR-44): the reported case with profiles of DEADLINE 8,754 and 2,000 (short profile with and without soft decoding, disabled, and an APPLY that lowers the DEADLINE), 12,000 against 2,000 with a held backlog, a short word joining a stream of unsent long words, APPLYs that enable or shorten a DEADLINE over a released backlog or pending jobs, and words of a disabled short profile, one and two engines | no deadline missed, an APPLY that lowers the shortest DEADLINE takes effect only once the backlog fits | none missed in any of the 20 runs; every one of them except the 32-stream run failed on the release 1.3 scheduler (the reported word 46 cycles late, held words up to 1,912 cycles late, APPLYs taking effect with 3,502 to 4,738 beats unsent against a limit of 1,265) | `make test` (top_dlmix_*) |
+| Two streams at their limits in one cycle, and a stream's backlog draining when another reaches its limit (DR-37), one and two engines | no deadline missed | none missed | `make test` (top_deadline_dr37_pair, top_deadline_dr37_pair_one, top_deadline_dr37_drain, top_deadline_dr37_drain_one, sched_soft_backlog) |
+| A soft job whose commit ends near its limit while a less urgent stream's released backlog drains (DR-38), nine pairs of offsets and chosen vectors, one and two engines | no deadline missed | smallest slack +65 cycles with two engines and +161 with one; the job went out right after the word in progress inside the other stream's backlog in 8 of 9 runs | `make test` (top_offer_give_way, top_offer_give_way_one) |
+| Profiles whose DEADLINEs differ (DR-39 to DR-41, DR-44): profiles of DEADLINE 8,754 and 2,000 (short profile with and without soft decoding, disabled, and an APPLY that lowers the DEADLINE), 12,000 against 2,000 with a held backlog, a short word joining a stream of unsent long words, APPLYs that enable or shorten a DEADLINE over a released backlog or pending jobs, and words of a disabled short profile, one and two engines | no deadline missed, an APPLY that lowers the shortest DEADLINE takes effect only once the backlog fits | none missed in any of the 20 runs, and no APPLY that lowers the shortest DEADLINE took effect before the unsent output beats fitted its limit | `make test` (top_dlmix_*) |
 | Deadline run with two DEADLINEs, 32 streams at (458, 410), 320 words, 6% failing, DEADLINE 12,000 with soft decoding and 2,000 | no deadline missed, no reorder | none missed, none reordered; two engines admitted 11, corrected 9, refused 0, expired 2; one engine 10, 6, 1, 4 | `make test` (top_dlmix_run32, top_dlmix_run32_one) |
-| Combined re-read whose first row waits for the hard decoder, with macro models that lose their read data in a cycle without a read (DR-45) | every combined word as the model decodes the saturated sums | exact in 24 rounds over two seeds in the full and hard-only builds; 43 to 51 mismatches a run on the release 1.3 RTL | `make test` (top_combine_held_reread, top_combine_held_reread_s2, top_combine_held_reread_hard, top_combine_held_reread_hard_s2) |
-| Admission estimate with jobs of different codes on one engine (DR-46, DR-48): four profiles of different codes, 150 words on eight streams; a waiting job held by the two-job limit of brc_psel behind a longer correction; a waiting job whose re-encoding waits for the start of the job ahead; a READY job holding the re-encoder at (16, 8) | a_finish_bound never fires, every word as the model gives | never fired. With four profiles 52 admitted, 22 corrected, 30 soft failed, 29 refused, 0 expired. On the earlier estimate a_finish_bound fired in top_soft_finish_psel and top_soft_finish_prep in both builds, and the unit tests finished 46, 67 and 815 cycles after it | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, top_soft_finish_psel, top_soft_finish_prep and their one-engine runs, sched_soft_chain_mixed, sched_soft_chain_mixed_one, sched_soft_finish_hold, sched_soft_finish_prep, sched_soft_finish_reenc, and at the admission boundary behind a stored charge and a least waiting charge sched_soft_stored_charge, sched_soft_least_charge) |
+| Combined re-read whose first row waits for the hard decoder, with macro models that lose their read data in a cycle without a read (DR-45) | every combined word as the model decodes the saturated sums | exact in 24 rounds over two seeds in the full and hard-only builds | `make test` (top_combine_held_reread, top_combine_held_reread_s2, top_combine_held_reread_hard, top_combine_held_reread_hard_s2) |
+| Admission estimate with jobs of different codes on one engine (DR-46, DR-48): four profiles of different codes, 150 words on eight streams; a waiting job held by the two-job limit of brc_psel behind a longer correction; a waiting job whose re-encoding waits for the start of the job ahead; a READY job holding the re-encoder at (16, 8) | a_finish_bound never fires, every word as the model gives | never fired. With four profiles 52 admitted, 22 corrected, 30 soft failed, 29 refused, 0 expired | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, top_soft_finish_psel, top_soft_finish_prep and their one-engine runs, sched_soft_chain_mixed, sched_soft_chain_mixed_one, sched_soft_finish_hold, sched_soft_finish_prep, sched_soft_finish_reenc, and at the admission boundary behind a stored charge and a least waiting charge sched_soft_stored_charge, sched_soft_least_charge) |
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
 | Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
@@ -243,7 +241,7 @@ where a row says otherwise. Targets are the specification's.
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make release` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make release` (top_deadline5; a 400-word run in `make test`) |
 | Chase agreement of the RTL's soft results with a brute-force Chase decoder | ≥ 99% | 100% of 102 channel words | `make release` (top_chase, top_chase_check; a 24-word run in `make test`) |
-| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI; measured on the release 1.0 tree in 1,321 s and 3,966 s of processor time with 4 processes, and not rerun on this tree, whose soft decoding differs only in the reliabilities that the commit writes; top_chase and top_chase_check rerun in `make release`) |
+| Chase agreement at scale: failing channel words of (458, 410) η = 10 (1,040 words, seeds 101 to 116), (255, 223) η = 8 (220, seeds 201 and 202) and (204, 172) η = 8 with odd N and erasures (220, seeds 301 and 302), misses printed | ≥ 99% in each | 100% in each (826, 152 and 154 corrected, the rest soft failed as the brute-force check also finds), no miss, no word refused or expired | `make chase` (outside CI and not run on this tree, whose soft decoding differs from the release 1.0 tree only in the reliabilities that the commit writes. The figures are from that tree, 1,321 s and 3,966 s of processor time with 4 processes. top_chase and top_chase_check run in `make release`) |
 | Chase agreement of the reference model's LCC decoder | ≥ 99% | 100% of 142 words | `make test` (model_chase) |
 | Encoder, back to back with `m_enc_tready_i` high | one codeword every ⌈n/4⌉ cycles | exactly ⌈n/4⌉ for (458, 410) (115), (512, 464), (255, 223), (96, 48), (204, 188), (12, 10), (13, 9) and (8, 4) in the three builds, and 1 for (4, 2) | `make test` (top_enc_b2b, top_enc_b2b_hard, top_enc_b2b_hardnc, enc_basic) |
 | Encoder output against the model, every n − k from 2 to 48, n up to 512, shortened, all n mod 4 and k mod 4 | exact | 346 codewords exact | `make test` (top_enc_profiles) |
@@ -258,7 +256,7 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler with two soft engines (4 slots, 2 streams, each engine's units a free environment with aborts): the properties above, one holder of each job and only units of its own engine, starts and aborts on the bound engine, one queue head and oldest-first starts per engine | proved | proved unbounded by k-induction (soft2_safety, soft2_progress), with the binding and the admission left free | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
-| Mutants (55: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's new charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, and six on the second engine: two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports) | all killed or proved equivalent, at most two waived | m048 now mutates the group term of the total backlog sum, because the shared adder tree replaced its line, and is killed by sched_backlog_directed. m055 to m058 killed (by sched_soft_finish_prep, sched_soft_finish_reenc, sched_soft_stored_charge and sched_soft_least_charge). The tests first drawn for them let all four survive, and m057 and m058 also survived every other scheduler soft test, so sched_soft_stored_charge and sched_soft_least_charge were written for them. m052, m053 and m054 killed (by sched_soft_drain_off and csr_basic); a fourth drawn row, an inverted asynchronous reset in brc_sched_long, does not build in synthesis and left the table. m044, m045, m047, m048, m049 and m050 killed (by sched_soft_admit_bound_n2, sched_soft_bind_corr, sched_backlog_directed, obuf_basic and obuf_commit; the tests first drawn for m045 and m047 let them survive, and sched_soft_bind_corr kills both); a seventh drawn row, on the handoff state of brc_sched_engine, did not build and left the table. The earlier rows: m017, m023, m028 and m043 proved equivalent by eqy, m021 and m031 waived, the rest killed, m006, m018, m023, m028, m042 and m043 rerun on this tree | `make mutants`, `make mutants-ci` |
+| Mutants (57: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, six on the second engine (two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports), and one each on the job table's per-engine charge and an entry's stream) | all killed or proved equivalent, at most two waived | 49 killed. m017, m023, m028 and m043 proved equivalent by eqy. m021 and m031 waived, with their reasons in `dv/mutants_waivers.txt`. m059 and m060: to be run. `make mutants` runs every row, and `make mutants-ci` the rows of the units listed in `dv/mutants_units.txt`, which are all but the four of brc_interp and brc_psel (m018, m020, m023 and m028, see Known issues). Both prove the rows marked equivalent with eqy. Those four were not run on this tree, because the interpolator and root counter have not changed in function since their last run | `make mutants`, `make mutants-ci` |
 | Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +48.1 ps, 117,213.5 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,005,661 cells, 186 macros, die 589.5 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +500.2 ps, hold +71.6 ps (inputs: setup +901.7, hold +71.6; outputs: setup +746.1, hold +114.4). Fast: setup +1,594.9 ps, hold +20.5 ps (inputs: setup +1,619.6, hold +36.1; outputs: setup +1,594.9, hold +34.2). Clock insertion delay 477 to 550 ps slow (515.9 at the reference flop), 299 to 348 ps fast (332.5) | `make pnr` |
@@ -363,9 +361,9 @@ where a row says otherwise. Targets are the specification's.
   allowance. Its term for the re-encoder held by a READY job (the last start
   plus 1,024) can decide with one profile at codes whose interpolation ends
   within about 1,024 cycles of its start, such as (16, 8) or (458, 410) with
-  η ≤ 5, so such runs can see fewer admissions than on release 1.3. Without
-  it the finish could be 815 cycles late (sched_soft_finish_reenc). None of
-  the one-profile runs that were compared changed.
+  η ≤ 5, so such runs can see fewer admissions than they would without it.
+  The term is kept because without it the finish in sched_soft_finish_reenc
+  would be 815 cycles late.
 * The admission's start estimate B and waiting charge W describe the jobs as
   they were two cycles before the decision, and the brc_psel hold term of
   H_e three cycles before it. A job that starts or leaves in
@@ -402,13 +400,13 @@ where a row says otherwise. Targets are the specification's.
 * The single-stream soft run (top_soft_single_stream) admits few jobs: with the
   urgency rule 65 of 75 failures on one full-rate stream are refused, because
   the stream's backlog leaves no slack for a 6,700-cycle job.
-* Four cover properties that no test hit were shown impossible and replaced
-  by assertions: the corrector's radius check (a_within_radius), the
-  correction list's overflow (a_no_overflow) and the hard decoder's bank and
-  ring spacing rules (a_ep_implied, a_ring_room). The bank-rule argument rests
-  on an enumeration of every legal geometry of three consecutive words that is
-  not part of the project. The logic behind the first two stays in the RTL as a
-  guard.
+* Four cases that no test reaches are shown impossible and checked by
+  assertions instead of cover properties: the corrector's radius check
+  (a_within_radius), the correction list's overflow (a_no_overflow) and the
+  hard decoder's bank and ring spacing rules (a_ep_implied, a_ring_room). The
+  bank-rule argument rests on an enumeration of every legal geometry of three
+  consecutive words that is not part of the project. The logic behind the
+  first two is kept in the RTL as a guard.
 * Words of codes with n ≤ 12 stall the input for one to three cycles each,
   because the Chien stage holds a word for at least four cycles.
 * The scheduler proofs leave the admission and expiry decisions free, so
@@ -427,8 +425,8 @@ where a row says otherwise. Targets are the specification's.
   fails a run in which such a word changes a threshold.
 * brc_sched.sv has about 800 lines and brc_sched_soft.sv about 850, past the
   guide of about 600 lines of logic for one module. The per-engine handoffs
-  moved into brc_sched_engine, but the engine ports and the backlog sums grew
-  both files again.
-* Mutant rows m040 to m043 were drawn and first run in a scratch copy of the
-  tree, before the table that holds them was committed. `make mutants-ci`
-  runs them again from the committed table.
+  are in brc_sched_engine, and the engine ports and the backlog sums keep both
+  files above the guide.
+* Mutant rows m040 to m043 were drawn and run in a copy of the tree before
+  the table that holds them was committed. `make mutants-ci` runs them from
+  the committed table.
