@@ -11,7 +11,9 @@ holds a four-symbol-a-cycle systematic encoder and four slots of retained LLRs
 that a re-read of the same block is added into.
 
 This is release 1.3 of the block. Its ID register reads 0x4252_0103, the
-block code and release 1.3.
+block code and release 1.3. Release 1.1 added a reliability for every output
+symbol, release 1.2 added erasure threshold adaptation, and release 1.3 added
+the second soft engine.
 
 ```
  s_dec (200b AXI-S) --> brc_ingest --> brc_hdd --pass 2--+--> brc_obuf (codeword store, one commit port an engine) --> m_dec (40b AXI-S)
@@ -256,13 +258,13 @@ where a row says otherwise. Targets are the specification's.
 | Scheduler with two soft engines (4 slots, 2 streams, each engine's units a free environment with aborts): the properties above, one holder of each job and only units of its own engine, starts and aborts on the bound engine, one queue head and oldest-first starts per engine | proved | proved unbounded by k-induction (soft2_safety, soft2_progress), with the binding and the admission left free | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
-| Mutants (57: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, six on the second engine (two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports), and one each on the job table's per-engine charge and an entry's stream) | all killed or proved equivalent, at most two waived | 49 killed. m017, m023, m028 and m043 proved equivalent by eqy. m021 and m031 waived, with their reasons in `dv/mutants_waivers.txt`. m059 and m060: to be run. `make mutants` runs every row, and `make mutants-ci` the rows of the units listed in `dv/mutants_units.txt`, which are all but the four of brc_interp and brc_psel (m018, m020, m023 and m028, see Known issues). Both prove the rows marked equivalent with eqy. Those four were not run on this tree, because the interpolator and root counter have not changed in function since their last run | `make mutants`, `make mutants-ci` |
-| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +48.1 ps, 117,213.5 µm² | `make pnr` |
-| Reduced-build layout | every net routed, no router or final rule violation | 1,005,661 cells, 186 macros, die 589.5 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
-| Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +500.2 ps, hold +71.6 ps (inputs: setup +901.7, hold +71.6; outputs: setup +746.1, hold +114.4). Fast: setup +1,594.9 ps, hold +20.5 ps (inputs: setup +1,619.6, hold +36.1; outputs: setup +1,594.9, hold +34.2). Clock insertion delay 477 to 550 ps slow (515.9 at the reference flop), 299 to 348 ps fast (332.5) | `make pnr` |
-| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the synthesized against the routed netlist in about 20 s, and the RTL against the synthesized netlist in 250 to 270 s. Within `make pnr` the RTL job ended with no answer after 2,340 s, and `make pnr-eqcheck` on the same layout then proved both jobs | `make pnr`, then `make pnr-eqcheck` on the same layout |
-| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (synthesis 210 s, layout 1,273 s, sign-off 36 s; the gate-level and reset steps were run as `make pnr-gls` and `make pnr-reset` on the same layout while its equivalence check ran) |
-| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | −5.9 ps worst setup slack, −67.3 ps in all, on the ten top bits of the job table's charge (see Known issues); 1,174,288 cells, 199,693.3 µm² | `make synth` |
+| Mutants (58: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, six on the second engine (two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports), and one each on the job table's per-engine charge, an entry's stream and the corrector bound's candidate choice) | all killed or proved equivalent, at most two waived | 52 killed. m017, m023, m028 and m043 proved equivalent by eqy. m021 and m031 waived, with their reasons in `dv/mutants_waivers.txt`. `make mutants` runs every row, and `make mutants-ci` the rows of the units listed in `dv/mutants_units.txt`, which are all but the four of brc_interp and brc_psel (m018, m020, m023 and m028, see Known issues). Both prove the rows marked equivalent with eqy. Those four were not run on this tree, because the interpolator and root counter have not changed in function since their last run | `make mutants`, `make mutants-ci` |
+| Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +246.5 ps, 117,347.2 µm² | `make pnr` |
+| Reduced-build layout | every net routed, no router or final rule violation | 1,000,791 cells, 186 macros, die 589.8 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
+| Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +764.7 ps, hold +67.5 ps (inputs: setup +1,019.6, hold +73.7; outputs: setup +1,175.5, hold +115.6). Fast: setup +1,720.7 ps, hold +24.7 ps (inputs: setup +1,720.7, hold +37.9; outputs: setup +1,764.8, hold +40.8). The clock arrivals of this layout are in the interface specification, Port timing | `make pnr` |
+| Equivalence of the routed netlist with the RTL | proved | proved, in two jobs (see Known issues): the RTL against the synthesized netlist, and the synthesized against the routed netlist, 395 s for both | `make pnr` |
+| Gate-level top_hard_b2b on the routed netlist, and reset from unknown state | pass, every control output known | passed (51 words); every control output known in all 256 cycles after reset | `make pnr` (2,183 s in all: synthesis 225 s, layout 1,463 s, sign-off 54 s, equivalence 395 s, gate-level test 33 s, reset 13 s; 10.5 GB of memory at most) |
+| Full-size synthesis (two soft engines, P = 8, 64 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +94.5 ps worst setup slack, no failing endpoint (worst path from a profile shadow register into the count of profile 1's threshold controller); 1,174,688 cells, 199,857.1 µm² | `make synth` |
 
 ## Known issues
 
@@ -296,21 +298,10 @@ where a row says otherwise. Targets are the specification's.
   but not both engines' events in one cycle, which the simulation tests
   sched_soft_props_two, sched_soft_same_cycle and top_engine_same_cycle
   reach.
-* Full-size synthesis misses setup by 5.9 ps (−67.3 ps in all) on this tree.
-  The ten failing endpoints are the top bit of the charge that the admission
-  writes into ten entries of the job table. The path starts at the own-bound queue finish of
-  the decision stage and passes the engine choice, the select of the bound
-  engine's charge and its addition. The fix is to form each engine's charge a
-  stage earlier, or to keep both engines' charges in the table and select by
-  the job's engine in the waiting sum, and it needs a new layout. The
-  reduced build meets it (+48.1 ps in synthesis). Full-size synthesis spends
-  spare time on area, so its margin moves by tens to a hundred picoseconds
-  from run to run. Earlier runs of the two-engine design gave +20.1 ps and,
-  before the admission mend, +107.3 ps, and three runs missed by 1,670, 114
-  and 26 ps (the record store's read address into four banks of macros, the
-  scheduler's backlog sums, the corrector bound and the start estimate),
-  each mended in the RTL at its path. The design has not been laid out at
-  full size.
+* Full-size synthesis uses spare time to save area, so a small change to the
+  RTL can move its worst slack by a hundred picoseconds, on paths far from the
+  change. `make synth` fails on a negative worst setup slack, so run it after
+  every RTL change. The design has not been laid out at full size.
 * `make pnr` lays out a reduced build only (two soft engines with P = 2 each,
   OBUF_SLOTS = 8). The port delays are measured from the clock at the reset
   synchronizer's output flop, so they assume that the registers outside the
@@ -320,9 +311,9 @@ where a row says otherwise. Targets are the specification's.
   clock-and-reset control rule off, because every ASAP7 flip-flop stores the
   complement of its input, and the synthesized against the routed netlist
   with the rule on (tools/README.rst gives the reason). The RTL job does not
-  always answer: on this layout its first run ended with no answer after
-  2,340 s, and a second run of the same job proved it in about 250 s. A run
-  that ends with no answer fails `make pnr`.
+  always answer in its time limit. A run that ends with no answer fails
+  `make pnr`, and `make pnr-eqcheck` then reruns that step alone on the same
+  layout.
 * CI time pinned to 2 cores is above the 60 minutes aimed at. A clean clone
   ran `.ci/run` under `taskset -c 0,1` in 4,983 s wall (83 minutes) and
   about 9,100 s of processor time, while other work used the remaining
@@ -426,7 +417,7 @@ where a row says otherwise. Targets are the specification's.
 * brc_sched.sv has about 800 lines and brc_sched_soft.sv about 850, past the
   guide of about 600 lines of logic for one module. The per-engine handoffs
   are in brc_sched_engine, and the engine ports and the backlog sums keep both
-  files above the guide.
+  files above the 600-line split point.
 * Mutant rows m040 to m043 were drawn and run in a copy of the tree before
   the table that holds them was committed. `make mutants-ci` runs them from
   the committed table.
