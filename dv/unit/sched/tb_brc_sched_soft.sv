@@ -3985,6 +3985,148 @@ module tb_brc_sched_soft;
     foreach (jobs[i]) report_finish("soft_least_charge", jobs[i]);
   endtask
 
+  // At (512, 504) with eta 6 the stand-in decides a lone job 160 cycles before its bound D, and C
+  // exceeds D. Job a enters brc_corr at tau while w waits READY behind it, because the
+  // interpolators take the next job only 120 cycles after they leave one, still within J. With no
+  // other job in INTERP, K drops from tau_a + D + C to tau + C. Two (16, 8) probes decided just
+  // after tau meet E_corr = K + W + C, the latest of the four bounds, one cycle short of
+  // Ug - 3 - X and exactly at it, while the K of tau_a + D + C would refuse both.
+  task automatic test_corr_lower();
+    brc_profile_t roomy;
+    brc_profile_t probe;
+    int           ahead;
+    int           waiter;
+    int           word;
+    int           entry;
+    int           after;
+    int           spacing;
+    int           charge;
+    int           others;
+    int           margins     [2];
+    int           probes      [2];
+    time_t        tau;
+    time_t        last_decide;
+    time_t        lowered;
+    time_t        unlowered;
+    time_t        finish;
+    roomy      = make_profile(512, 504, 6, 40000, 128 + 169, 0, 1'b1);
+    probe      = make_profile(16, 8, 4, 40000, 176, 0, 1'b1);
+    sel_time   = 60;
+    reenc_time = 100;
+    handover   = 120;
+    after      = 8;
+    spacing    = 24;
+    $display("soft_corr_lower: D %0d, C %0d, Q %0d; probe D %0d, C %0d, S %0d, preparation %0d",
+             spec_decision(roomy, 0), spec_corr(roomy, 0), spec_charge(roomy, 0), spec_decision(
+             probe, 0), spec_corr(probe, 0), spec_run(probe, 0), spec_prep(probe));
+    $display("soft_corr_lower: stand-in decision %0d, next start after %0d, J %0d", decision_time(
+             roomy, 0), interp_span(roomy, 0) + handover, spec_interval(roomy, 0));
+    if (interp_span(roomy, 0) + handover > spec_interval(roomy, 0)) begin
+      fail("soft_corr_lower: the interpolators hold a job longer than J allows");
+    end
+
+    // Measure the cycles from a start in brc_interp to the corrector start
+    ingest_word(0, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, ahead);
+    ingest_word(1, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, waiter);
+    wait_stage(ahead, STAGE_CORR);
+    entry = time_gap(words[ahead].start_time, words[ahead].corr_time);
+    $display("soft_corr_lower: corrector start %0d cycles after the start, job behind %s", entry,
+             words[waiter].stage.name());
+    expect_corrected("soft_corr_lower", ahead);
+    expect_corrected("soft_corr_lower", waiter);
+
+    // Start the job ahead and plan its corrector start
+    ingest_word(2, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, ahead);
+    ingest_word(3, roomy, 1'b0, REASON_NONE, 0, PLAN_CORRECT, 1, waiter);
+    wait_stage(ahead, STAGE_INTERP);
+    wait_stage(waiter, STAGE_QUEUED);
+    tau         = words[ahead].start_time + time_t'(entry);
+    last_decide = tau + time_t'(after + spacing);
+    charge      = words[waiter].charge;
+
+    // Plan E_corr from both values of K and check that the lowered one decides the estimate
+    lowered     = tau + time_t'(spec_corr(roomy, 0));
+    unlowered   = words[ahead].start_time + time_t'(spec_own(roomy, 0));
+    finish      = lowered + time_t'(charge + spec_corr(probe, 0));
+    others      = larger(spec_prep(probe) + spec_run(probe, 0), charge + spec_run(probe, 0));
+    others      = larger(others, charge + spec_own(probe, 0));
+    others      = larger(others, charge + spec_decision(roomy, 0) + spec_corr(probe, 0));
+    $display("soft_corr_lower: start at TIME %0d, tau %0d, W %0d", words[ahead].start_time, tau,
+             charge);
+    $display("soft_corr_lower: K %0d lowered, %0d unlowered, E_corr %0d and %0d", lowered,
+             unlowered, finish, unlowered + time_t'(charge + spec_corr(probe, 0)));
+    $display("soft_corr_lower: other bounds at most %0d at the last decision",
+             last_decide + time_t'(others));
+    if (time_gap(unlowered, lowered) >= 0) begin
+      fail("soft_corr_lower: the corrector start does not lower K");
+    end
+    if (time_gap(last_decide + time_t'(others), finish) <= 0) begin
+      fail("soft_corr_lower: the corrector bound does not decide the estimate");
+    end
+
+    // Send both probes before the first decision, because a (16, 8) word is decided 130 cycles
+    // after its first beat and w starts 75 cycles after tau
+    margins = '{-1, 0};
+    foreach (margins[i]) begin
+      ingest_decided(4 + i, probe, 0, -1, tau + time_t'(after + i * spacing), probes[i], 1'b1,
+                     lone_due(probe, finish + time_t'(margins[i])));
+    end
+
+    // Check each decision against the planned finish, with Ug - 3 - X taken from the model
+    foreach (probes[i]) begin
+      int seen;
+      int estimate;
+      word = probes[i];
+      while (!words[word].decided) @(posedge clk);
+      estimate = words[word].estimate[0];
+      seen = time_gap(finish, words[word].decide_time + time_t'(words[word].room + estimate));
+      $display(
+          "soft_corr_lower: word %0d decided at TIME %0d, Ug - 3 - X - E_corr %0d, admitted %0d",
+          word, words[word].decide_time, seen, words[word].admitted);
+      if (time_gap(words[word].decide_time + time_t'(estimate), finish) != 0) begin
+        fail($sformatf(
+             "soft_corr_lower: word %0d has the estimate %0d, not E_corr",
+             word,
+             words[word].decide_time + time_t'(estimate)
+             ));
+      end
+      if (seen != margins[i]) begin
+        fail($sformatf(
+             "soft_corr_lower: word %0d met Ug - 3 - X at %0d from E_corr, not %0d",
+             word,
+             seen,
+             margins[i]
+             ));
+      end
+      if (words[word].admitted != (seen >= 0)) begin
+        fail($sformatf(
+             "soft_corr_lower: word %0d admitted %0d with Ug - 3 - X - E_corr = %0d",
+             word,
+             words[word].admitted,
+             seen
+             ));
+      end
+    end
+
+    // Check that a entered brc_corr as planned and w still waited at the last decision
+    $display("soft_corr_lower: corrector start at TIME %0d, job behind %s at the last decision",
+             words[ahead].corr_time, words[waiter].stage.name());
+    if (words[ahead].corr_time != tau) begin
+      fail($sformatf(
+           "soft_corr_lower: corrector start at TIME %0d, planned %0d", words[ahead].corr_time, tau
+           ));
+    end
+    if (words[waiter].stage != STAGE_READY) begin
+      fail("soft_corr_lower: the job behind left READY before the last probe");
+    end
+    if (time_gap(tau, words[probes[0]].decide_time) < 2) begin
+      fail("soft_corr_lower: a probe was decided before K was lowered");
+    end
+    expect_corrected("soft_corr_lower", ahead);
+    expect_corrected("soft_corr_lower", waiter);
+    expect_corrected("soft_corr_lower", word);
+  endtask
+
   // -------------------------------------------------------------------------
   // Main
 
@@ -4141,6 +4283,7 @@ module tb_brc_sched_soft;
       "finish_reenc": test_finish_reenc();
       "stored_charge": test_stored_charge();
       "least_charge": test_least_charge();
+      "corr_lower": test_corr_lower();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -322,3 +322,10 @@ sched_soft_least_charge_TOP   := tb_brc_sched_soft
 sched_soft_least_charge_C     := dv/model/brc_model.c
 sched_soft_least_charge_BUILD := one
 sched_soft_least_charge_ARGS  := +seed=40 +test=least_charge
+
+TESTS += sched_soft_corr_lower
+sched_soft_corr_lower_TB    := dv/unit/sched/tb_soft.f
+sched_soft_corr_lower_TOP   := tb_brc_sched_soft
+sched_soft_corr_lower_C     := dv/model/brc_model.c
+sched_soft_corr_lower_BUILD := one
+sched_soft_corr_lower_ARGS  := +seed=41 +test=corr_lower
