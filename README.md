@@ -238,7 +238,7 @@ where a row says otherwise. Targets are the specification's.
 | Admission estimate with jobs of different codes on one engine (DR-46, DR-48): four profiles of different codes, 150 words on eight streams; a waiting job held by the two-job limit of brc_psel behind a longer correction; a waiting job whose re-encoding waits for the start of the job ahead; a READY job holding the re-encoder at (16, 8) | a_finish_bound never fires, every word as the model gives | never fired. With four profiles 52 admitted, 22 corrected, 30 soft failed, 29 refused, 0 expired | `make test` (top_soft_finish_mixed_s4, top_soft_finish_sharp_s37, top_soft_finish_psel, top_soft_finish_prep and their one-engine runs, sched_soft_chain_mixed, sched_soft_chain_mixed_one, sched_soft_finish_hold, sched_soft_finish_prep, sched_soft_finish_reenc, and at the admission boundary behind a stored charge and a least waiting charge sched_soft_stored_charge, sched_soft_least_charge) |
 | Both engines' events in one cycle: commits, results, records, combine-slot frees, and an abort beside the other engine's commit | every word as the model gives, each slot freed once, every record read back | both commit ports wrote in one cycle in 9 of 9 trials, an abort fell beside the other engine's commit in 8; every word, record and slot as expected | `make test` (top_engine_same_cycle, top_engine_abort_commit, sched_soft_same_cycle) |
 | Reset in mid-traffic with both engines busy, then an APB access and a decoder beat in the first cycle after reset | both complete as the interface specification states; traffic after reset as the model gives | STATUS read both engines busy before the reset; the access and the beat completed at edge 4; every later word matched | `make test` (top_engine_reset_mid, top_soft_reset_mid, top_reset_mid) |
-| Admission and expiry at their boundaries, and two failed words decided four cycles apart | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr) |
+| Admission and expiry at their boundaries, two failed words decided four cycles apart, and candidates decided just after a lone job enters brc_corr | to the cycle that the specification gives | admitted only with E ≤ Ug − 3 (SOFT_BUDGET 0 and 7,000, 10 to 90 cycles of room and −4 to 0 cycles); results 7 to 4 cycles before Ug committed, 3 and 2 expired; the second close word charged the first job's preparation and refused when it could not finish; a job behind a corrector backlog at (512, 504) started with K + C at 40, 1 and 0 cycles below Ug − 3 and expired before its start at 1 cycle above; with K_e lowered to the corrector start plus C, (16, 8) candidates behind a (512, 504) job were refused at E_corr one cycle past Ug − 3 − X and admitted at E_corr equal to it | `make test` (sched_soft_admit_bound, sched_soft_reach_edge, sched_soft_close_pair, sched_soft_dispatch_corr, sched_soft_corr_lower) |
 | Hard-path latency at the laid-out size (P = 2, OBUF_SLOTS = 8), (458, 410) back to back | ≤ 256, constant | 229 for every hard-path word; words waiting on the output behind expired soft results are outside the figure | `make release` (top_hard_b2b_reduced) |
 | Deadline run at the laid-out size, 320 words over 32 streams, 6% failing | no deadline missed, no reorder | none missed, none reordered; every soft job expires at the slot reserve | `make release` (top_deadline5_soft_reduced) |
 | Deadline run, hard path, 2,000 words over 32 streams | no deadline missed, no reorder | none missed, none reordered | `make release` (top_deadline5; a 400-word run in `make test`) |
@@ -252,13 +252,13 @@ where a row says otherwise. Targets are the specification's.
 | Selection at the hard decoder's tightest word spacing, codes from (512, 464) to (4, 2) | every admitted candidate gets its record, done ≤ 16 cycles after pass 2 ends | every one, done 4 to 15 cycles after the last pass-2 row | `make test` (sel_overload, sel_overload_mix) |
 | Records waiting in front of the selector's writer, every word sequence at the hard decoder's start spacing, every code | ≤ 3 | 3, over 327,521 states of a cycle model that matched simulation in every cycle of three runs | `python3 scripts/sel_queue_search.py` (outside CI, about a minute) |
 | Lint, four builds | clean | clean | `make lint` |
-| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.3% of lines, 98.8% of branches; 184 of 185 cover properties (see Known issues) and 112 of 112 covergroup bins hit | `make test`, then `make coverage-report` |
+| Line and branch coverage of rtl/ over every simulation test | ≥ 90% | 98.4% of lines, 98.8% of branches; 196 of 197 cover properties (see Known issues) and 112 of 112 covergroup bins hit | `make test`, then `make coverage-report` |
 | Design-rule check, four builds | clean | clean | `make elab` |
 | Scheduler with soft jobs (4 slots, 2 streams, the soft units as a free environment with aborts): every word released exactly once, no stale result committed or reported, stream order, one queue head, each start naming one job and the oldest eligible, an expired job ended within eight cycles, a soft job final within eight cycles of its last answer, a final head released within 11 cycles | proved | proved unbounded by k-induction, with no limit on the admissions behind a live job (admission and expiry decisions left free) | `make formal` |
 | Scheduler with two soft engines (4 slots, 2 streams, each engine's units a free environment with aborts): the properties above, one holder of each job and only units of its own engine, starts and aborts on the bound engine, one queue head and oldest-first starts per engine | proved | proved unbounded by k-induction (soft2_safety, soft2_progress), with the binding and the admission left free | `make formal` |
 | Scheduler reachability with soft jobs: a soft-corrected word through every job state, aborts in each unit, every outcome | covered | not complete: a run reached a soft-corrected word and aborts by step 21 before it was stopped; the simulation test sched_soft_props shows the same states on every CI run | `make formal-sched-cover` (outside CI) |
 | Selector records, n ≤ 8 and n − k ≤ 4, with ties and erasures: the n − k least reliable positions in order, ranks, symbols and syndromes; every admitted record done within 15 cycles; sorter at capacity 4 | proved | proved unbounded by k-induction; the record queue stays empty at these sizes | `make formal` |
-| Mutants (58: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, six on the second engine (two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports), and one each on the job table's per-engine charge, an entry's stream and the corrector bound's candidate choice) | all killed or proved equivalent, at most two waived | 52 killed. m017, m023, m028 and m043 proved equivalent by eqy. m021 and m031 waived, with their reasons in `dv/mutants_waivers.txt`. `make mutants` runs every row, and `make mutants-ci` the rows of the units listed in `dv/mutants_units.txt`, which are all but the four of brc_interp and brc_psel (m018, m020, m023 and m028, see Known issues). Both prove the rows marked equivalent with eqy. Those four were not run on this tree, because the interpolator and root counter have not changed in function since their last run | `make mutants`, `make mutants-ci` |
+| Mutants (58: the 30 drawn over every unit, three on the long-word flags and the APPLY wait of the total backlog test, four on the admission's charge terms, one each on the age matrix and the admission's corrector term, six on the output reliability logic, four on the threshold adaptation, six on the second engine (two on the per-engine admission and binding, one on the per-engine expiry, one on the backlog sums and two on the codeword store's write ports), and one each on the job table's per-engine charge, an entry's stream and the corrector bound's candidate choice) | all killed or proved equivalent, at most two waived | 52 killed. m017, m023, m028 and m043 proved equivalent by eqy. m021 and m031 waived, with their reasons in `dv/mutants_waivers.txt`. `make mutants-ci` on this tree: 54 rows, 50 killed (m059, m060 and m061 by sched_soft_finish_prep, sched_soft_basic and sched_soft_corr_lower), 2 proved equivalent, 2 waived. `make mutants` runs every row, and `make mutants-ci` the rows of the units listed in `dv/mutants_units.txt`, which are all but the four of brc_interp and brc_psel (m018, m020, m023 and m028, see Known issues). Both prove the rows marked equivalent with eqy. Those four were not run on this tree, because the interpolator and root counter have not changed in function since their last run | `make mutants`, `make mutants-ci` |
 | Reduced-build synthesis (two soft engines, P = 2 each, 8 slots), ASAP7 slow corner, 3.0 ns | no negative slack | +246.5 ps, 117,347.2 µm² | `make pnr` |
 | Reduced-build layout | every net routed, no router or final rule violation | 1,000,791 cells, 186 macros, die 589.8 µm square, 0 unrouted nets, 0 router and 0 final violations | `make pnr` |
 | Sign-off timing of the routed reduced build, ports timed from the clock at the block's registers | no negative setup or hold slack at either corner | slow: setup +764.7 ps, hold +67.5 ps (inputs: setup +1,019.6, hold +73.7; outputs: setup +1,175.5, hold +115.6). Fast: setup +1,720.7 ps, hold +24.7 ps (inputs: setup +1,720.7, hold +37.9; outputs: setup +1,764.8, hold +40.8). The clock arrivals of this layout are in the interface specification, Port timing | `make pnr` |
@@ -314,20 +314,15 @@ where a row says otherwise. Targets are the specification's.
   always answer in its time limit. A run that ends with no answer fails
   `make pnr`, and `make pnr-eqcheck` then reruns that step alone on the same
   layout.
-* CI time pinned to 2 cores is above the 60 minutes aimed at. A clean clone
-  ran `.ci/run` under `taskset -c 0,1` in 4,983 s wall (83 minutes) and
-  about 9,100 s of processor time, while other work used the remaining
-  cores. Lint took 78 s, `make test` 3,304 s (342 tests), the coverage
-  report 7 s (98.4% of lines, 98.8% of branches, 196 of 197 cover
-  properties), elab 9 s, formal 393 s, sim-alt-ci 119 s and mutants-ci
-  about 1,050 s. Its lint and test steps ran on this tree before its last
-  two scheduler tests and mutant rows, which were pulled into the clone
-  before mutants-ci. That step then failed on m048, whose line the shared
-  adder tree had replaced; the row now names the new line and is killed.
-  The top-level builds (about 1,000 s each for the two soft builds) and the
-  top-level runs are the largest parts. Cuts not yet made: -O0 for the
-  one-engine top-level build, shorter deadline and mixed-random runs in CI,
-  fewer unit builds that serve one test each, and a smaller CI mutant set.
+* CI time pinned to 2 cores is far above the 60 minutes aimed at, and close
+  to CI's limit of 120 minutes. A clean clone of this tree ran `.ci/run`
+  under `taskset -c 0,1`, with no other work on the machine, in 6,950 s wall
+  (116 minutes) and 12,854 s of processor time. Lint took 108 s, `make test`
+  4,666 s (345 tests), the coverage report 9 s, elab 12 s, formal 585 s,
+  sim-alt-ci 208 s and mutants-ci 1,334 s. The top-level builds and runs
+  are the largest parts. Cuts not yet made: -O0 for the one-engine top-level
+  build, shorter deadline and mixed-random runs in CI, fewer unit builds
+  that serve one test each, and a smaller CI mutant set.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
