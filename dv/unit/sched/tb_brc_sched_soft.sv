@@ -3780,6 +3780,28 @@ module tb_brc_sched_soft;
   // -------------------------------------------------------------------------
   // Admission at the boundary behind stored charges
 
+  // Check a probe's Ug - 3 - X against the planned finish E, and its admission against that margin
+  task automatic check_probe(string test, int word, int seen, int margin);
+    if (seen != margin) begin
+      fail($sformatf(
+           "%s: word %0d met Ug - 3 - X at %0d from the planned finish, not %0d",
+           test,
+           word,
+           seen,
+           margin
+           ));
+    end
+    if (words[word].admitted != (seen >= 0)) begin
+      fail($sformatf(
+           "%s: word %0d admitted %0d with Ug - 3 - X - E = %0d",
+           test,
+           word,
+           words[word].admitted,
+           seen
+           ));
+    end
+  endtask
+
   // Decide two words of one profile against the same planned finish, Ug - 3 - X one cycle short
   // of it and then exactly at it. Only the second must be admitted.
   task automatic probe_boundary(string test, brc_profile_t profile, int stream, time_t finish,
@@ -3806,24 +3828,7 @@ module tb_brc_sched_soft;
                words[word].decide_time, seen, words[word].admitted);
       $display("%s: planned finish %0d, model estimate %0d", test, finish,
                words[word].decide_time + time_t'(best));
-      if (seen != margins[i]) begin
-        fail($sformatf(
-             "%s: word %0d met Ug - 3 - X at %0d from the planned finish, not %0d",
-             test,
-             word,
-             seen,
-             margins[i]
-             ));
-      end
-      if (words[word].admitted != (seen >= 0)) begin
-        fail($sformatf(
-             "%s: word %0d admitted %0d with Ug - 3 - X - E = %0d",
-             test,
-             word,
-             words[word].admitted,
-             seen
-             ));
-      end
+      check_probe(test, word, seen, margins[i]);
       admitted_word = word;
     end
   endtask
@@ -4090,22 +4095,7 @@ module tb_brc_sched_soft;
              words[word].decide_time + time_t'(estimate)
              ));
       end
-      if (seen != margins[i]) begin
-        fail($sformatf(
-             "soft_corr_lower: word %0d met Ug - 3 - X at %0d from E_corr, not %0d",
-             word,
-             seen,
-             margins[i]
-             ));
-      end
-      if (words[word].admitted != (seen >= 0)) begin
-        fail($sformatf(
-             "soft_corr_lower: word %0d admitted %0d with Ug - 3 - X - E_corr = %0d",
-             word,
-             words[word].admitted,
-             seen
-             ));
-      end
+      check_probe("soft_corr_lower", word, seen, margins[i]);
     end
 
     // Check that a entered brc_corr as planned and w still waited at the last decision
