@@ -4,10 +4,16 @@
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 4
 
+# Limit of one proof file's run. Alone on a core, the longest task (soft2_safety)
+# takes about 450 s and the scheduler's tasks about 1,250 s of processor time in
+# all, so the limit leaves room for a two-core machine and for the tests beside.
+FORMAL_TIMEOUT ?= 1800
+
+# Tasks start in this order, longest first, so that the longest never waits for a free job
 SCHED_SBY := dv/formal/sched/brc_sched.sby
-SCHED_TASKS := safety progress cover soft_safety soft_progress soft2_safety soft2_progress
+SCHED_TASKS := soft2_safety soft_safety soft2_progress soft_progress progress cover safety
 SCHED_COVER_TASKS := soft_cover soft2_cover
 SEL_SBY := dv/formal/sel/brc_sel.sby
 SEL_TASKS := sort sort_wide sort_cover queue array store0 store1 cover
@@ -21,7 +27,7 @@ define FORMAL_RUN
 	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
 	@echo "formal: $(1) tasks $(3) (log in $(FORMAL_DIR)/$(1).log)"
 	@start=$$(date +%s); rc=0; \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 4 --prefix $(FORMAL_DIR)/$(1) $(2) \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_DIR)/$(1) $(2) \
 	  $(3) > $(FORMAL_DIR)/$(1).log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 124 ]; then echo "formal: $(1) timed out after $(FORMAL_TIMEOUT) s"; fi; \
 	status=0; \
