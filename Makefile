@@ -168,8 +168,8 @@ sim_groups = $(or $(SIM_GROUPS),$(if $(filter tb_brc_top.%,$(1)),$(SIM_TOP_GROUP
 # tests, so their builds use -O0, which takes about a third of the time of -O1.
 # The builds with long runs compile their evaluation code at -O1. Set-up code,
 # such as the registration of every coverage point, stays at -O0 in all builds.
-SIM_O1_BUILDS := tb_brc_top.full tb_brc_top.one tb_brc_interp.full tb_brc_hdd_core.full tb_brc_sched.full \
-                 tb_brc_sched_soft.full tb_brc_sched_soft.one
+SIM_O1_BUILDS := tb_brc_top.full tb_brc_top.one tb_brc_interp.full tb_brc_hdd_core.full tb_brc_hdd.full \
+                 tb_brc_sched.full tb_brc_sched_soft.full tb_brc_sched_soft.one tb_brc_sel.full tb_brc_sel.one
 sim_opt = $(foreach v,OPT_FAST OPT_GLOBAL,-MAKEFLAGS $(v)=$(if $(filter $(1),$(SIM_O1_BUILDS)),-O1,-O0))
 
 # Every test build collects line, branch and cover-point data unless COVERAGE=0.
