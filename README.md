@@ -110,7 +110,9 @@ the simulation builds. `.ci/run` installs the Python packages into a virtual
 environment under `build/` and runs the CI steps: `make lint`, `make test`,
 `make coverage-report`, `make elab`, `make formal`, `make sim-alt-ci` and
 `make mutants-ci`. On a machine with six or more cores the proofs run beside
-the tests, and on a smaller one after them. A run needs about 3 GB of disk
+the tests, which then run at a lower priority, and on a smaller one after
+them. Each proof file has a time limit of 1,800 s (`FORMAL_TIMEOUT`), and a
+proof that reaches it fails. A run needs about 3 GB of disk
 under `build/`, because each testbench build deletes its precompiled headers
 once it links and each mutant copy deletes its builds once its test ends.
 
