@@ -11,7 +11,7 @@ FORMAL_JOBS ?= 4
 # all, so the limit leaves room for a two-core machine and for the tests beside.
 FORMAL_TIMEOUT ?= 1800
 
-# Tasks start in this order, longest first, so that the longest never waits for a free job
+# Tasks ask for jobs in this order, so the longest starts among the first
 SCHED_SBY := dv/formal/sched/brc_sched.sby
 SCHED_TASKS := soft2_safety soft_safety soft2_progress soft_progress progress cover safety
 SCHED_COVER_TASKS := soft_cover soft2_cover
