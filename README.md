@@ -317,14 +317,19 @@ where a row says otherwise. Targets are the specification's.
   `make pnr`, and `make pnr-eqcheck` then reruns that step alone on the same
   layout.
 * CI time pinned to 2 cores is far above the 60 minutes aimed at, and close
-  to CI's limit of 120 minutes. A clean clone of this tree ran `.ci/run`
-  under `taskset -c 0,1`, with no other work on the machine, in 6,950 s wall
-  (116 minutes) and 12,854 s of processor time. Lint took 108 s, `make test`
-  4,666 s (345 tests), the coverage report 9 s, elab 12 s, formal 585 s,
-  sim-alt-ci 208 s and mutants-ci 1,334 s. The top-level builds and runs
-  are the largest parts. Cuts not yet made: -O0 for the one-engine top-level
-  build, shorter deadline and mixed-random runs in CI, fewer unit builds
-  that serve one test each, and a smaller CI mutant set.
+  to CI's limit of 120 minutes. The last complete run, on the previous tree,
+  took 6,950 s wall (116 minutes) under `taskset -c 0,1`. A clean clone of
+  this tree, run the same way, took 92 s for lint, 4,806 s for `make test`
+  (345 passed), 12 s for the coverage report and 14 s for elab. Its later
+  steps were not timed to the end on this tree. `make formal` alone, pinned
+  to two cores, took 787 s. The top-level builds and runs are the largest
+  parts. In two profiled top-level runs, 52% to 58% of the simulation time
+  was spent in the hard decoder's constant multiplications and the field
+  multiplies that they call. Cuts not yet made: a form of those
+  multiplications that the simulator evaluates without function calls,
+  shorter deadline and mixed-random runs in CI, and mutant copies that reuse
+  the compiled C++ of `make test`. An -O0 build of the one-engine top-level
+  testbench was tried and ran its tests about five times slower.
 * One cover property of the two-engine proof harness, four expiries in one
   cycle (c_expire_four), is not hit by the simulated property tests. Ten
   expiries in one cycle are reached by sched_soft_expire_ten and
