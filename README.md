@@ -323,9 +323,10 @@ where a row says otherwise. Targets are the specification's.
   (345 passed), 12 s for the coverage report and 14 s for elab. Its later
   steps were not timed to the end on this tree. `make formal` alone, pinned
   to two cores, took 787 s. The top-level builds and runs are the largest
-  parts. In two profiled top-level runs, 52% to 58% of the simulation time
-  was spent in the hard decoder's constant multiplications and the field
-  multiplies that they call. Cuts not yet made: a form of those
+  parts. In two profiled top-level runs, 46% and 53% of the simulation time
+  was spent in the hard decoder's constant multiplication (hdd_mul_const)
+  and the multiply by alpha that it calls (gf_mul_alpha), and 5% and 6% in
+  the general field multiply (gf_mul). Cuts not yet made: a form of those
   multiplications that the simulator evaluates without function calls,
   shorter deadline and mixed-random runs in CI, and mutant copies that reuse
   the compiled C++ of `make test`. An -O0 build of the one-engine top-level
